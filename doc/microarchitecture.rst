@@ -1,0 +1,234 @@
+.. ==========================================================================
+.. microarchitecture.rst  Changchun-DBA microarchitecture
+.. ==========================================================================
+
+===================================
+Changchun-DBA Microarchitecture
+===================================
+
+1. Organization
+===============
+
+One set of logic serves the eight ports through a port wheel. The frame
+sequencer runs a free counter ``seq_wheel_port`` that steps 0 to 7 once per
+cycle, and the cycle in which it equals ``p`` is the issue cycle of port
+``p``. A unit issues at most one operation of port ``p`` in that cycle. The
+next operation of the same port is issued eight cycles later, so a
+read-modify-write of per-port state that completes within eight cycles needs
+no bypass.
+
+Every per-port table is split into eight banks, one per port, and each bank
+belongs to exactly one unit. An operation issued for port ``p`` owns bank
+``p`` for the eight cycles that follow and may make several accesses to it
+at fixed cycle offsets. Each unit documents its slot plan in its own source.
+
+The units are listed in the table below.
+
+======================  ==============================================================
+Module                  Holds
+======================  ==============================================================
+``ccd_frame_seq``       wheel, frame counts, build phase per port, overrun
+``ccd_report_ingest``   report FIFO, ingest table (reports, history, accumulator)
+``ccd_sla_engine``      the pass, SLA state table (buckets, recorded values)
+``ccd_cfg_bank``        two-generation tables, dirty maps, admission sums, commit
+``ccd_tcont_sched``     T-CONT tag table, rounds, pass updates, current and next
+``ccd_calendar``        node memory, bucket lists, occupancy maps, overflow lists
+``ccd_tenant_sched``    tenant tags, virtual time, tokens, the dispatch loop
+``ccd_placer``          hints, regions of each frame, quiet windows, capacity step
+``ccd_packer``          grant table, ONU lists, packing
+``ccd_map_writer``      output FIFO, grant stream, history feed, build timing
+``ccd_stats``           live and snapshot counters
+``ccd_regs``            AXI4-Lite slave, registers, interrupts
+======================  ==============================================================
+
+2. Build phases
+===============
+
+``ccd_frame_seq`` steps each port through the phases of ``ccd_pkg::phase_e``.
+Each phase starts with a one-cycle ``seq_all_phase_start[p]`` and ends when
+every unit that takes part has pulsed its done signal for that port.
+
+==========  ============================================  ======================
+Phase       Work                                          Done from
+==========  ============================================  ======================
+BOUNDARY    flip, tenant clamps, regions, input fences    cfg, tns, plc, ing
+PASS        one visit per T-CONT                          sla
+CAPACITY    quiet window, capacity and budget             plc
+SURPLUS     dispatch loop                                 tns
+PACKING     bursts and records                            pck
+==========  ============================================  ======================
+
+A sync starts the boundary phase at once when the port is idle. A sync that
+finds the port in another phase is an overrun. The sequencer pulses
+``seq_all_abort[p]``, and every unit brings its per-port work to a
+consistent stop before it gives its boundary done for the new build. The
+tenant scheduler ends its open rounds as at the end of a surplus phase, the
+packer stops queuing records, and the map writer queues the abort record.
+
+The budgets below are worst cases in cycles from the sync.
+
+==========  =========================  =========
+Phase       Rate per port              Ends by
+==========  =========================  =========
+BOUNDARY    16 placements, fences      200
+PASS        one T-CONT per turn        8,400
+CAPACITY    fixed                      8,450
+SURPLUS     one dispatch per turn      22,400
+PACKING     one piece per turn         24,700
+drain       one record per cycle       26,800
+==========  =========================  =========
+
+3. Channels between units
+=========================
+
+Signals are named ``source_destination_meaning``. ``all`` as a destination
+means a broadcast. Per-port vectors are indexed by port. A channel with only
+a valid is accepted in every cycle by its receiver. Message types are those
+of ``ccd_pkg``.
+
+3.1 Sequencing
+--------------
+
+==============================  =====  ===========  =========================================
+Signal                          Width  From         Meaning
+==============================  =====  ===========  =========================================
+``seq_wheel_port``              3      seq          current wheel port
+``seq_all_init_done``           1      seq          every unit has swept its tables
+``seq_all_frame[p]``            16     seq          frame count, the stamp of input transfers
+``seq_all_build[p]``            16     seq          ``k`` of the build in progress
+``seq_all_phase[p]``            3      seq          phase of the build
+``seq_all_phase_start[p]``      1      seq          pulse, a phase begins
+``seq_all_abort[p]``            1      seq          pulse, overrun
+``X_seq_init_done``             1      each unit    the unit has swept its tables
+``X_seq_done[p]``               1      each unit    pulse, the unit finished this phase
+==============================  =====  ===========  =========================================
+
+The frame count of port ``p`` changes in the cycle after its sync, so a
+transfer stamped with ``seq_all_frame[p]`` in the sync cycle takes the count
+before the sync, as the specification requires.
+
+3.2 Configuration
+-----------------
+
+The configuration bank exports the active generation of the small tables as
+registers, and answers T-CONT reads for the pass with a fixed latency of
+three cycles.
+
+==============================  ===========  ===========================================
+Signal                          From         Meaning
+==============================  ===========  ===========================================
+``sla_cfg_tcont_req_valid``     sla          read the active T-CONT entry
+``sla_cfg_tcont_req_port``      sla          port
+``sla_cfg_tcont_req_index``     sla          T-CONT index
+``cfg_sla_tcont_rsp_valid``     cfg          three cycles after the request
+``cfg_sla_tcont_rsp_entry``     cfg          ``tcont_cfg_t``
+``cfg_sla_tcont_rsp_profile``   cfg          profile of the entry's ONU
+``cfg_all_tenant[p][t]``        cfg          ``tenant_cfg_t``, active
+``cfg_all_profile[p][j]``       cfg          ``profile_cfg_t``, active
+``cfg_all_placement[p][n]``     cfg          ``placement_cfg_t``, active
+``cfg_all_port[p]``             cfg          ``port_cfg_t``, active
+``cfg_all_hmax[p]``             cfg          largest overhead of the port
+``cfg_all_flip[p]``             cfg          pulse, the active generation changed
+==============================  ===========  ===========================================
+
+Placement lookups from the hint path use ``cfg_all_placement`` directly.
+
+3.3 Pass and scheduler
+----------------------
+
+===============================  ===========  ===========================================
+Signal                           From         Meaning
+===============================  ===========  ===========================================
+``sla_tcs_op_valid``, ``_ready`` sla, tcs     ``pass_op_t``
+``sla_tcs_op``                   sla          one per visited T-CONT
+``sla_tns_pass_valid``           sla          per T-CONT with a grant or surplus
+``sla_tns_pass_port``            sla          port
+``sla_tns_pass_tenant``          sla          tenant
+``sla_tns_pass_guaranteed``      sla          guaranteed words of the T-CONT
+``sla_tns_pass_surplus``         sla          surplus demand of the T-CONT
+``sla_pck_alloc_valid``          sla          guaranteed allocation
+``sla_pck_alloc``                sla          ``alloc_req_t``
+``tcs_cal_req_valid``, ``_ready`` tcs, cal    ``cal_req_t``
+``cal_tcs_resp_valid``           cal          ``cal_resp_t``
+``cal_tcs_occupied[p][t]``       cal          tenant has calendar entries
+===============================  ===========  ===========================================
+
+The tenant scheduler and the T-CONT scheduler exchange their own signals.
+The tenant scheduler sends dispatches to the packer on
+``tns_pck_alloc_valid`` and ``tns_pck_alloc`` (``alloc_req_t``), and asks
+whether a T-CONT or an ONU already holds an allocation with
+``tns_pck_query_valid``, ``_port``, ``_tcont`` and ``_onu``. The packer
+answers one cycle later on ``pck_tns_query_tcont_has`` and
+``pck_tns_query_onu_has``, with allocations created up to the cycle of the
+query included.
+
+3.4 Regions and packing
+-----------------------
+
+================================  ===========  ==========================================
+Signal                            From         Meaning
+================================  ===========  ==========================================
+``plc_all_region[p][n]``          plc          ``region_t``, ascending ``region_start``
+``plc_all_region_count[p]``       plc          regions of the build, 0 to 17
+``pck_plc_alloc_count[p]``        pck          allocations after the pass
+``pck_plc_alloc_words[p]``        pck          their words
+``pck_plc_overhead_words[p]``     pck          overhead of the ONUs holding them
+``plc_tns_cap_valid[p]``          plc          pulse, capacity step done
+``plc_tns_capacity[p]``           plc          capacity ``C`` (17 bits)
+``plc_tns_budget[p]``             plc          allocation budget ``B`` (9 bits)
+``pck_map_rec_valid``, ``_ready`` pck, map     ``map_rec_t``
+``map_ing_hist_valid``            map          ``hist_update_t``
+================================  ===========  ==========================================
+
+The region list holds placement and hint regions from the boundary phase
+and, after the capacity step, a placed quiet window. It is stable from then
+until the next boundary. The packer reads it in its packing phase.
+
+3.5 Host side
+-------------
+
+The register block passes indirect accesses and commands to the
+configuration bank and the statistics, and quiet-window requests to the
+placer. Each is a request with a done pulse and a result code
+(``ccd_pkg::result_e``). Every ``CMD`` write carries the stamp of its port.
+Events for interrupts and statistics are one-cycle pulses with a port, one
+per source and cycle:
+
+=============================================  =======================================
+Events                                         Source
+=============================================  =======================================
+``ing_evt_dropped``, ``ing_evt_stale``         report ingest
+``plc_evt_dropped``, ``plc_evt_late``          placer (hints)
+``plc_evt_quiet_placed``, ``_quiet_deferred``  placer
+``seq_evt_overrun``, ``seq_evt_build``         frame sequencer
+``cfg_evt_commit_done``, ``_commit_rejected``  configuration bank
+=============================================  =======================================
+
+The map writer sends each queued grant record's words and tenant to the
+statistics, and the tenant scheduler sends, at the end of each surplus
+phase, one beat per tenant with its surplus words, unmet words and a starved
+flag.
+
+4. Memories
+===========
+
+Tables over 4,096 bits are ``ccd_ram_sp`` or ``ccd_ram_1r1w`` instances, one
+per port, and map to the ASAP7 macros. The table below gives the plan per
+port.
+
+==========================  =======  ========  =================================
+Table                       Entries  Bits      Owner
+==========================  =======  ========  =================================
+T-CONT configuration        2,048    104       cfg (both generations)
+ONU configuration           512      2         cfg
+ingest state                1,024    about 230 ing
+SLA state                   1,024    about 110 sla
+tag table                   1,024    about 110 tcs
+calendar nodes              1,024    about 90  cal
+calendar list heads, tails  2,080    20        cal
+grant table                 1,024    about 40  pck
+statistics                  34       128       sts (live and snapshot)
+==========================  =======  ========  =================================
+
+Tenant, profile, placement and port tables, tenant scheduler state,
+calendar occupancy maps and hints are registers.
