@@ -1,0 +1,7 @@
+// Checkers of the shared wrappers, bound from ccd_common_bind.sv
+rtl/sva/ccd_reset_sync_sva.sv
+rtl/sva/ccd_ram_sp_sva.sv
+rtl/sva/ccd_ram_1r1w_sva.sv
+rtl/sva/ccd_fifo_sva.sv
+rtl/sva/ccd_axis_slice_sva.sv
+rtl/sva/ccd_common_bind.sv

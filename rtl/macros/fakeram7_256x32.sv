@@ -1,0 +1,30 @@
+// =============================================================================
+// fakeram7_256x32.sv
+// Simulation model of the 256x32 single-port macro
+// =============================================================================
+
+module fakeram7_256x32 (
+    input  logic        clk,
+    input  logic        ce_in,
+    input  logic        we_in,
+    input  logic [ 7:0] addr_in,
+    input  logic [31:0] wd_in,
+    output logic [31:0] rd_out
+);
+
+  logic [31:0] memory[256];
+
+  always_ff @(posedge clk) begin
+    if (ce_in && we_in) begin
+      memory[addr_in] <= wd_in;
+    end
+  end
+
+  // The output is unknown after a write, so that a wrapper relying on it fails
+  always_ff @(posedge clk) begin
+    if (ce_in) begin
+      rd_out <= we_in ? 'x : memory[addr_in];
+    end
+  end
+
+endmodule

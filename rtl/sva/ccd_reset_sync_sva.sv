@@ -1,0 +1,35 @@
+// =============================================================================
+// ccd_reset_sync_sva.sv
+// Checker for the reset synchronizer
+// =============================================================================
+
+module ccd_reset_sync_sva (
+    input logic clk,
+    input logic rst_n,
+    input logic sync_rst_n
+);
+
+  // Edges seen since the input last went low. A pulse shorter than a cycle can
+  // fall between two samples, so the count is cleared by the input itself.
+  logic [1:0] edges_since_release;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      edges_since_release <= 2'd0;
+    end else if (edges_since_release != 2'd2) begin
+      edges_since_release <= edges_since_release + 2'd1;
+    end
+  end
+
+  // Assertion follows the input at once
+  assert_passes_a :
+  assert property (@(posedge clk) !rst_n |-> !sync_rst_n);
+
+  // Release comes on the second edge after the input rises, not before
+  release_after_two_edges_a :
+  assert property (@(posedge clk) (edges_since_release == 2'd2) |-> sync_rst_n);
+
+  release_not_early_a :
+  assert property (@(posedge clk) (edges_since_release != 2'd2) |-> !sync_rst_n);
+
+endmodule
