@@ -1,0 +1,18 @@
+# =============================================================================
+# tools.mk
+# Commands of the synthesis tool used by the Makefile
+# =============================================================================
+
+REQUIRED_TOOLS += gatesyn
+
+# -----------------------------------------------------------------------------
+# Elaboration check
+# -----------------------------------------------------------------------------
+
+# The macro models are read as trusted sources and kept as black boxes, so
+# their bodies are neither built nor judged. Assertions are ignored under the
+# chip rules.
+ELAB_MACROS := $(foreach model,$(MACRO_MODELS),--ours $(model) --blackbox $(basename $(notdir $(model))))
+
+elab_command = gatesyn lint --rules chip --no-latches --portable $(ELAB_MACROS) \
+  --top $(call build_top,$1) $(call build_options,$1) -f $(call build_list,$1)
