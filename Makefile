@@ -1,0 +1,98 @@
+# =============================================================================
+# Makefile
+# Lint, unit tests and elaboration of the block
+# =============================================================================
+
+SHELL := bash
+JOBS  ?= $(shell nproc)
+
+# -----------------------------------------------------------------------------
+# Shipped builds
+# BUILD.name := top file-list [-Gparameter=value ...]
+# -----------------------------------------------------------------------------
+
+BUILD.reset_sync     := ccd_reset_sync  rtl/ccd_common.f
+BUILD.ram_sp         := ccd_ram_sp      rtl/ccd_common.f
+BUILD.ram_sp_rows    := ccd_ram_sp      rtl/ccd_common.f -GDEPTH=600 -GWIDTH=40
+BUILD.ram_sp_grid    := ccd_ram_sp      rtl/ccd_common.f -GDEPTH=300 -GWIDTH=300
+BUILD.ram_1r1w       := ccd_ram_1r1w    rtl/ccd_common.f
+BUILD.ram_1r1w_grid  := ccd_ram_1r1w    rtl/ccd_common.f -GDEPTH=300 -GWIDTH=100
+BUILD.fifo           := ccd_fifo        rtl/ccd_common.f
+BUILD.axis_slice     := ccd_axis_slice  rtl/ccd_common.f
+
+# -----------------------------------------------------------------------------
+# Tests
+# TEST.name := top file-list [-build-option ...] [+plusarg ...]
+# -----------------------------------------------------------------------------
+
+TEST.reset_sync      := ccd_reset_sync_tb  dv/unit/common/ccd_common_tb.f
+TEST.ram_sp_flops    := ccd_ram_sp_tb      dv/unit/common/ccd_common_tb.f -GDEPTH=100 -GWIDTH=20
+TEST.ram_sp_rows     := ccd_ram_sp_tb      dv/unit/common/ccd_common_tb.f -GDEPTH=600 -GWIDTH=40
+TEST.ram_sp_grid     := ccd_ram_sp_tb      dv/unit/common/ccd_common_tb.f -GDEPTH=300 -GWIDTH=300
+TEST.ram_sp_wide     := ccd_ram_sp_tb      dv/unit/common/ccd_common_tb.f -GDEPTH=512 -GWIDTH=512
+TEST.ram_sp_deep     := ccd_ram_sp_tb      dv/unit/common/ccd_common_tb.f -GDEPTH=3000 -GWIDTH=39
+TEST.ram_1r1w_flops  := ccd_ram_1r1w_tb    dv/unit/common/ccd_common_tb.f -GDEPTH=16 -GWIDTH=48
+TEST.ram_1r1w_grid   := ccd_ram_1r1w_tb    dv/unit/common/ccd_common_tb.f -GDEPTH=200 -GWIDTH=70
+TEST.ram_1r1w_column := ccd_ram_1r1w_tb    dv/unit/common/ccd_common_tb.f -GDEPTH=40 -GWIDTH=130
+TEST.ram_1r1w_rows   := ccd_ram_1r1w_tb    dv/unit/common/ccd_common_tb.f -GDEPTH=300 -GWIDTH=40
+TEST.fifo            := ccd_fifo_tb        dv/unit/common/ccd_common_tb.f -GDEPTH=5 -GWIDTH=16
+TEST.fifo_single     := ccd_fifo_tb        dv/unit/common/ccd_common_tb.f -GDEPTH=1 -GWIDTH=8
+TEST.fifo_even       := ccd_fifo_tb        dv/unit/common/ccd_common_tb.f -GDEPTH=8 -GWIDTH=33
+TEST.axis_slice      := ccd_axis_slice_tb  dv/unit/common/ccd_common_tb.f
+
+# -----------------------------------------------------------------------------
+# Known failures, run and reported but not failing CI
+# KNOWN_FAILURE.test-name := reason
+# -----------------------------------------------------------------------------
+
+# -----------------------------------------------------------------------------
+# Rules
+# -----------------------------------------------------------------------------
+
+BUILDS := $(sort $(patsubst BUILD.%,%,$(filter BUILD.%,$(.VARIABLES))))
+TESTS  := $(sort $(patsubst TEST.%,%,$(filter TEST.%,$(.VARIABLES))))
+
+build_top     = $(word 1,$(BUILD.$1))
+build_list    = $(word 2,$(BUILD.$1))
+build_options = $(wordlist 3,$(words $(BUILD.$1)),$(BUILD.$1))
+
+MACRO_MODELS   := $(shell grep -v '^//' rtl/ccd_macros_sim.f)
+REQUIRED_TOOLS += verilator slang verible-verilog-format
+
+include tools/tools.mk
+
+.PHONY: all lint test elab tools format clean FORCE
+all: lint test elab
+
+tools:
+	@for tool in $(REQUIRED_TOOLS); do \
+	  command -v $$tool > /dev/null || { echo "ERROR: $$tool is not on PATH"; exit 1; }; \
+	done
+
+lint: $(addprefix lint.,$(BUILDS))
+lint.%: FORCE
+	@echo "lint $*: $(BUILD.$*)"
+	@verilator --lint-only -Wall --quiet rtl/lint_waivers.vlt -f rtl/ccd_macros_sim.f \
+	  -f $(call build_list,$*) --top-module $(call build_top,$*) $(call build_options,$*)
+	@slang --quiet -f rtl/ccd_macros_sim.f -f $(call build_list,$*) \
+	  --top $(call build_top,$*) $(call build_options,$*)
+
+test:
+	@rm -f $(TESTS:%=build/test/%/result)
+	@$(MAKE) --no-print-directory -j$(JOBS) $(TESTS:%=build/test/%/result)
+	@dv/run_test.sh --summary $(TESTS)
+
+build/test/%/result: FORCE
+	@KNOWN_FAILURE="$(KNOWN_FAILURE.$*)" dv/run_test.sh $* $(TEST.$*)
+
+elab: $(addprefix elab.,$(BUILDS))
+elab.%: FORCE
+	@echo "elab $*: $(BUILD.$*)"
+	@$(call elab_command,$*)
+
+FORMAT_FILES ?= $(shell git ls-files '*.sv')
+format:
+	verible-verilog-format --inplace $(FORMAT_FILES)
+
+clean:
+	rm -rf build
