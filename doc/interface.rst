@@ -425,7 +425,8 @@ passes, the shadow becomes the active generation for build ``k`` started by
 that sync, so a commit made in frame ``k-1`` governs the map of frame
 ``k+1``. The commit is counted as accepted, ``PORT_FLAGS.LAST_ACCEPTED`` is
 set, and interrupt cause ``COMMIT_DONE`` is raised. The statistics snapshot
-of the port is taken at the same sync (section 15).
+of the port is taken at the same sync and holds the counters as they stood
+just before it (section 15).
 
 If it fails, the old generation stays active, the shadow keeps its edits,
 the commit is counted as rejected, ``PORT_FLAGS.LAST_REJECTED`` is set, and
@@ -488,10 +489,11 @@ does not select are ignored.
 ---------------------
 
 Each T-CONT keeps a report ``(occ, r)``, an accumulator ``acc`` and a move
-frame ``m``. In build ``k``, when the occupancy report in use is new:
+mark ``m`` (section 9.4). In build ``k``, when the occupancy report in use
+is new:
 
-* if ``r < m`` it is stale and is ignored, and the report held is
-  unchanged;
+* if the move mark is held and ``r < m``, it is stale and is ignored, and
+  the report held is unchanged;
 * if ``r < k - 4`` it is stale, and the T-CONT holds no valid report;
 * otherwise the report becomes ``(occ, r)`` and
   ``acc = G(r+1) + ... + G(k)``.
@@ -507,7 +509,8 @@ report in use is not new, ``acc`` grows by ``G(k)``. The demand is
 Each non-reporting T-CONT keeps an estimate ``est``, zero after reset. In
 build ``k``, when the received-word count ``(u, r)`` in use is new:
 
-* if ``r < k - 3`` or ``r < m`` it is stale and counted as in 9.2;
+* if ``r < k - 3``, or the move mark is held and ``r < m``, it is stale
+  and counted as in 9.2;
 * else if ``G(r)`` is zero it is ignored;
 * else if ``u >= G(r)`` then ``est = min(u + floor(u / 2) + 16, 65535)``;
 * else ``est = u``.
@@ -519,9 +522,14 @@ The demand of a non-reporting T-CONT is ``est``.
 
 Every T-CONT records the ONU, tenant and weights that it last ran with. Build
 ``k`` compares them with the active entry. A T-CONT whose ONU differs has
-moved: its report becomes invalid, ``acc`` and ``est`` become zero and
-``m = k + 1``. A T-CONT that is disabled gets the same treatment in every
-build in which it is disabled. The comparison is with the recorded values,
+moved: its report becomes invalid, ``acc`` and ``est`` become zero and it
+takes the move mark ``m = k + 1``. A T-CONT that is disabled gets the same
+treatment in every build in which it is disabled. A move mark is dropped in
+the first build ``k`` with ``m < k - 4``, because every report it would
+reject is then rejected by the history rule as well, and no T-CONT holds a
+move mark after reset. The move rules of 9.2 and 9.3 are applied after this
+treatment, so a report of the build's own frame or earlier is stale in the
+build that finds the move. The comparison is with the recorded values,
 so it does not depend on when copy-forward runs.
 
 9.5 Grant age
@@ -744,26 +752,38 @@ Selection. Selecting a T-CONT for tenant ``t`` is done as follows:
    is not empty and its ``cb`` is at or before ``v[t]``, every entry of the
    bucket of ``cb`` moves, in list order, to the ready calendar with key
    ``f[i]``, and the first entry of the wait calendar is found again.
-2. If the ready calendar is empty and the wait calendar is not,
-   ``v[t] = max(v[t], cb)`` with the ``cb`` of the wait calendar, and step 1
-   is repeated.
+2. Only when the tenant has no current T-CONT: if the ready calendar is
+   empty and the wait calendar is not, ``v[t] = max(v[t], cb)`` with the
+   ``cb`` of the wait calendar, and step 1 is repeated.
 3. The first entry of the ready calendar is removed and selected. If the
    ready calendar is empty, no T-CONT is selected.
 
-Rounds. A T-CONT is taken for tenant ``t`` as its next T-CONT if it has
-one, which clears the next T-CONT, and by selection otherwise. When tenant
-``t`` has no current T-CONT and wins a dispatch, or when its round ends, a
-T-CONT is taken and becomes current, and then a new next T-CONT is selected.
-If the budget ``B`` is zero and the T-CONT taken has no allocation in this
-frame, it is set aside instead and another is taken. A tenant left without
-a current T-CONT sits out for the rest of the phase. When a T-CONT becomes
-current its round is ``R = L[i]`` at weight ``wr = wc[i]`` with
-``served = 0``.
+Taking a T-CONT. When tenant ``t`` has no current T-CONT, a T-CONT is taken
+as follows. The tenant's next T-CONT is taken if it has one, which clears
+the next T-CONT, and otherwise one is selected. If none is found, the tenant
+sits out for the rest of the phase. If the T-CONT has no allocation in this
+frame and the budget ``B`` is zero, it is set aside for the rest of the
+phase and another is taken. If it has no allocation and ``B`` is above zero,
+``B`` falls by one, which reserves its allocation. The T-CONT becomes
+current.
+
+Rounds. When a T-CONT becomes current, or continues as current, its round
+is ``R = L[i]`` at weight ``wr = wc[i]`` with ``served = 0``. Then, if the
+tenant has no next T-CONT, one is selected as its next T-CONT.
 
 End of a round. ``f[i] = s[i] + INC(served, wr)``. If ``na[i] + be[i]`` is
-at least 16, ``s[i] = max(f[i], v[t])``, ``f[i] = s[i] + INC(L[i], wc[i])``
-and the T-CONT is inserted, and ``W[t]`` changes by ``wc[i] - wr``.
-Otherwise the T-CONT leaves the scheduler and ``W[t]`` falls by ``wr``.
+below 16, the T-CONT leaves the scheduler, ``W[t]`` falls by ``wr`` and the
+tenant has no current T-CONT. Otherwise ``s[i] = max(f[i], v[t])``,
+``f[i] = s[i] + INC(L[i], wc[i])`` and ``W[t]`` changes by
+``wc[i] - wr``. Then, if ``s[i] <= v[t]`` and either the tenant has no next
+T-CONT or ``f[i]`` is before the next T-CONT's ``f``, the T-CONT continues as
+current with a new round. Otherwise it is inserted and the tenant has no
+current T-CONT.
+
+When the tenant has no current T-CONT after a round ends, one is taken at
+once. The next T-CONT is thus chosen one round ahead, which keeps the
+calendar selection off the dispatch loop, and a T-CONT that became eligible
+during a round is served at most one round late.
 
 13.4 Pass updates
 -----------------
@@ -806,8 +826,8 @@ capacity ``C`` is below ``16 + HMAX`` or there is no candidate.
    ``q0 = min(grain, R, K[t], C - H)``. If ``R - q0`` is from 1 to 15, the
    dispatch takes ``q = R`` when ``K[t] >= R`` and ``C - H >= R``, and
    otherwise takes ``q = q0`` and ends the round. Otherwise ``q = q0``.
-5. If ``i`` has no allocation in the frame, it gets one and ``B`` falls by
-   one. If its ONU held no allocation, ``C`` falls by ``H``. The allocation
+5. If ``i`` has no allocation in the frame, it gets the one reserved for
+   it. If its ONU held no allocation, ``C`` falls by ``H``. The allocation
    grows by ``q``, and ``C``, ``K[t]`` and ``R`` fall by ``q``.
    ``MIN[t] = max(0, MIN[t] - q)``. ``served`` grows by ``q``.
    ``na[i]`` falls by ``min(q, na[i])`` and ``be[i]`` by the rest.
@@ -818,8 +838,9 @@ capacity ``C`` is below ``16 + HMAX`` or there is no candidate.
 7. If ``R`` is zero or step 4 ended the round, the round ends.
 
 At the end of the phase every tenant's current T-CONT ends its round, and
-its next T-CONT and every T-CONT set aside are inserted again, in that order,
-with their tags unchanged. A T-CONT can hold at most one allocation in a
+is inserted when 16 words or more remain. Then its next T-CONT and every
+T-CONT set aside are inserted again, in that order, with their tags
+unchanged. A reserved allocation that received no words gives no record. A T-CONT can hold at most one allocation in a
 frame, and its guaranteed and surplus words merge into it.
 
 14. Packing
@@ -975,6 +996,9 @@ Code    Name            Meaning
 ======  ==============  =====================================================
 
 A refused access changes nothing and raises interrupt cause ``REFUSED``.
+When several codes apply, the first in the order ``BUSY``, ``BAD_TABLE``,
+``BAD_INDEX``, ``BAD_VALUE`` is given. A ``CMD`` write with an unknown
+operation gets ``BAD_VALUE`` before any other code.
 ``CMD_RESULT`` uses the same codes.
 
 18. Errors
