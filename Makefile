@@ -39,6 +39,8 @@ TEST.fifo            := ccd_fifo_tb        dv/unit/common/ccd_common_tb.f -GDEPT
 TEST.fifo_single     := ccd_fifo_tb        dv/unit/common/ccd_common_tb.f -GDEPTH=1 -GWIDTH=8
 TEST.fifo_even       := ccd_fifo_tb        dv/unit/common/ccd_common_tb.f -GDEPTH=8 -GWIDTH=33
 TEST.axis_slice      := ccd_axis_slice_tb  dv/unit/common/ccd_common_tb.f
+TEST.model           := ccd_model_tb       dv/unit/model/ccd_model_tb.f +frames=600
+TEST.model_budget    := ccd_model_tb       dv/unit/model/ccd_model_tb.f +budget
 
 # -----------------------------------------------------------------------------
 # Known failures, run and reported but not failing CI
@@ -96,3 +98,10 @@ format:
 
 clean:
 	rm -rf build
+
+SYNTH_BUILD ?= top
+
+.PHONY: synth
+synth:
+	@test -n "$(BUILD.$(SYNTH_BUILD))" || { echo "ERROR: no build named $(SYNTH_BUILD)"; exit 1; }
+	@$(call synth_command,$(SYNTH_BUILD))

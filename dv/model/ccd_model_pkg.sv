@@ -1,0 +1,459 @@
+// =============================================================================
+// ccd_model_pkg.sv
+// Transaction-level reference model of the DBA engine
+// =============================================================================
+
+package ccd_model_pkg;
+
+  import ccd_pkg::*;
+
+  typedef struct {grant_rec_t rec;} model_rec_t;
+
+  typedef ccd_gps_pkg::ccd_gps ccd_gps;
+
+  // ===========================================================================
+  // Constants and records
+  // ===========================================================================
+
+  // Signed copies, so that comparisons with negative word counts stay signed
+  localparam int MinGrant = MIN_GRANT;
+  localparam int FrameWords = FRAME_WORDS;
+  localparam int MaxRecords = MAX_RECORDS;
+  localparam int SplitSlack = SPLIT_SLACK;
+  localparam int HintAhead = HINT_AHEAD;
+
+  localparam int HintTimely = 0;
+  localparam int HintLate = 1;
+  localparam int HintDropped = 2;
+
+  localparam int CalReady = 0;
+  localparam int CalWait = 1;
+  localparam int Calendars = 2 * TENANTS;
+  localparam int CalLists = BUCKETS + 1;
+  localparam int OverflowList = BUCKETS;
+  localparam int Horizon = BUCKETS << BUCKET_SHIFT;
+
+  localparam int HistSlots = 8;
+  localparam int StatRows = TENANTS + 1;
+  localparam int Saturate24 = (1 << 24) - 1;
+
+  typedef enum int {
+    PLACE_NONE,
+    PLACE_READY,
+    PLACE_WAIT,
+    PLACE_CURRENT,
+    PLACE_NEXT,
+    PLACE_ASIDE
+  } place_e;
+
+  typedef struct {
+    int          value;
+    logic [15:0] frame;
+    logic [15:0] stamp;
+    longint      seq;
+  } report_entry_t;
+
+  typedef struct {
+    // ingest
+    int          occ;
+    logic [15:0] report_frame;
+    bit          report_valid;
+    int          acc;
+    logic [15:0] move_frame;
+    int          est;
+    int          age;
+    longint      occ_seq;
+    longint      count_seq;
+    // recorded values
+    int          rec_onu;
+    int          rec_tenant;
+    int          rec_weight_na;
+    int          rec_weight_be;
+    // buckets
+    int          ba;
+    int          bn;
+    int          bb;
+    int          gp;
+    int          np;
+    // scheduler
+    tag_t        s;
+    tag_t        f;
+    int          na;
+    int          be;
+    place_e      place;
+    int          weight_in;
+    int          cal;
+    int          cal_list;
+    tag_t        cal_key;
+    // last build
+    int          demand;
+    int          guaranteed;
+    int          surplus;
+  } tcont_state_t;
+
+  typedef struct {
+    int          region_start;
+    int          region_end;
+    int          payload_start;
+    int          words;
+    int          tcont;
+    int          alloc_id;
+    int          profile;
+    grant_kind_e kind;
+  } region_entry_t;
+
+  // ===========================================================================
+  // Tag increment
+  // ===========================================================================
+
+  function automatic tag_t tag_inc(int q, int weight);
+    int bits;
+    int shift;
+    longint unsigned product;
+    if (weight <= 0 || q <= 0) return '0;
+    bits = $clog2(weight + 1);
+    shift = (bits > 10) ? bits - 10 : 0;
+    product = longint'(q) * longint'(recip_value(weight >> shift));
+    return tag_t'(product >> (8 + shift));
+  endfunction
+
+  function automatic int min2(int a, int b);
+    return (a < b) ? a : b;
+  endfunction
+
+  function automatic int max2(int a, int b);
+    return (a > b) ? a : b;
+  endfunction
+
+  function automatic logic frame_le(logic [15:0] a, logic [15:0] b);
+    return !frame_before(b, a);
+  endfunction
+
+  // ===========================================================================
+  // Build state of one port
+  // ===========================================================================
+
+  // Everything a build changes.  A copy is kept at each sync so that the build
+  // can be run again when the grant history of the frame it read is corrected
+  // after an overrun.
+  class ccd_model_state;
+
+    tcont_state_t tc[TCONTS];
+
+    // tenant level
+    tag_t vtime;
+    tag_t start_tag[TENANTS];
+    int tokens[TENANTS];
+    int min_left[TENANTS];
+    bit sit_out[TENANTS];
+    bit tokens_low[TENANTS];
+
+    // T-CONT level
+    tag_t tenant_vtime[TENANTS];
+    int weight_sum[TENANTS];
+    int current[TENANTS];
+    int round_left[TENANTS];
+    int round_weight[TENANTS];
+    int served[TENANTS];
+    int next[TENANTS];
+    int aside[TENANTS][$];
+
+    // calendars, index 2 * tenant + kind
+    tag_t cal_base[Calendars];
+    int cal_count[Calendars];
+    int cal_q[Calendars * CalLists][$];
+
+    int visit_start;
+
+    // build counters
+    int frames;
+    int stale;
+    int quiet_placed;
+    int quiet_deferred;
+    int granted[TENANTS];
+    int surplus_total[TENANTS];
+    int unmet[TENANTS];
+    int starved[TENANTS];
+
+    // last build
+    int last_surplus[TENANTS];
+    int last_capacity;
+    int last_budget;
+    int last_hmax;
+    int errors;
+
+    function new();
+      foreach (tc[i]) begin
+        tc[i] = '{
+            default: 0,
+            report_frame: '0,
+            move_frame: '0,
+            s: '0,
+            f: '0,
+            cal_key: '0,
+            place: PLACE_NONE,
+            cal: -1,
+            cal_list: -1
+        };
+      end
+      vtime = '0;
+      foreach (start_tag[t]) begin
+        start_tag[t]     = '0;
+        tokens[t]        = 0;
+        min_left[t]      = 0;
+        sit_out[t]       = 1'b0;
+        tokens_low[t]    = 1'b1;
+        tenant_vtime[t]  = '0;
+        weight_sum[t]    = 0;
+        current[t]       = -1;
+        round_left[t]    = 0;
+        round_weight[t]  = 0;
+        served[t]        = 0;
+        next[t]          = -1;
+        granted[t]       = 0;
+        surplus_total[t] = 0;
+        unmet[t]         = 0;
+        starved[t]       = 0;
+        last_surplus[t]  = 0;
+      end
+      foreach (cal_base[c]) begin
+        cal_base[c]  = '0;
+        cal_count[c] = 0;
+      end
+      visit_start    = 0;
+      frames         = 0;
+      stale          = 0;
+      quiet_placed   = 0;
+      quiet_deferred = 0;
+      last_capacity  = 0;
+      last_budget    = 0;
+      last_hmax      = 0;
+      errors         = 0;
+    endfunction
+
+  endclass
+
+  `include "ccd_model_port.svh"
+
+  // ===========================================================================
+  // Model of the block
+  // ===========================================================================
+
+  // Calls must come in bus and stream order.  A transfer in the cycle of a
+  // sync of its port carries the old count and is passed before sync().
+  class ccd_model;
+
+    ccd_model_port port_model[PORTS];
+    local bit init_is_done;
+    local int irq_global;
+    local int qw_frame_value;
+    local int qw_length_value;
+    local int qw_alloc_value;
+
+    function new();
+      foreach (port_model[p]) port_model[p] = new(p);
+      reset();
+    endfunction
+
+    function void reset();
+      foreach (port_model[p]) port_model[p].reset();
+      init_is_done    = 1'b0;
+      irq_global      = 0;
+      qw_frame_value  = 0;
+      qw_length_value = 0;
+      qw_alloc_value  = 0;
+    endfunction
+
+    local function bit port_ok(int port);
+      return port >= 0 && port < PORTS;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Host
+    // -------------------------------------------------------------------------
+
+    function result_e ind_write(int port, int tbl, int index, logic [31:0] data[4]);
+      result_e res;
+      if (!init_is_done) res = RESULT_BUSY;
+      else if (!port_ok(port)) res = RESULT_BAD_INDEX;
+      else res = port_model[port].write_entry(tbl, index, data);
+      if (res != RESULT_OK) irq_global |= 1 << IRQ_REFUSED;
+      return res;
+    endfunction
+
+    function void ind_read(int port, int tbl, int index, bit active, output logic [31:0] data[4],
+                           output result_e res);
+      foreach (data[w]) data[w] = '0;
+      if (!init_is_done) res = RESULT_BUSY;
+      else if (!port_ok(port)) res = RESULT_BAD_INDEX;
+      else port_model[port].read_entry(tbl, index, active, data, res);
+      if (res != RESULT_OK) irq_global |= 1 << IRQ_REFUSED;
+    endfunction
+
+    function result_e command(int port, cmd_op_e op, int stamp);
+      result_e res;
+      if (op != CMD_COMMIT && op != CMD_DISCARD && op != CMD_QUIET) res = RESULT_BAD_VALUE;
+      else if (!init_is_done) res = RESULT_BUSY;
+      else if (!port_ok(port)) res = RESULT_BAD_INDEX;
+      else if (op == CMD_QUIET)
+        res = port_model[port].quiet_request(
+            qw_frame_value, qw_length_value, qw_alloc_value, stamp
+        );
+      else res = port_model[port].host_command(op, stamp);
+      if (res != RESULT_OK) irq_global |= 1 << IRQ_REFUSED;
+      return res;
+    endfunction
+
+    function void qw_set(int frame, int length, int alloc_id);
+      qw_frame_value  = frame & 16'hFFFF;
+      qw_length_value = length & 16'hFFFF;
+      qw_alloc_value  = alloc_id & 14'h3FFF;
+    endfunction
+
+    function void copy_done(int port);
+      if (port_ok(port)) port_model[port].copy_busy = 1'b0;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Input streams
+    // -------------------------------------------------------------------------
+
+    function void report(int port, logic [63:0] tdata, int stamp);
+      if (port_ok(port)) port_model[port].report(tdata, stamp);
+    endfunction
+
+    function int hint(int port, logic [63:0] tdata, int stamp);
+      if (!port_ok(port)) return HintDropped;
+      return port_model[port].hint(tdata, stamp);
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Frames
+    // -------------------------------------------------------------------------
+
+    function void sync(int port);
+      if (port_ok(port)) port_model[port].sync(init_is_done);
+    endfunction
+
+    function void init_done();
+      init_is_done = 1'b1;
+      irq_global |= 1 << IRQ_INIT_DONE;
+    endfunction
+
+    function void predicted_map(int port, output grant_rec_t recs[$], output int frame);
+      recs.delete();
+      frame = -1;
+      if (port_ok(port)) port_model[port].predicted_map(recs, frame);
+    endfunction
+
+    // A map closed by an abort record must be passed here before the next
+    // sync of its port and before predicted_map() of the following frame, so
+    // that the build which read its history is run again.
+    function void sent_map(int port, int frame, grant_rec_t recs[$]);
+      if (port_ok(port)) port_model[port].sent_map(frame, recs);
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Status
+    // -------------------------------------------------------------------------
+
+    function int irq_status();
+      int value;
+      value = irq_global;
+      foreach (port_model[p]) value |= port_model[p].irq;
+      return value;
+    endfunction
+
+    function void irq_clear(int mask);
+      irq_global &= ~mask;
+      foreach (port_model[p]) port_model[p].irq &= ~mask;
+    endfunction
+
+    function int status();
+      int value;
+      value = int'(init_is_done);
+      foreach (port_model[p]) begin
+        value |= int'(port_model[p].commit_pending) << (8 + p);
+        value |= int'(port_model[p].copy_busy) << (16 + p);
+        value |= int'(port_model[p].qw_pending) << (24 + p);
+      end
+      return value;
+    endfunction
+
+    function int port_flags(int port);
+      if (!port_ok(port)) return 0;
+      return port_model[port].flags;
+    endfunction
+
+    function int frame_count(int port);
+      if (!port_ok(port)) return 0;
+      return int'(port_model[port].frame_count);
+    endfunction
+
+    function void stats(int port, bit snapshot, int index, output logic [31:0] data[4]);
+      foreach (data[w]) data[w] = '0;
+      if (port_ok(port) && index >= 0 && index < StatRows)
+        port_model[port].stats_row(snapshot, index, data);
+    endfunction
+
+    function int build_count(int port);
+      if (!port_ok(port)) return 0;
+      return port_model[port].builds;
+    endfunction
+
+    function int errors();
+      int count;
+      count = 0;
+      foreach (port_model[p]) count += port_model[p].st.errors + port_model[p].host_errors;
+      return count;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Introspection
+    // -------------------------------------------------------------------------
+
+    function int tenant_of(int port, int tcont);
+      if (!port_ok(port) || tcont < 0 || tcont >= TCONTS) return -1;
+      return int'(port_model[port].active_tcont(tcont).tenant);
+    endfunction
+
+    function int demand_bound(int port, int tcont);
+      if (!port_ok(port) || tcont < 0 || tcont >= TCONTS) return 0;
+      return port_model[port].st.tc[tcont].demand + int'(port_model[port].active_tcont(
+          tcont
+      ).fixed);
+    endfunction
+
+    function int guaranteed_words(int port, int tcont);
+      if (!port_ok(port) || tcont < 0 || tcont >= TCONTS) return 0;
+      return port_model[port].st.tc[tcont].guaranteed;
+    endfunction
+
+    function int surplus_words(int port, int tenant);
+      if (!port_ok(port) || tenant < 0 || tenant >= TENANTS) return 0;
+      return port_model[port].st.last_surplus[tenant];
+    endfunction
+
+    function int hmax(int port);
+      if (!port_ok(port)) return 0;
+      return port_model[port].hmax_of(port_model[port].active);
+    endfunction
+
+    function int capacity(int port);
+      if (!port_ok(port)) return 0;
+      return port_model[port].st.last_capacity;
+    endfunction
+
+    function int budget(int port);
+      if (!port_ok(port)) return 0;
+      return port_model[port].st.last_budget;
+    endfunction
+
+    function int tcont_surplus(int port, int tcont);
+      if (!port_ok(port) || tcont < 0 || tcont >= TCONTS) return 0;
+      return port_model[port].st.tc[tcont].surplus;
+    endfunction
+
+  endclass
+
+endpackage

@@ -1,0 +1,470 @@
+// =============================================================================
+// ccd_model_sched.svh
+// Calendars, selection and rounds of the T-CONT scheduler
+// =============================================================================
+
+  // ===========================================================================
+  // Build scratch shared with the dispatch loop
+  // ===========================================================================
+
+  int alloc_words[TCONTS];
+  bit onu_has[ONUS];
+  int onu_allocs[ONUS][$];
+  int cur_capacity;
+  int cur_budget;
+
+  // ===========================================================================
+  // T-CONT round length and weight
+  // ===========================================================================
+
+  local function int round_length(int i);
+    int sum;
+    int limit;
+    sum   = st.tc[i].na + st.tc[i].be;
+    limit = int'(gen_port[active].max_alloc);
+    if (sum > limit && sum - limit < MinGrant) return sum;
+    return min2(limit, sum);
+  endfunction
+
+  local function int round_weight_of(int i);
+    if (st.tc[i].na > 0) return int'(gen_tcont[active][i].weight_na) + 1;
+    return int'(gen_tcont[active][i].weight_be) + 1;
+  endfunction
+
+  // ===========================================================================
+  // Calendar
+  // ===========================================================================
+
+  local function int bucket_index(tag_t key);
+    return int'(key[BUCKET_SHIFT+:BUCKET_IDX_W]);
+  endfunction
+
+  local function int list_for_key(int c, tag_t key);
+    tag_t diff;
+    if (!tag_le(st.cal_base[c], key)) return bucket_index(st.cal_base[c]);
+    diff = key - st.cal_base[c];
+    if (diff >= tag_t'(Horizon)) return OverflowList;
+    return bucket_index(key);
+  endfunction
+
+  local function void cal_push(int c, int i, int list);
+    st.cal_q[c*CalLists+list].push_back(i);
+    st.tc[i].cal      = c;
+    st.tc[i].cal_list = list;
+  endfunction
+
+  local function void cal_insert(int c, int i, tag_t key);
+    if (st.cal_count[c] == 0) st.cal_base[c] = key & ~tag_t'((1 << BUCKET_SHIFT) - 1);
+    cal_push(c, i, list_for_key(c, key));
+    st.cal_count[c]++;
+    st.tc[i].cal_key = key;
+    st.tc[i].place   = ((c % 2) == CalReady) ? PLACE_READY : PLACE_WAIT;
+  endfunction
+
+  local function void cal_remove(int i);
+    int c;
+    int q;
+    c = st.tc[i].cal;
+    if (c < 0) return;
+    q = c * CalLists + st.tc[i].cal_list;
+    for (int n = 0; n < st.cal_q[q].size(); n++) begin
+      if (st.cal_q[q][n] == i) begin
+        st.cal_q[q].delete(n);
+        break;
+      end
+    end
+    st.cal_count[c]--;
+    st.tc[i].cal      = -1;
+    st.tc[i].cal_list = -1;
+    st.tc[i].place    = PLACE_NONE;
+  endfunction
+
+  // Moves the base to the first occupied bucket, or to the first overflow key
+  // when every bucket is empty, and then pulls in overflow entries that the
+  // new horizon covers.
+  local function void cal_find_first(int c);
+    int b;
+    int step;
+    int keep[$];
+    int moving[$];
+
+    if (st.cal_count[c] == 0) return;
+    b = bucket_index(st.cal_base[c]);
+    if (st.cal_q[c*CalLists+b].size() > 0) return;
+
+    step = 0;
+    for (int d = 1; d < BUCKETS; d++) begin
+      if (st.cal_q[c*CalLists+(b+d)%BUCKETS].size() > 0) begin
+        step = d;
+        break;
+      end
+    end
+    if (step > 0) begin
+      st.cal_base[c] = st.cal_base[c] + (tag_t'(step) << BUCKET_SHIFT);
+    end else begin
+      st.cal_base[c] = st.tc[st.cal_q[c*CalLists+OverflowList][0]].cal_key &
+                       ~tag_t'((1 << BUCKET_SHIFT) - 1);
+    end
+
+    // overflow walk
+    moving = st.cal_q[c*CalLists+OverflowList];
+    foreach (moving[n]) begin
+      tag_t diff;
+      diff = st.tc[moving[n]].cal_key - st.cal_base[c];
+      if ($signed(diff) < Horizon) cal_push(c, moving[n], list_for_key(c, st.tc[moving[n]].cal_key));
+      else keep.push_back(moving[n]);
+    end
+    st.cal_q[c*CalLists+OverflowList] = keep;
+  endfunction
+
+  local function int cal_head(int c);
+    cal_find_first(c);
+    if (st.cal_count[c] == 0) return -1;
+    return st.cal_q[c*CalLists+bucket_index(st.cal_base[c])][0];
+  endfunction
+
+  // ===========================================================================
+  // Insertion by tags
+  // ===========================================================================
+
+  local function void insert_tcont(int t, int i);
+    if (tag_le(st.tc[i].s, st.tenant_vtime[t])) cal_insert(2 * t + CalReady, i, st.tc[i].f);
+    else cal_insert(2 * t + CalWait, i, st.tc[i].s);
+  endfunction
+
+  local function bit backlogged(int t);
+    return st.current[t] >= 0 || st.next[t] >= 0 ||
+           st.cal_count[2*t+CalReady] > 0 || st.cal_count[2*t+CalWait] > 0;
+  endfunction
+
+  // ===========================================================================
+  // Selection
+  // ===========================================================================
+
+  local function int select_tcont(int t);
+    int ready;
+    int wait_cal;
+    int head;
+    ready    = 2 * t + CalReady;
+    wait_cal = 2 * t + CalWait;
+
+    forever begin
+      cal_find_first(wait_cal);
+      while (st.cal_count[wait_cal] > 0 && tag_le(st.cal_base[wait_cal], st.tenant_vtime[t])) begin
+        int moving[$];
+        moving = st.cal_q[wait_cal*CalLists+bucket_index(st.cal_base[wait_cal])];
+        foreach (moving[n]) begin
+          cal_remove(moving[n]);
+          cal_insert(ready, moving[n], st.tc[moving[n]].f);
+        end
+        cal_find_first(wait_cal);
+      end
+      if (st.cal_count[ready] == 0 && st.cal_count[wait_cal] > 0) begin
+        st.tenant_vtime[t] = tag_max(st.tenant_vtime[t], st.cal_base[wait_cal]);
+        continue;
+      end
+      break;
+    end
+
+    head = cal_head(ready);
+    if (head >= 0) cal_remove(head);
+    return head;
+  endfunction
+
+  // ===========================================================================
+  // Rounds
+  // ===========================================================================
+
+  local function bit make_current(int t);
+    int x;
+    int y;
+    forever begin
+      if (st.next[t] >= 0) begin
+        x = st.next[t];
+        st.next[t] = -1;
+      end else begin
+        x = select_tcont(t);
+      end
+      if (x < 0) return 1'b0;
+      // Set-aside T-CONTs count in no calendar, so W[t] drops until they
+      // return at the end of the phase.
+      if (cur_budget <= 0 && alloc_words[x] == 0) begin
+        st.aside[t].push_back(x);
+        st.tc[x].place = PLACE_ASIDE;
+        st.weight_sum[t] -= st.tc[x].weight_in;
+        st.tc[x].weight_in = 0;
+        continue;
+      end
+      break;
+    end
+
+    st.current[t]      = x;
+    st.tc[x].place     = PLACE_CURRENT;
+    st.round_left[t]   = round_length(x);
+    st.round_weight[t] = round_weight_of(x);
+    st.served[t]       = 0;
+
+    y = select_tcont(t);
+    if (y >= 0) begin
+      st.next[t] = y;
+      st.tc[y].place = PLACE_NEXT;
+    end
+    return 1'b1;
+  endfunction
+
+  local function void end_round(int t);
+    int i;
+    int wr;
+    int wc;
+    i  = st.current[t];
+    wr = st.round_weight[t];
+    st.tc[i].f = st.tc[i].s + tag_inc(st.served[t], wr);
+    if (st.tc[i].na + st.tc[i].be >= MinGrant) begin
+      wc = round_weight_of(i);
+      st.tc[i].s = tag_max(st.tc[i].f, st.tenant_vtime[t]);
+      st.tc[i].f = st.tc[i].s + tag_inc(round_length(i), wc);
+      insert_tcont(t, i);
+      st.weight_sum[t] += wc - wr;
+      st.tc[i].weight_in = wc;
+    end else begin
+      st.weight_sum[t] -= wr;
+      st.tc[i].weight_in = 0;
+      st.tc[i].place = PLACE_NONE;
+    end
+    st.current[t] = -1;
+  endfunction
+
+  // ===========================================================================
+  // Pass updates
+  // ===========================================================================
+
+  local function void sched_leave(int i);
+    int c;
+    c = st.tc[i].cal;
+    if (c >= 0) begin
+      st.weight_sum[c/2] -= st.tc[i].weight_in;
+      cal_remove(i);
+    end
+    st.tc[i].weight_in = 0;
+    st.tc[i].na = 0;
+    st.tc[i].be = 0;
+  endfunction
+
+  local function void sched_pass(int i, int na, int be);
+    tcont_cfg_t c;
+    int         t;
+    int         wc;
+    bit         in_cal;
+
+    c = gen_tcont[active][i];
+    t = int'(c.tenant);
+    st.tc[i].na = na;
+    st.tc[i].be = be;
+    wc = round_weight_of(i);
+    in_cal = st.tc[i].cal >= 0;
+
+    if (t != st.tc[i].rec_tenant) begin
+      if (in_cal) begin
+        st.weight_sum[st.tc[i].cal/2] -= st.tc[i].weight_in;
+        cal_remove(i);
+        st.tc[i].weight_in = 0;
+      end
+      st.tc[i].s = st.tenant_vtime[t];
+      st.tc[i].f = st.tenant_vtime[t];
+      if (na + be > 0) begin
+        st.tc[i].f = st.tc[i].s + tag_inc(round_length(i), wc);
+        insert_tcont(t, i);
+        st.weight_sum[t] += wc;
+        st.tc[i].weight_in = wc;
+      end
+    end else if (in_cal) begin
+      if (na + be == 0) begin
+        st.weight_sum[t] -= st.tc[i].weight_in;
+        cal_remove(i);
+        st.tc[i].weight_in = 0;
+      end else if (int'(c.weight_na) != st.tc[i].rec_weight_na ||
+                   int'(c.weight_be) != st.tc[i].rec_weight_be) begin
+        st.weight_sum[t] -= st.tc[i].weight_in;
+        cal_remove(i);
+        st.tc[i].f = st.tc[i].s + tag_inc(round_length(i), wc);
+        insert_tcont(t, i);
+        st.weight_sum[t] += wc;
+        st.tc[i].weight_in = wc;
+      end else begin
+        // stays with its tags, W follows the weight of its new surplus
+        st.weight_sum[t] += wc - st.tc[i].weight_in;
+        st.tc[i].weight_in = wc;
+      end
+    end else if (na + be > 0) begin
+      st.tc[i].s = tag_max(st.tc[i].f, st.tenant_vtime[t]);
+      st.tc[i].f = st.tc[i].s + tag_inc(round_length(i), wc);
+      insert_tcont(t, i);
+      st.weight_sum[t] += wc;
+      st.tc[i].weight_in = wc;
+    end
+
+    if (st.tc[i].cal < 0) st.tc[i].f = tag_max(st.tc[i].f, st.tenant_vtime[t]);
+    st.tc[i].rec_tenant    = t;
+    st.tc[i].rec_weight_na = int'(c.weight_na);
+    st.tc[i].rec_weight_be = int'(c.weight_be);
+  endfunction
+
+  // ===========================================================================
+  // Surplus phase
+  // ===========================================================================
+
+  local function void surplus_phase(int hmax);
+    tenant_cfg_t tn[TENANTS];
+    int          weight[TENANTS];
+    int          grain;
+    int          max_alloc;
+
+    tn        = gen_tenant[active];
+    grain     = int'(gen_port[active].grain);
+    max_alloc = int'(gen_port[active].max_alloc);
+    foreach (weight[t]) weight[t] = int'(tn[t].weight) + 1;
+
+    forever begin
+      bit   candidate[TENANTS];
+      bit   any;
+      bit   any_min;
+      int   weight_candidates;
+      tag_t min_start;
+      int   winner;
+      tag_t best_finish;
+
+      if (cur_capacity < MinGrant + hmax) break;
+
+      // candidates
+      any = 1'b0;
+      any_min = 1'b0;
+      weight_candidates = 0;
+      min_start = '0;
+      foreach (candidate[t]) begin
+        candidate[t] = tn[t].enable && backlogged(t) && st.tokens[t] >= MinGrant && !st.sit_out[t];
+        if (!candidate[t]) continue;
+        if (!any) min_start = st.start_tag[t];
+        else min_start = tag_min(min_start, st.start_tag[t]);
+        any = 1'b1;
+        weight_candidates += weight[t];
+        if (st.min_left[t] > 0) any_min = 1'b1;
+      end
+      if (!any) break;
+
+      // virtual time
+      st.vtime = tag_max(st.vtime, min_start);
+
+      // winner
+      winner = -1;
+      best_finish = '0;
+      foreach (candidate[t]) begin
+        tag_t finish;
+        if (!candidate[t]) continue;
+        if (any_min ? (st.min_left[t] == 0) : !tag_le(st.start_tag[t], st.vtime)) continue;
+        finish = st.start_tag[t] + tag_inc(grain, weight[t]);
+        if (winner < 0 || (tag_le(finish, best_finish) && finish != best_finish)) begin
+          winner = t;
+          best_finish = finish;
+        end
+      end
+      if (winner < 0) begin
+        $display("ERROR: model port %0d: dispatch found no winner", index);
+        st.errors++;
+        break;
+      end
+
+      if (st.current[winner] < 0 && !make_current(winner)) begin
+        st.sit_out[winner] = 1'b1;
+        continue;
+      end
+      dispatch(winner, any_min, weight_candidates, weight[winner], grain, max_alloc);
+    end
+
+    // end of phase
+    foreach (st.current[t]) begin
+      if (st.current[t] >= 0) end_round(t);
+      if (st.next[t] >= 0) begin
+        int x;
+        x = st.next[t];
+        st.next[t] = -1;
+        insert_tcont(t, x);
+      end
+      foreach (st.aside[t][n]) begin
+        int x;
+        int wc;
+        x  = st.aside[t][n];
+        wc = round_weight_of(x);
+        insert_tcont(t, x);
+        st.weight_sum[t] += wc;
+        st.tc[x].weight_in = wc;
+      end
+      st.aside[t].delete();
+      st.tokens_low[t] = st.tokens[t] < MinGrant;
+    end
+  endfunction
+
+  local function void dispatch(int t, bit from_min, int weight_candidates, int weight, int grain,
+                               int max_alloc);
+    int i;
+    int onu;
+    int h;
+    int q0;
+    int q;
+    int n;
+    bit round_cut;
+
+    i   = st.current[t];
+    onu = int'(gen_tcont[active][i].onu);
+    h   = onu_has[onu] ? 0 : overhead_of_onu(active, onu);
+    q0  = min2(min2(grain, st.round_left[t]), min2(st.tokens[t], cur_capacity - h));
+
+    // no remainder of 1 to 15 words
+    round_cut = 1'b0;
+    q = q0;
+    if (st.round_left[t] - q0 >= 1 && st.round_left[t] - q0 < MinGrant) begin
+      if (st.tokens[t] >= st.round_left[t] && cur_capacity - h >= st.round_left[t])
+        q = st.round_left[t];
+      else round_cut = 1'b1;
+    end
+
+    // A dispatch of no words would never end the phase
+    if (q <= 0) begin
+      $display("ERROR: model port %0d: dispatch of %0d words to T-CONT %0d", index, q, i);
+      st.errors++;
+      st.sit_out[t] = 1'b1;
+      return;
+    end
+
+    // allocation
+    if (alloc_words[i] == 0) begin
+      onu_allocs[onu].push_back(i);
+      cur_budget--;
+      if (!onu_has[onu]) begin
+        cur_capacity -= h;
+        onu_has[onu] = 1'b1;
+      end
+    end
+    alloc_words[i]   += q;
+    cur_capacity     -= q;
+    st.tokens[t]     -= q;
+    st.round_left[t] -= q;
+    st.min_left[t]    = max2(0, st.min_left[t] - q);
+    st.served[t]     += q;
+    n = min2(q, st.tc[i].na);
+    st.tc[i].na -= n;
+    st.tc[i].be -= q - n;
+    st.tc[i].surplus   += q;
+    st.last_surplus[t] += q;
+
+    // tags
+    st.start_tag[t] = st.start_tag[t] + tag_inc(q, weight);
+    if (from_min) st.start_tag[t] = tag_min(st.start_tag[t], st.vtime + tag_inc(max_alloc, weight));
+    st.tenant_vtime[t] = st.tenant_vtime[t] + tag_inc(q, st.weight_sum[t]);
+    st.vtime = st.vtime + tag_inc(q, weight_candidates);
+
+    // round end
+    if (st.round_left[t] == 0 || round_cut) begin
+      end_round(t);
+      if (!make_current(t)) st.sit_out[t] = 1'b1;
+    end
+  endfunction

@@ -1,0 +1,871 @@
+// =============================================================================
+// ccd_model_tb.sv
+// Self-test of the reference model on hand-computed maps
+// =============================================================================
+
+module ccd_model_tb;
+
+  import ccd_pkg::*;
+  import ccd_model_pkg::*;
+
+  int errors;
+  int checks;
+  int soak_frames;
+  int seed;
+  int cuts;
+  int seen_quiet;
+  int seen_split;
+  int seen_region;
+  int seen_surplus;
+
+  ccd_model model;
+
+  // ===========================================================================
+  // Checks
+  // ===========================================================================
+
+  function automatic void check(bit condition, string text);
+    checks++;
+    if (!condition) begin
+      errors++;
+      $display("ERROR: %s", text);
+    end
+  endfunction
+
+  function automatic grant_rec_t grant(int port, int profile, int tcont, int alloc_id, int start,
+                                       int size, bit first);
+    grant_rec_t rec;
+    rec          = '0;
+    rec.kind     = GRANT_ALLOC;
+    rec.port     = PORT_W'(port);
+    rec.profile  = PROFILE_W'(profile);
+    rec.tcont    = TCONT_W'(tcont);
+    rec.alloc_id = ALLOC_ID_W'(alloc_id);
+    rec.start    = WORD_W'(start);
+    rec.size     = WORD_W'(size);
+    rec.first    = first;
+    return rec;
+  endfunction
+
+  function automatic grant_rec_t empty_map(int port);
+    grant_rec_t rec;
+    rec      = '0;
+    rec.kind = GRANT_EMPTY;
+    rec.port = PORT_W'(port);
+    return rec;
+  endfunction
+
+  function automatic string show(grant_rec_t rec);
+    return $sformatf(
+        "kind %0d port %0d profile %0d tcont %0d alloc %0d start %0d size %0d first %0d",
+        rec.kind,
+        rec.port,
+        rec.profile,
+        rec.tcont,
+        rec.alloc_id,
+        rec.start,
+        rec.size,
+        rec.first
+    );
+  endfunction
+
+  function automatic void check_map(string name, int port, int frame, grant_rec_t expected[$]);
+    grant_rec_t got       [$];
+    int         got_frame;
+    model.predicted_map(port, got, got_frame);
+    check(got_frame == frame, $sformatf("%s: map of frame %0d, expected %0d", name, got_frame, frame
+          ));
+    check(got.size() == expected.size(), $sformatf(
+          "%s: %0d records, expected %0d", name, got.size(), expected.size()));
+    foreach (expected[n]) begin
+      if (n >= got.size()) break;
+      check(got[n] == expected[n], $sformatf(
+            "%s: record %0d is %s, expected %s", name, n, show(got[n]), show(expected[n])));
+    end
+  endfunction
+
+  // ===========================================================================
+  // Table writes
+  // ===========================================================================
+
+  function automatic result_e put(int port, table_e tbl, int index, logic [31:0] d0,
+                                  logic [31:0] d1 = '0, logic [31:0] d2 = '0, logic [31:0] d3 = '0);
+    logic [31:0] data[4];
+    data[0] = d0;
+    data[1] = d1;
+    data[2] = d2;
+    data[3] = d3;
+    return model.ind_write(port, int'(tbl), index, data);
+  endfunction
+
+  function automatic void put_ok(int port, table_e tbl, int index, logic [31:0] d0,
+                                 logic [31:0] d1 = '0, logic [31:0] d2 = '0, logic [31:0] d3 = '0);
+    result_e res;
+    res = put(port, tbl, index, d0, d1, d2, d3);
+    check(res == RESULT_OK, $sformatf(
+          "write of table %0d index %0d refused with %s", tbl, index, res.name()));
+  endfunction
+
+  function automatic void put_tcont(int port, int index, int fixed, int assured, int nonassured,
+                                    int besteffort, int alloc_id, int onu, int tenant,
+                                    bit reporting, int weight_na = 1, int weight_be = 1);
+    put_ok(port, TABLE_TCONT, index, {16'(assured), 16'(fixed)}, {16'(besteffort), 16'(nonassured)},
+           {4'd0, reporting, 1'b1, 4'(tenant), 8'(onu), 14'(alloc_id)}, {
+           18'd0, 6'(weight_be - 1), 2'd0, 6'(weight_na - 1)});
+  endfunction
+
+  function automatic void put_tenant(int port, int index, int weight, int min_rate, int max_rate);
+    put_ok(port, TABLE_TENANT, index, {18'd0, 6'(weight - 1), 8'd1}, {16'(max_rate), 16'(min_rate)
+           });
+  endfunction
+
+  function automatic void put_placement(int port, int index, int start, int words, int tcont,
+                                        bit cooperative, int period_log, int phase);
+    put_ok(port, TABLE_PLACEMENT, index, {16'(words), 16'(start)}, {
+           5'd0, 3'(period_log), 6'd0, cooperative, 1'b1, 6'd0, 10'(tcont)}, {24'd0, 8'(phase)});
+  endfunction
+
+  function automatic void commit(int port);
+    result_e res;
+    res = model.command(port, CMD_COMMIT, model.frame_count(port));
+    check(res == RESULT_OK, $sformatf("commit of port %0d refused with %s", port, res.name()));
+  endfunction
+
+  function automatic void fresh();
+    model.reset();
+    model.init_done();
+  endfunction
+
+  function automatic logic [63:0] occupancy(int tcont, int frame, int words);
+    report_rec_t rec;
+    rec       = '0;
+    rec.kind  = 4'(KIND_OCCUPANCY);
+    rec.frame = 16'(frame);
+    rec.tcont = 12'(tcont);
+    rec.value = 24'(words);
+    return rec;
+  endfunction
+
+  function automatic logic [63:0] hint_record(int tcont, int frame, int words);
+    hint_rec_t rec;
+    rec       = '0;
+    rec.kind  = 4'(KIND_HINT);
+    rec.frame = 16'(frame);
+    rec.tcont = 12'(tcont);
+    rec.words = 16'(words);
+    return rec;
+  endfunction
+
+  // ===========================================================================
+  // Case 1: one fixed T-CONT
+  // ===========================================================================
+
+  // Profile 0 has an overhead of 4.  Build 1 flips the commit and maps frame
+  // 2: the burst starts at word 0 with its overhead, so the allocation starts
+  // at word 4 with 100 words and first set.
+  function automatic void case_one_fixed();
+    grant_rec_t expected[$];
+    fresh();
+    put_ok(3, TABLE_PROFILE, 0, 32'd4);
+    put_tenant(3, 0, 1, 0, 0);
+    put_tcont(3, 0, 100, 0, 0, 0, 77, 0, 0, 1'b1);
+    commit(3);
+    model.sync(3);
+    model.copy_done(3);
+    expected.push_back(grant(3, 0, 0, 77, 4, 100, 1'b1));
+    check_map("one fixed", 3, 2, expected);
+    check(model.guaranteed_words(3, 0) == 100, "one fixed: guaranteed words");
+    check(model.hmax(3) == 4, "one fixed: HMAX");
+    check((model.irq_status() & (1 << IRQ_COMMIT_DONE)) != 0, "one fixed: COMMIT_DONE not raised");
+  endfunction
+
+  // ===========================================================================
+  // Case 2: two ONUs
+  // ===========================================================================
+
+  // ONU 3 has profile 1 (overhead 10) and ONU 7 profile 2 (overhead 6).
+  // T-CONTs 2 and 9 sit on ONU 3, T-CONT 5 on ONU 7.  The pass creates the
+  // allocations in the order 2, 5, 9, and ONU 3 packs first as one burst:
+  // overhead 0..9, T-CONT 2 at 10 (48 words), T-CONT 9 at 58 (32 words).
+  // ONU 7 follows at 90 with overhead 90..95 and T-CONT 5 at 96 (64 words).
+  function automatic void case_two_onus();
+    grant_rec_t expected[$];
+    fresh();
+    put_ok(0, TABLE_PROFILE, 1, 32'd10);
+    put_ok(0, TABLE_PROFILE, 2, 32'd6);
+    put_ok(0, TABLE_ONU, 3, 32'd1);
+    put_ok(0, TABLE_ONU, 7, 32'd2);
+    put_tenant(0, 0, 1, 0, 0);
+    put_tcont(0, 2, 48, 0, 0, 0, 102, 3, 0, 1'b1);
+    put_tcont(0, 5, 64, 0, 0, 0, 105, 7, 0, 1'b1);
+    put_tcont(0, 9, 32, 0, 0, 0, 109, 3, 0, 1'b1);
+    commit(0);
+    model.sync(0);
+    expected.push_back(grant(0, 1, 2, 102, 10, 48, 1'b1));
+    expected.push_back(grant(0, 1, 9, 109, 58, 32, 1'b0));
+    expected.push_back(grant(0, 2, 5, 105, 96, 64, 1'b1));
+    check_map("two ONUs", 0, 2, expected);
+  endfunction
+
+  // ===========================================================================
+  // Case 3: split around a placement
+  // ===========================================================================
+
+  // Every profile has overhead 4, so HMAX is 4.  Placement 0 serves T-CONT 20
+  // (ONU 1) at word 200 with 100 words, a region of [196, 300).  T-CONT 10 on
+  // ONU 0 has 300 fixed words.  The burst of ONU 0 does not fit prior_map word
+  // 196: after the overhead at 0..3 the room is 192, p = min(192, 300 - 16)
+  // = 192, so 192 words go at word 4.  The region record follows at 200, and
+  // the remaining 108 words form a new burst at 300: overhead 300..303 and
+  // the piece at 304.
+  function automatic void case_split();
+    grant_rec_t expected[$];
+    fresh();
+    for (int j = 0; j < PROFILES; j++) put_ok(1, TABLE_PROFILE, j, 32'd4);
+    put_tenant(1, 0, 1, 0, 0);
+    put_tcont(1, 10, 300, 0, 0, 0, 310, 0, 0, 1'b1);
+    put_tcont(1, 20, 0, 0, 0, 0, 320, 1, 0, 1'b1);
+    put_placement(1, 0, 200, 100, 20, 1'b0, 0, 0);
+    commit(1);
+    model.sync(1);
+    expected.push_back(grant(1, 0, 10, 310, 4, 192, 1'b1));
+    expected.push_back(grant(1, 0, 20, 320, 200, 100, 1'b1));
+    expected.push_back(grant(1, 0, 10, 310, 304, 108, 1'b1));
+    check_map("split", 1, 2, expected);
+  endfunction
+
+  // ===========================================================================
+  // Case 4: weight 64 against weight 1
+  // ===========================================================================
+
+  // All overheads are zero.  T-CONT 100 (tenant 2, ONU 2) holds 38,000 fixed
+  // words, which leaves C0 = 880.  T-CONT 0 (tenant 0, weight 64, ONU 0) and
+  // T-CONT 1 (tenant 1, weight 1, ONU 1) report 5,000 words in frame 2, which
+  // build 3 uses; best-effort 5,000 gives each a surplus demand of 5,000.
+  //
+  // Both tenants start at S = V = 0, grain 64.  INC(64, 64) = 4,096,
+  // INC(64, 1) = 262,144 and INC(64, 65) = 64 * 16,132 >> 8 = 4,033.
+  // Dispatch 1 goes to tenant 0 (F = 4,096 against 262,144): S0 = 4,096,
+  // V = 4,033.  Dispatch 2 goes to tenant 1, the only one with S <= V:
+  // S1 = 262,144, V = 8,066.  From then on S0 stays below V and tenant 1
+  // stays far ahead, so tenant 0 takes eleven more grains (C falls to 48)
+  // and a last dispatch of 48 words.  Tenant 0 gets 816 words, tenant 1 64.
+  // Packing by ONU: T-CONT 0 at 0 (816), T-CONT 1 at 816 (64), T-CONT 100 at
+  // 880 (38,000), ending at word 38,879.
+  function automatic void case_weights();
+    grant_rec_t expected[$];
+    fresh();
+    put_tenant(2, 0, 64, 0, 65535);
+    put_tenant(2, 1, 1, 0, 65535);
+    put_tenant(2, 2, 1, 0, 0);
+    put_tcont(2, 0, 0, 0, 0, 5000, 500, 0, 0, 1'b1);
+    put_tcont(2, 1, 0, 0, 0, 5000, 501, 1, 1, 1'b1);
+    put_tcont(2, 100, 38000, 0, 0, 0, 600, 2, 2, 1'b1);
+    commit(2);
+    model.sync(2);
+    model.copy_done(2);
+    model.sync(2);
+    // stamped 2, after the move of T-CONT 1 in build 1 (m = 2)
+    model.report(2, occupancy(0, 2, 5000), model.frame_count(2));
+    model.report(2, occupancy(1, 2, 5000), model.frame_count(2));
+    model.sync(2);
+    expected.push_back(grant(2, 0, 0, 500, 0, 816, 1'b1));
+    expected.push_back(grant(2, 0, 1, 501, 816, 64, 1'b1));
+    expected.push_back(grant(2, 0, 100, 600, 880, 38000, 1'b1));
+    check_map("weights", 2, 4, expected);
+    check(model.surplus_words(2, 0) == 816, $sformatf(
+          "weights: tenant 0 surplus %0d", model.surplus_words(2, 0)));
+    check(model.surplus_words(2, 1) == 64, $sformatf(
+          "weights: tenant 1 surplus %0d", model.surplus_words(2, 1)));
+    check(model.demand_bound(2, 0) == 5000, "weights: demand bound of T-CONT 0");
+  endfunction
+
+  // ===========================================================================
+  // Case 4c: rounds of two T-CONTs in one tenant
+  // ===========================================================================
+
+  // All overheads are zero and T-CONT 100 (tenant 2, ONU 2) again leaves
+  // C0 = 880.  Tenant 0 holds T-CONT 0 (weight_be 3) and T-CONT 1 (weight_be
+  // 1), both on ONU 0 with 5,000 words of best-effort demand; max_alloc is
+  // 128, so rounds are 128 words.  Build 1 inserts T-CONT 0 into the ready
+  // calendar with f = INC(128, 3) = 174,762 and T-CONT 1 with f = 524,288.
+  //
+  // The first dispatch makes T-CONT 0 current and selects T-CONT 1 as next.
+  // Each round is two grains.  v[0] grows by INC(64, 4) = 65,536 a grain, so
+  // at the end of each round of T-CONT 0 its new start is clamped to v[0]
+  // and it goes to the ready calendar, while T-CONT 1 lands in the wait
+  // calendar.  Taking the next T-CONT empties the ready calendar, selection
+  // raises v[0] to the base of the wait calendar and takes the other
+  // T-CONT, so the rounds alternate 0, 1, 0, 1, 0, 1, 0.  The last round of
+  // T-CONT 0 gets 64 and then 48 words, when C reaches 0.  T-CONT 0 gets 496
+  // words and T-CONT 1 384, one burst of ONU 0 in creation order.
+  function automatic void case_rounds();
+    grant_rec_t expected[$];
+    fresh();
+    put_ok(3, TABLE_PORT, 0, {16'd128, 16'd64}, {16'd0, 8'd4, 8'd16});
+    put_tenant(3, 0, 1, 0, 65535);
+    put_tenant(3, 2, 1, 0, 0);
+    put_tcont(3, 0, 0, 0, 0, 5000, 900, 0, 0, 1'b1, 1, 3);
+    put_tcont(3, 1, 0, 0, 0, 5000, 901, 0, 0, 1'b1, 1, 1);
+    put_tcont(3, 100, 38000, 0, 0, 0, 902, 2, 2, 1'b1);
+    model.report(3, occupancy(0, 0, 5000), model.frame_count(3));
+    model.report(3, occupancy(1, 0, 5000), model.frame_count(3));
+    commit(3);
+    model.sync(3);
+    expected.push_back(grant(3, 0, 0, 900, 0, 496, 1'b1));
+    expected.push_back(grant(3, 0, 1, 901, 496, 384, 1'b0));
+    expected.push_back(grant(3, 0, 100, 902, 880, 38000, 1'b1));
+    check_map("rounds", 3, 2, expected);
+    check(model.tcont_surplus(3, 0) == 496 && model.tcont_surplus(3, 1) == 384,
+          "rounds: surplus of the T-CONTs");
+  endfunction
+
+  // ===========================================================================
+  // Case 5: polls
+  // ===========================================================================
+
+  // poll_interval 3, poll_budget 2, every overhead 8.  T-CONTs 3 and 7 sit on
+  // ONU 4 and T-CONT 900 on ONU 5, all without rates.  Their age is 1, 2, 3
+  // in builds 1, 2, 3.  Build 3 visits from 0 and polls T-CONTs 3 and 7 (the
+  // budget is then spent, 900 waits), so the map of frame 4 is one burst of
+  // ONU 4: T-CONT 3 at 8 and T-CONT 7 at 24, 16 words each.  The visit now
+  // starts at 8, so build 4 polls T-CONT 900 (age 4) at word 8 of frame 5,
+  // while 3 and 7 were granted in frame 4 and have age 0.  Build 5 polls
+  // nothing and the map of frame 6 is empty.
+  function automatic void case_polls();
+    grant_rec_t expected[$];
+    fresh();
+    for (int j = 0; j < PROFILES; j++) put_ok(4, TABLE_PROFILE, j, 32'd8);
+    put_ok(4, TABLE_PORT, 0, {16'd1024, 16'd64}, {16'd0, 8'd2, 8'd3});
+    put_tenant(4, 0, 1, 0, 0);
+    put_tcont(4, 3, 0, 0, 0, 0, 13, 4, 0, 1'b1);
+    put_tcont(4, 7, 0, 0, 0, 0, 17, 4, 0, 1'b1);
+    put_tcont(4, 900, 0, 0, 0, 0, 1900, 5, 0, 1'b1);
+    commit(4);
+    model.sync(4);
+    expected.push_back(empty_map(4));
+    check_map("polls, build 1", 4, 2, expected);
+    model.sync(4);
+    check_map("polls, build 2", 4, 3, expected);
+    model.sync(4);
+    expected.delete();
+    expected.push_back(grant(4, 0, 3, 13, 8, 16, 1'b1));
+    expected.push_back(grant(4, 0, 7, 17, 24, 16, 1'b0));
+    check_map("polls, build 3", 4, 4, expected);
+    model.sync(4);
+    expected.delete();
+    expected.push_back(grant(4, 0, 900, 1900, 8, 16, 1'b1));
+    check_map("polls, build 4", 4, 5, expected);
+    model.sync(4);
+    expected.delete();
+    expected.push_back(empty_map(4));
+    check_map("polls, build 5", 4, 6, expected);
+  endfunction
+
+  // ===========================================================================
+  // Case 6: quiet window and cooperative placement
+  // ===========================================================================
+
+  // Overheads are zero.  Placement 2 is cooperative for T-CONT 40 at word
+  // 1,000 with up to 500 words.  A hint of 300 words for frame 3 stamped 1
+  // (d = 2) is timely, so build 2 gives the region [1000, 1300).  A quiet
+  // window of 2,000 words requested for frame 3 goes to the largest gap,
+  // [1300, 38880), at word 1,300.  T-CONT 41 (fixed 64, ONU 9) is packed at
+  // word 0.
+  function automatic void case_quiet();
+    grant_rec_t expected[$];
+    grant_rec_t quiet;
+    int         verdict;
+    fresh();
+    put_tenant(5, 0, 1, 0, 0);
+    put_tcont(5, 40, 0, 0, 0, 0, 140, 8, 0, 1'b1);
+    put_tcont(5, 41, 64, 0, 0, 0, 141, 9, 0, 1'b1);
+    put_placement(5, 2, 1000, 500, 40, 1'b1, 0, 0);
+    commit(5);
+    model.sync(5);
+    model.copy_done(5);
+    verdict = model.hint(5, hint_record(40, 3, 300), model.frame_count(5));
+    check(verdict == 0, $sformatf("quiet: hint verdict %0d", verdict));
+    verdict = model.hint(5, hint_record(40, 2, 300), model.frame_count(5));
+    check(verdict == 1, $sformatf("quiet: late hint verdict %0d", verdict));
+    verdict = model.hint(5, hint_record(40, 4, 600), model.frame_count(5));
+    check(verdict == 2, $sformatf("quiet: oversized hint verdict %0d", verdict));
+    model.qw_set(3, 2000, 999);
+    check(model.command(5, CMD_QUIET, model.frame_count(5)) == RESULT_OK, "quiet: request refused");
+    check(model.command(5, CMD_QUIET, model.frame_count(5)) == RESULT_BUSY,
+          "quiet: second request");
+    model.sync(5);
+    quiet          = '0;
+    quiet.kind     = GRANT_QUIET;
+    quiet.port     = 3'd5;
+    quiet.alloc_id = 14'd999;
+    quiet.start    = 16'd1300;
+    quiet.size     = 16'd2000;
+    expected.push_back(grant(5, 0, 41, 141, 0, 64, 1'b1));
+    expected.push_back(grant(5, 0, 40, 140, 1000, 300, 1'b1));
+    expected.push_back(quiet);
+    check_map("quiet", 5, 3, expected);
+    check((model.irq_status() & (1 << IRQ_QUIET_PLACED)) != 0, "quiet: QUIET_PLACED not raised");
+    check((model.irq_status() & (1 << IRQ_LATE_HINT)) != 0, "quiet: LATE_HINT not raised");
+  endfunction
+
+  // ===========================================================================
+  // Case 6b: deferred and cancelled quiet window
+  // ===========================================================================
+
+  // A fixed placement at [19000, 19500) leaves gaps of 19,000 and 19,380
+  // words, so a window of 20,000 words is deferred and stays pending.  A
+  // request of length zero then cancels it.
+  function automatic void case_quiet_deferred();
+    grant_rec_t expected[$];
+    logic [31:0] data[4];
+    fresh();
+    put_tenant(5, 0, 1, 0, 0);
+    put_tcont(5, 40, 0, 0, 0, 0, 140, 8, 0, 1'b1);
+    put_placement(5, 0, 19000, 500, 40, 1'b0, 0, 0);
+    commit(5);
+    model.sync(5);
+    model.copy_done(5);
+    model.qw_set(2, 20000, 5);
+    check(model.command(5, CMD_QUIET, model.frame_count(5)) == RESULT_OK,
+          "deferred: request refused");
+    model.sync(5);
+    expected.push_back(grant(5, 0, 40, 140, 19000, 500, 1'b1));
+    check_map("deferred", 5, 3, expected);
+    check((model.irq_status() & (1 << IRQ_QUIET_DEFERRED)) != 0,
+          "deferred: QUIET_DEFERRED not raised");
+    check((model.status() & (1 << 29)) != 0, "deferred: QUIET_PENDING clear");
+    check((model.port_flags(5) & 4) != 0, "deferred: PORT_FLAGS.QUIET_DEFERRED clear");
+    model.qw_set(2, 0, 5);
+    check(model.command(5, CMD_QUIET, model.frame_count(5)) == RESULT_OK,
+          "deferred: cancel refused");
+    check((model.status() & (1 << 29)) == 0, "deferred: QUIET_PENDING after cancel");
+    model.stats(5, 1'b0, TENANTS, data);
+    check(data[3][23:16] == 8'd1 && data[3][31:24] == 8'd0, "deferred: quiet counters");
+  endfunction
+
+  // ===========================================================================
+  // Case 4b: minimum rate and maximum rate
+  // ===========================================================================
+
+  // The set-up of case 4, with C0 = 880 and tenants of weight 64 and 1.
+  //
+  // Minimum rate.  Tenant 1 has min_rate 200, so it wins the first four
+  // dispatches by the minimum-rate rule (64 words each, MIN 200, 136, 72, 8,
+  // 0).  The clamp S1 <= V + INC(1024, 1) never binds.  V is then 16,132
+  // and S0 = 0, so tenant 0 takes the remaining 624 words (nine grains and
+  // 48).  Map: T-CONT 0 at 0 (624), T-CONT 1 at 624 (256), T-CONT 100 at 880.
+  //
+  // Maximum rate.  Tenant 0 has max_rate 100.  It takes 64 words, tenant 1
+  // takes 64, and tenant 0 takes its last 36 tokens (q0 = min(64, 960, 36,
+  // 752)).  Tenant 0 is then no candidate, and tenant 1 takes eleven grains
+  // until C = 12 is below 16.  Map: T-CONT 0 at 0 (100), T-CONT 1 at 100
+  // (768), T-CONT 100 at 868.
+  function automatic void rates_setup(int min_rate, int max_rate);
+    fresh();
+    put_tenant(2, 0, 64, 0, max_rate);
+    put_tenant(2, 1, 1, min_rate, 65535);
+    put_tenant(2, 2, 1, 0, 0);
+    put_tcont(2, 0, 0, 0, 0, 5000, 500, 0, 0, 1'b1);
+    put_tcont(2, 1, 0, 0, 0, 5000, 501, 1, 1, 1'b1);
+    put_tcont(2, 100, 38000, 0, 0, 0, 600, 2, 2, 1'b1);
+    commit(2);
+    model.sync(2);
+    model.copy_done(2);
+    model.sync(2);
+    model.report(2, occupancy(0, 2, 5000), model.frame_count(2));
+    model.report(2, occupancy(1, 2, 5000), model.frame_count(2));
+    model.sync(2);
+  endfunction
+
+  function automatic void case_rates();
+    grant_rec_t expected[$];
+    rates_setup(200, 65535);
+    expected.push_back(grant(2, 0, 0, 500, 0, 624, 1'b1));
+    expected.push_back(grant(2, 0, 1, 501, 624, 256, 1'b1));
+    expected.push_back(grant(2, 0, 100, 600, 880, 38000, 1'b1));
+    check_map("minimum rate", 2, 4, expected);
+
+    rates_setup(0, 100);
+    expected.delete();
+    expected.push_back(grant(2, 0, 0, 500, 0, 100, 1'b1));
+    expected.push_back(grant(2, 0, 1, 501, 100, 768, 1'b1));
+    expected.push_back(grant(2, 0, 100, 600, 868, 38000, 1'b1));
+    check_map("maximum rate", 2, 4, expected);
+  endfunction
+
+  // ===========================================================================
+  // Case 9: fluid reference
+  // ===========================================================================
+
+  // Weights 3 and 1 share 400 words: fluid shares 300 and 100.  With a cap of
+  // 100 on tenant 0 the shares are 100 and 300.
+  function automatic void case_gps();
+    ccd_gps gps;
+    int     weight    [16];
+    bit     backlogged[16];
+    int     cap       [16];
+    int     got       [16];
+    gps = new(2);
+    foreach (weight[t]) begin
+      weight[t] = 1;
+      backlogged[t] = 1'b0;
+      cap[t] = 0;
+      got[t] = 0;
+    end
+    weight[0] = 3;
+    backlogged[0] = 1'b1;
+    backlogged[1] = 1'b1;
+    got[0] = 250;
+    got[1] = 150;
+    gps.frame(1, 400, weight, backlogged, got);
+    check(gps.lag(1, 0) > 49.99 && gps.lag(1, 0) < 50.01, $sformatf(
+          "gps: lag 0 is %f", gps.lag(1, 0)));
+    check(gps.lag(1, 1) > -50.01 && gps.lag(1, 1) < -49.99, $sformatf(
+          "gps: lag 1 is %f", gps.lag(1, 1)));
+    cap[0] = 100;
+    cap[1] = 1000;
+    got[0] = 100;
+    got[1] = 300;
+    gps.frame_capped(0, 400, weight, cap, got);
+    check(gps.lag(0, 0) > -0.01 && gps.lag(0, 0) < 0.01, $sformatf(
+          "gps: capped lag 0 is %f", gps.lag(0, 0)));
+    check(gps.lag(0, 1) > -0.01 && gps.lag(0, 1) < 0.01, $sformatf(
+          "gps: capped lag 1 is %f", gps.lag(0, 1)));
+  endfunction
+
+  // ===========================================================================
+  // Budget: more surplus T-CONTs than records
+  // ===========================================================================
+
+  // 1,000 reporting T-CONTs on 256 ONUs and 16 tenants each want 40 words,
+  // so the allocation budget of 256 runs out.  A map must still hold at most
+  // 256 records.
+  function automatic void case_budget();
+    grant_rec_t recs  [$];
+    int         frame;
+    int         most;
+    fresh();
+    put_ok(0, TABLE_PORT, 0, {16'd1024, 16'd32}, {16'd0, 8'd0, 8'd200});
+    for (int t = 0; t < TENANTS; t++) put_tenant(0, t, 1, 0, 60000);
+    for (int i = 0; i < 1000; i++) put_tcont(0, i, 0, 0, 0, 40, i, i % ONUS, i % TENANTS, 1'b1);
+    commit(0);
+    most = 0;
+    for (int f = 0; f < 12; f++) begin
+      for (int i = 0; i < 1000; i++)
+      model.report(0, occupancy(i, model.frame_count(0), 40), model.frame_count(0));
+      model.sync(0);
+      model.copy_done(0);
+      model.predicted_map(0, recs, frame);
+      if (recs.size() > most) most = recs.size();
+    end
+    check(most <= MAX_RECORDS, $sformatf("budget: a map of %0d records", most));
+    check(most > 200, $sformatf("budget: the budget was not reached, %0d records", most));
+  endfunction
+
+  // ===========================================================================
+  // Case 7: write checks, BUSY, rejection
+  // ===========================================================================
+
+  function automatic void case_host();
+    logic    [31:0] data[4];
+    result_e        res;
+    fresh();
+    check(put(6, TABLE_TCONT, 1, 32'd5) == RESULT_BAD_VALUE, "host: fixed 5 accepted");
+    check(put(6, TABLE_PLACEMENT, 0, 32'h000A_0100, 32'h0001_0000) == RESULT_BAD_VALUE,
+          "host: placement of 10 words accepted");
+    check(put(6, TABLE_PORT, 0, {16'd1024, 16'd16}) == RESULT_BAD_VALUE, "host: grain 16 accepted");
+    check(put(6, TABLE_PORT, 1, {16'd1024, 16'd64}) == RESULT_BAD_INDEX, "host: port index 1");
+    check(put(6, TABLE_ONU, 300, 32'd1) == RESULT_BAD_INDEX, "host: ONU 300");
+    check(put(6, table_e'(4'd7), 0, 32'd1) == RESULT_BAD_TABLE, "host: table 7");
+    check(put(6, TABLE_STATS_LIVE, 0, 32'd1) == RESULT_BAD_TABLE, "host: write to statistics");
+
+    put_tcont(6, 12, 38880, 0, 0, 0, 1, 0, 0, 1'b1);
+    model.ind_read(6, int'(TABLE_TCONT), 12, 1'b0, data, res);
+    check(res == RESULT_OK && data[0] == 32'd38880 && data[2] == {4'd0, 1'b1, 1'b1, 26'd1},
+          "host: shadow read back");
+    model.ind_read(6, int'(TABLE_TCONT), 12, 1'b1, data, res);
+    check(res == RESULT_OK && data[0] == 32'd0, "host: active read prior_map commit");
+
+    // 38,880 fixed words plus four polls of 16 fail admission
+    commit(6);
+    check(put(6, TABLE_ONU, 1, 32'd1) == RESULT_BUSY, "host: write during commit");
+    check(model.command(6, CMD_COMMIT, model.frame_count(6)) == RESULT_BUSY, "host: second commit");
+    model.sync(6);
+    check((model.irq_status() & (1 << IRQ_COMMIT_REJECTED)) != 0, "host: rejection not raised");
+    model.ind_read(6, int'(TABLE_TCONT), 12, 1'b1, data, res);
+    check(data[0] == 32'd0, "host: rejected commit changed the active generation");
+
+    // poll_budget 0 makes room, then the commit passes
+    put_ok(6, TABLE_PORT, 0, {16'd1024, 16'd64}, {16'd0, 8'd0, 8'd16});
+    commit(6);
+    model.sync(6);
+    model.ind_read(6, int'(TABLE_TCONT), 12, 1'b1, data, res);
+    check(data[0] == 32'd38880, "host: accepted commit did not flip");
+    check(put(6, TABLE_ONU, 1, 32'd1) == RESULT_BUSY, "host: write during copy-forward");
+    model.copy_done(6);
+    check(put(6, TABLE_ONU, 1, 32'd1) == RESULT_OK, "host: write after copy-forward");
+    check(model.command(6, CMD_DISCARD, model.frame_count(6)) == RESULT_OK, "host: discard");
+    model.ind_read(6, int'(TABLE_ONU), 1, 1'b0, data, res);
+    check(data[0] == 32'd0, "host: discard kept the shadow edit");
+    model.copy_done(6);
+    model.stats(6, 1'b1, 16, data);
+    check(data[3][15:8] == 8'd1, "host: snapshot of rejected commits");
+    model.stats(6, 1'b0, 16, data);
+    check(data[3][7:0] == 8'd1 && data[0] == 32'd2, "host: live commits and frames");
+  endfunction
+
+  // ===========================================================================
+  // Case 8: overrun correction of the grant history
+  // ===========================================================================
+
+  // T-CONT 0 reports 1,000 words in frame 1 and has a best-effort rate of
+  // 600 (BB reaches 1,200), so build 2 grants it 1,000 words in frame 3.  If
+  // the map of frame 3 was cut to nothing, build 3 reads G(3) = 0 and the
+  // report is not charged: demand stays 1,000.  Sent whole, demand is zero.
+  function automatic void case_overrun();
+    grant_rec_t recs  [$];
+    grant_rec_t none  [$];
+    int         frame;
+    fresh();
+    put_tenant(7, 0, 1, 0, 65535);
+    put_tcont(7, 0, 0, 0, 0, 600, 70, 0, 0, 1'b1);
+    commit(7);
+    model.sync(7);
+    model.report(7, occupancy(0, 1, 1000), model.frame_count(7));
+    model.sync(7);
+    model.predicted_map(7, recs, frame);
+    check(frame == 3 && recs.size() == 1 && recs[0].size == 16'd1000, "overrun: map of frame 3");
+    model.sync(7);
+    check(model.demand_bound(7, 0) == 0, "overrun: demand with the map sent whole");
+    model.sent_map(7, 3, none);
+    check(model.demand_bound(7, 0) == 1000, "overrun: demand after the cut map");
+    check((model.irq_status() & (1 << IRQ_OVERRUN)) != 0, "overrun: OVERRUN not raised");
+    model.predicted_map(7, recs, frame);
+    check(frame == 4 && recs.size() == 1 && recs[0].size == 16'd1000, "overrun: map of frame 4");
+  endfunction
+
+  // ===========================================================================
+  // Soak
+  // ===========================================================================
+
+  int soak_placed[PORTS][$];
+
+  function automatic int pick(int low, int high);
+    return low + int'($urandom_range(high - low));
+  endfunction
+
+  function automatic void soak_config(int port);
+    int tconts;
+    int chosen [$];
+    for (int j = 0; j < PROFILES; j++) put_ok(port, TABLE_PROFILE, j, 32'(pick(0, 48)));
+    for (int o = 0; o < 32; o++) put_ok(port, TABLE_ONU, o, 32'(pick(0, 3)));
+    for (int t = 0; t < 6; t++) begin
+      if (pick(0, 5) == 0) put_ok(port, TABLE_TENANT, t, 32'd0);
+      else
+        put_tenant(port, t, pick(1, 64), pick(0, 300), pick(0, 4) == 0 ? pick(0, 200) : pick(
+                   0, 20000));
+    end
+    put_ok(port, TABLE_PORT, 0, {16'(pick(32, 38880)), 16'(pick(32, 4096))}, {
+           16'd0, 8'(pick(0, 8)), 8'(pick(0, 6))});
+    tconts = pick(1, 300);
+    soak_placed[port].delete();
+    for (int n = 0; n < tconts; n++) begin
+      int fixed;
+      int index;
+      fixed = (pick(0, 5) == 0) ? pick(16, 200) : 0;
+      index = pick(0, 1023);
+      chosen.push_back(index);
+      put_tcont(port, index, fixed, pick(0, 3) == 0 ? pick(0, 200) : 0, pick(0, 400), pick(0, 2000),
+                pick(0, 16383), pick(0, 31), pick(0, 5), pick(0, 3) != 0, pick(1, 64), pick(1, 64));
+    end
+    for (int n = 0; n < 4; n++) begin
+      if (pick(0, 1) == 0) begin
+        logic [31:0] off[4];
+        foreach (off[w]) off[w] = '0;
+        void'(model.ind_write(port, int'(TABLE_PLACEMENT), n, off));
+      end else begin
+        int served;
+        served = chosen[pick(0, chosen.size()-1)];
+        soak_placed[port].push_back(served);
+        put_placement(port, n, n * 9000 + pick(100, 8000), pick(16, 600), served, pick(0, 1) == 1,
+                      pick(0, 3), pick(0, 255));
+      end
+    end
+  endfunction
+
+  function automatic void soak_check(int port, int frame);
+    grant_rec_t recs      [       $];
+    int         got_frame;
+    int         last_end;
+    int         granted   [int];
+    int         overhead  [PROFILES];
+    string      where;
+    for (int j = 0; j < PROFILES; j++) begin
+      logic    [31:0] data[4];
+      result_e        res;
+      model.ind_read(port, int'(TABLE_PROFILE), j, 1'b1, data, res);
+      overhead[j] = int'(data[0][7:0]);
+    end
+    model.predicted_map(port, recs, got_frame);
+    where = $sformatf("soak port %0d frame %0d", port, got_frame);
+    check(got_frame == ((frame + 1) & 16'hFFFF), $sformatf(
+          "%s: expected frame %0d", where, frame + 1));
+    check(recs.size() >= 1 && recs.size() <= MAX_RECORDS, $sformatf(
+          "%s: %0d records", where, recs.size()));
+    last_end = 0;
+    foreach (recs[n]) begin
+      int low;
+      int high;
+      check(recs[n].port == PORT_W'(port), $sformatf("%s: record %0d port", where, n));
+      if (recs[n].kind == GRANT_EMPTY) begin
+        check(recs.size() == 1, $sformatf("%s: empty record among others", where));
+        continue;
+      end
+      if (recs[n].kind == GRANT_QUIET) seen_quiet++;
+      low  = int'(recs[n].start);
+      high = low + int'(recs[n].size);
+      if (recs[n].kind == GRANT_ALLOC) begin
+        check(recs[n].size >= 16'(MIN_GRANT), $sformatf(
+              "%s: record %0d of %0d words", where, n, recs[n].size));
+        if (recs[n].first) low -= overhead[recs[n].profile];
+        if (!granted.exists(int'(recs[n].tcont))) granted[int'(recs[n].tcont)] = 0;
+        else seen_split++;
+        granted[int'(recs[n].tcont)] += int'(recs[n].size);
+      end
+      check(low >= last_end, $sformatf(
+            "%s: record %0d %s overlaps word %0d", where, n, show(recs[n]), last_end));
+      check(high <= FRAME_WORDS, $sformatf(
+            "%s: record %0d %s ends at %0d", where, n, show(recs[n]), high));
+      last_end = high;
+    end
+    for (int t = 0; t < TENANTS; t++) seen_surplus += model.surplus_words(port, t);
+    for (int i = 0; i < TCONTS; i++) begin
+      int g;
+      g = model.guaranteed_words(port, i);
+      if (g == 0) continue;
+      check(granted.exists(i) && granted[i] >= g, $sformatf(
+            "%s: T-CONT %0d guaranteed %0d", where, i, g));
+    end
+  endfunction
+
+  function automatic void soak();
+    int ports[2];
+    ports[0] = 0;
+    ports[1] = 6;
+    fresh();
+    for (int frame = 0; frame < soak_frames; frame++) begin
+      foreach (ports[n]) begin
+        int         port;
+        int         stamp;
+        grant_rec_t prior_map   [$];
+        int         prior_frame;
+        port  = ports[n];
+        stamp = model.frame_count(port);
+
+        // new configuration now and then
+        if (frame % 150 == n * 40) begin
+          model.copy_done(port);
+          soak_config(port);
+          void'(model.command(port, CMD_COMMIT, stamp));
+        end
+        if (frame % 150 == n * 40 + 1) model.copy_done(port);
+
+        // inputs
+        for (int r = 0; r < 40; r++) begin
+          model.report(port, occupancy(pick(0, 1023), (stamp - pick(0, 5)) & 16'hFFFF, pick(0, 6000)
+                       ), stamp);
+        end
+        for (int r = 0; r < 3; r++) begin
+          int target;
+          target = (soak_placed[port].size() > 0 && pick(0, 4) != 0) ?
+              soak_placed[port][pick(0, soak_placed[port].size()-1)] : pick(0, 1023);
+          void'(model.hint(
+              port, hint_record(target, (stamp + pick(0, 5)) & 16'hFFFF, pick(0, 600)), stamp
+          ));
+        end
+        if (pick(0, 30) == 0) begin
+          model.qw_set((stamp + pick(0, 3)) & 16'hFFFF, pick(0, 6000), pick(0, 16383));
+          void'(model.command(port, CMD_QUIET, stamp));
+        end
+
+        model.predicted_map(port, prior_map, prior_frame);
+        model.sync(port);
+
+        // now and then the map read by this build was cut by an overrun
+        if (prior_map.size() > 1 && prior_frame == ((stamp + 1) & 16'hFFFF) && pick(
+                0, 40
+            ) == 0) begin
+          grant_rec_t sent [$];
+          int         keep;
+          keep = pick(0, prior_map.size() - 1);
+          for (int r = 0; r < keep; r++) sent.push_back(prior_map[r]);
+          model.sent_map(port, prior_frame, sent);
+          cuts++;
+        end
+        soak_check(port, stamp + 1);
+      end
+    end
+    check(model.errors() == 0, $sformatf("soak: %0d model errors", model.errors()));
+    foreach (ports[n]) begin
+      logic [31:0] data[4];
+      model.stats(ports[n], 1'b0, TENANTS, data);
+      $display(
+          "soak: port %0d: %0d builds, %0d commits accepted, %0d rejected, %0d quiet placed, %0d deferred, %0d stale, %0d dropped, %0d late",
+          ports[n], data[0], data[3][7:0], data[3][15:8], data[3][31:24], data[3][23:16],
+          data[2][31:16], data[2][15:0], data[1][31:16]);
+      check(data[3][7:0] > 0, "soak: no commit was accepted");
+    end
+    $display(
+        "soak: %0d frames on two ports, %0d cut maps, %0d quiet windows, %0d split pieces, %0d surplus words",
+        soak_frames, cuts, seen_quiet, seen_split, seen_surplus);
+    check(cuts > 0, "soak: no overrun cut was exercised");
+    check(seen_quiet > 0, "soak: no quiet window was placed");
+    check(seen_split > 0, "soak: no allocation was split");
+    check(seen_surplus > 0, "soak: no surplus word was dispatched");
+  endfunction
+
+  // ===========================================================================
+  // Run
+  // ===========================================================================
+
+  initial begin
+    errors = 0;
+    checks = 0;
+    cuts = 0;
+    seen_quiet = 0;
+    seen_split = 0;
+    seen_region = 0;
+    seen_surplus = 0;
+    if (!$value$plusargs("frames=%d", soak_frames)) soak_frames = 600;
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    model = new();
+
+    // The budget case checks the record limit against the allocation budget
+    // rule as written, and runs alone.
+    if ($test$plusargs("budget")) begin
+      case_budget();
+    end else begin
+      case_one_fixed();
+      case_two_onus();
+      case_split();
+      case_weights();
+      case_rates();
+      case_rounds();
+      case_polls();
+      case_quiet();
+      case_quiet_deferred();
+      case_host();
+      case_overrun();
+      case_gps();
+      soak();
+    end
+
+    $display("%0d checks, %0d errors", checks, errors);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    if (errors != 0) $fatal(1);
+    $finish;
+  end
+
+endmodule
