@@ -8,3 +8,11 @@
 // The last macro column of a RAM wrapper can be wider than the word. Its spare
 // read bits have no reader.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/ccd_ram_*.sv" -match "*'read_tile_s1'*"
+
+// Every unit uses only part of the shared constants, so an unused package
+// parameter is expected in every build.
+lint_off -rule UNUSEDPARAM -file "*rtl/ccd_pkg.sv"
+
+// Read only by the bound checkers, which lint does not load.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/backend/ccd_packer.sv" -match "*'overflow_s1'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/backend/ccd_grant_table.sv" -match "*'queue_ready'*"

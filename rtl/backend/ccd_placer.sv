@@ -1,0 +1,787 @@
+// =============================================================================
+// ccd_placer.sv
+// Hints, reserved regions, quiet windows and capacity
+// =============================================================================
+
+// One region builder serves the ports in turn. A job starts in the wheel cycle
+// of its port and runs a fixed number of cycles:
+//
+//   Job        Cycle  Work
+//   boundary   0      load placements, tenant enables, overheads and hints
+//              1      candidate regions and their costs
+//              2      ordering matrix
+//              3      ranks and count
+//              4      sorted list
+//              5      list written, gaps of the frame
+//              6-8    largest gap
+//              9      region totals written, done
+//   capacity   0      load the sums of the pass and the quiet request
+//              1      C0, B0 and the window test
+//              2      decision, list with the window inserted
+//              3      list written, capacity and budget out, done
+//
+// The boundary job loads the hints two cycles after the phase starts, so a
+// hint taken in the cycle of the sync is already stored.
+
+module ccd_placer
+  import ccd_pkg::*;
+#(
+    localparam int RegionSlots      = PLACEMENTS + 1,
+    localparam int RegionCountWidth = $clog2(RegionSlots + 1)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Sequencing
+    input  logic   [PORT_W-1:0]              seq_wheel_port,
+    input  logic                             seq_all_init_done,
+    input  logic   [ PORTS-1:0][FRAME_W-1:0] seq_all_frame,
+    input  logic   [ PORTS-1:0][FRAME_W-1:0] seq_all_build,
+    input  phase_e [ PORTS-1:0]              seq_all_phase,
+    input  logic   [ PORTS-1:0]              seq_all_phase_start,
+    input  logic   [ PORTS-1:0]              seq_all_abort,
+    output logic   [ PORTS-1:0]              plc_seq_done,
+    output logic                             plc_seq_init_done,
+
+    // Hint stream
+    input  logic              s_axis_hint_tvalid,
+    output logic              s_axis_hint_tready,
+    input  logic [      63:0] s_axis_hint_tdata,
+    input  logic [PORT_W-1:0] s_axis_hint_tid,
+
+    // Configuration, active generation
+    input placement_cfg_t [PORTS-1:0][PLACEMENTS-1:0]                 cfg_all_placement,
+    input profile_cfg_t   [PORTS-1:0][  PROFILES-1:0]                 cfg_all_profile,
+    input tenant_cfg_t    [PORTS-1:0][   TENANTS-1:0]                 cfg_all_tenant,
+    input logic           [PORTS-1:0][OVERHEAD_W-1:0]                 cfg_all_hmax,
+    input logic           [PORTS-1:0][PLACEMENTS-1:0]                 cfg_plc_tcont_enable,
+    input logic           [PORTS-1:0][PLACEMENTS-1:0][  TENANT_W-1:0] cfg_plc_tcont_tenant,
+    input logic           [PORTS-1:0][PLACEMENTS-1:0][ PROFILE_W-1:0] cfg_plc_tcont_profile,
+    input logic           [PORTS-1:0][PLACEMENTS-1:0][ALLOC_ID_W-1:0] cfg_plc_tcont_alloc_id,
+
+    // Packer sums after the pass
+    input logic [PORTS-1:0][TCONT_W:0] pck_plc_alloc_count,
+    input logic [PORTS-1:0][CAP_W-1:0] pck_plc_alloc_words,
+    input logic [PORTS-1:0][CAP_W-1:0] pck_plc_overhead_words,
+
+    // Quiet-window requests
+    input  logic                     reg_plc_quiet_valid,
+    input  logic    [    PORT_W-1:0] reg_plc_quiet_port,
+    input  logic    [   FRAME_W-1:0] reg_plc_quiet_stamp,
+    input  logic    [   FRAME_W-1:0] reg_plc_quiet_frame,
+    input  logic    [    WORD_W-1:0] reg_plc_quiet_length,
+    input  logic    [ALLOC_ID_W-1:0] reg_plc_quiet_alloc_id,
+    output logic                     plc_reg_quiet_done,
+    output result_e                  plc_reg_quiet_result,
+    output logic    [     PORTS-1:0] plc_reg_quiet_pending,
+    output logic    [     PORTS-1:0] plc_reg_quiet_deferred,
+
+    // Regions
+    output region_t [PORTS-1:0][     RegionSlots-1:0] plc_all_region,
+    output logic    [PORTS-1:0][RegionCountWidth-1:0] plc_all_region_count,
+
+    // Capacity and budget
+    output logic [PORTS-1:0]                   plc_tns_cap_valid,
+    output logic [PORTS-1:0][       CAP_W-1:0] plc_tns_capacity,
+    output logic [PORTS-1:0][RECORD_CNT_W-1:0] plc_tns_budget,
+
+    // Events
+    output logic              plc_evt_late,
+    output logic [PORT_W-1:0] plc_evt_late_port,
+    output logic              plc_evt_dropped,
+    output logic [PORT_W-1:0] plc_evt_dropped_port,
+    output logic              plc_evt_quiet_placed,
+    output logic [PORT_W-1:0] plc_evt_quiet_placed_port,
+    output logic              plc_evt_quiet_deferred,
+    output logic [PORT_W-1:0] plc_evt_quiet_deferred_port
+);
+
+  // ---------------------------------------------------------------------------
+  // Constants and types
+  // ---------------------------------------------------------------------------
+
+  localparam int HintSlots = HINT_AHEAD;
+  localparam int HintSlotWidth = $clog2(HintSlots);
+  localparam int GapCount = PLACEMENTS + 1;
+  localparam int GapIndexWidth = $clog2(GapCount);
+  localparam int RankWidth = $clog2(PLACEMENTS + 1);
+  localparam int CostWidth = CAP_W + 4;
+  localparam int SignedCapWidth = CostWidth + 2;
+  localparam int SignedBudgetWidth = TCONT_W + 3;
+  localparam int StepWidth = 4;
+
+  localparam logic [WORD_W-1:0] FrameEnd = WORD_W'(FRAME_WORDS);
+  localparam logic [OVERHEAD_W:0] SplitSlack = (OVERHEAD_W + 1)'(SPLIT_SLACK);
+
+  typedef enum logic [1:0] {
+    JOB_IDLE     = 2'd0,
+    JOB_BOUNDARY = 2'd1,
+    JOB_CAPACITY = 2'd2
+  } job_e;
+
+  typedef struct packed {
+    logic [WORD_W-1:0]        length;
+    logic [WORD_W-1:0]        start;
+    logic [GapIndexWidth-1:0] index;
+  } gap_t;
+
+  typedef struct packed {
+    logic [FRAME_W-1:0]    stamp;
+    logic [FRAME_W-1:0]    frame;
+    logic [WORD_W-1:0]     length;
+    logic [ALLOC_ID_W-1:0] alloc_id;
+  } quiet_t;
+
+  function automatic gap_t larger_gap(gap_t earlier, gap_t later);
+    return (later.length > earlier.length) ? later : earlier;
+  endfunction
+
+  // Due when the low period_log bits of the frame equal those of the phase
+  function automatic logic due_in(logic [7:0] frame_low, logic [7:0] phase, logic [2:0] period_log);
+    logic [7:0] mask;
+    mask = ~(8'hFF << period_log);
+    return ((frame_low ^ phase) & mask) == 8'h00;
+  endfunction
+
+  assign plc_seq_init_done = 1'b1;
+
+  // ===========================================================================
+  // Hints
+  // ===========================================================================
+
+  logic [   PLACEMENTS-1:0]             hints_builder_valid;
+  logic [   PLACEMENTS-1:0][WORD_W-1:0] hints_builder_words;
+  logic                                 boundary_load;
+  logic [              7:0]             load_frame_low;
+  logic [HintSlotWidth-1:0]             load_slot;
+
+  ccd_hint_store u_hint_store (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .seq_all_init_done    (seq_all_init_done),
+      .seq_all_frame        (seq_all_frame),
+      .cfg_all_placement    (cfg_all_placement),
+      .s_axis_hint_tvalid   (s_axis_hint_tvalid),
+      .s_axis_hint_tready   (s_axis_hint_tready),
+      .s_axis_hint_tdata    (s_axis_hint_tdata),
+      .s_axis_hint_tid      (s_axis_hint_tid),
+      .builder_hints_consume(boundary_load),
+      .builder_hints_port   (seq_wheel_port),
+      .builder_hints_slot   (load_slot),
+      .hints_builder_valid  (hints_builder_valid),
+      .hints_builder_words  (hints_builder_words),
+      .plc_evt_late         (plc_evt_late),
+      .plc_evt_late_port    (plc_evt_late_port),
+      .plc_evt_dropped      (plc_evt_dropped),
+      .plc_evt_dropped_port (plc_evt_dropped_port)
+  );
+
+  // ===========================================================================
+  // Region builder
+  // ===========================================================================
+
+  job_e                 job_kind;
+  logic [   PORT_W-1:0] job_port;
+  logic [StepWidth-1:0] job_step;
+  logic                 job_squashed;
+  logic [    PORTS-1:0] boundary_armed_s1;
+  logic [    PORTS-1:0] boundary_armed_s2;
+  logic [    PORTS-1:0] boundary_request;
+  logic [    PORTS-1:0] capacity_request;
+  logic                 job_start;
+  job_e                 job_start_kind;
+  logic                 boundary_last_step;
+  logic                 capacity_last_step;
+
+  localparam logic [StepWidth-1:0] BoundaryLastStep = StepWidth'(8);
+  localparam logic [StepWidth-1:0] CapacityLastStep = StepWidth'(2);
+
+  assign job_start = (job_kind == JOB_IDLE)
+      && (boundary_request[seq_wheel_port] || capacity_request[seq_wheel_port]);
+  assign job_start_kind = boundary_request[seq_wheel_port] ? JOB_BOUNDARY : JOB_CAPACITY;
+  assign boundary_last_step = (job_kind == JOB_BOUNDARY) && (job_step == BoundaryLastStep);
+  assign capacity_last_step = (job_kind == JOB_CAPACITY) && (job_step == CapacityLastStep);
+
+  // Requests
+  for (genvar port = 0; port < PORTS; port++) begin : g_request
+    logic taken;
+
+    assign taken = job_start && (seq_wheel_port == PORT_W'(port));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        boundary_armed_s1[port] <= 1'b0;
+        boundary_armed_s2[port] <= 1'b0;
+      end else begin
+        boundary_armed_s1[port] <= seq_all_phase_start[port]
+            && (seq_all_phase[port] == PHASE_BOUNDARY);
+        boundary_armed_s2[port] <= boundary_armed_s1[port];
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        boundary_request[port] <= 1'b0;
+      end else if (boundary_armed_s2[port]) begin
+        boundary_request[port] <= 1'b1;
+      end else if (taken && (job_start_kind == JOB_BOUNDARY)) begin
+        boundary_request[port] <= 1'b0;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        capacity_request[port] <= 1'b0;
+      end else if (seq_all_abort[port]) begin
+        capacity_request[port] <= 1'b0;
+      end else if (seq_all_phase_start[port] && (seq_all_phase[port] == PHASE_CAPACITY)) begin
+        capacity_request[port] <= 1'b1;
+      end else if (taken && (job_start_kind == JOB_CAPACITY)) begin
+        capacity_request[port] <= 1'b0;
+      end
+    end
+  end
+
+  // Job control
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_kind     <= JOB_IDLE;
+      job_port     <= '0;
+      job_step     <= '0;
+      job_squashed <= 1'b0;
+    end else if (job_start) begin
+      job_kind     <= job_start_kind;
+      job_port     <= seq_wheel_port;
+      job_step     <= '0;
+      job_squashed <= seq_all_abort[seq_wheel_port];
+    end else if (job_kind != JOB_IDLE) begin
+      job_step <= job_step + 1'b1;
+      if (boundary_last_step || capacity_last_step) begin
+        job_kind <= JOB_IDLE;
+      end
+      if (seq_all_abort[job_port] && (job_kind == JOB_CAPACITY)) begin
+        job_squashed <= 1'b1;
+      end
+    end
+  end
+
+  logic [8:1] boundary_step;
+  logic       capacity_load;
+  logic [2:1] capacity_step;
+
+  assign boundary_load = job_start && (job_start_kind == JOB_BOUNDARY);
+  assign capacity_load = job_start && (job_start_kind == JOB_CAPACITY);
+
+  always_comb begin
+    for (int step = 1; step < 9; step++) begin
+      boundary_step[step] = (job_kind == JOB_BOUNDARY) && (job_step == StepWidth'(step - 1));
+    end
+    for (int step = 1; step < 3; step++) begin
+      capacity_step[step] = (job_kind == JOB_CAPACITY) && (job_step == StepWidth'(step - 1));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Boundary cycle 0: load
+  // ---------------------------------------------------------------------------
+
+  placement_cfg_t [PLACEMENTS-1:0]                 raw_placement;
+  logic           [PLACEMENTS-1:0]                 raw_enabled;
+  logic           [PLACEMENTS-1:0][OVERHEAD_W-1:0] raw_overhead;
+  logic           [PLACEMENTS-1:0][ PROFILE_W-1:0] raw_profile;
+  logic           [PLACEMENTS-1:0][  TENANT_W-1:0] raw_tenant;
+  logic           [PLACEMENTS-1:0][ALLOC_ID_W-1:0] raw_alloc_id;
+  logic           [PLACEMENTS-1:0]                 raw_hint_valid;
+  logic           [PLACEMENTS-1:0][    WORD_W-1:0] raw_hint_words;
+  logic           [           7:0]                 raw_frame_low;
+  logic           [OVERHEAD_W-1:0]                 raw_hmax;
+
+  assign load_frame_low = seq_all_build[seq_wheel_port][7:0] + 1'b1;
+  assign load_slot = load_frame_low[HintSlotWidth-1:0];
+
+  always_ff @(posedge clk) begin
+    if (boundary_load) begin
+      raw_frame_low <= load_frame_low;
+      raw_hmax <= cfg_all_hmax[seq_wheel_port];
+      for (int place = 0; place < PLACEMENTS; place++) begin
+        raw_placement[place] <= cfg_all_placement[seq_wheel_port][place];
+        raw_enabled[place] <= cfg_plc_tcont_enable[seq_wheel_port][place]
+            && cfg_all_tenant[seq_wheel_port][cfg_plc_tcont_tenant[seq_wheel_port][place]].enable;
+        raw_overhead[place] <= cfg_all_profile[seq_wheel_port]
+            [cfg_plc_tcont_profile[seq_wheel_port][place]].overhead;
+        raw_profile[place] <= cfg_plc_tcont_profile[seq_wheel_port][place];
+        raw_tenant[place] <= cfg_plc_tcont_tenant[seq_wheel_port][place];
+        raw_alloc_id[place] <= cfg_plc_tcont_alloc_id[seq_wheel_port][place];
+        raw_hint_valid[place] <= hints_builder_valid[place];
+        raw_hint_words[place] <= hints_builder_words[place];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Boundary cycle 1: candidate regions
+  // ---------------------------------------------------------------------------
+
+  logic    [PLACEMENTS-1:0]                candidate_valid;
+  region_t [PLACEMENTS-1:0]                candidate;
+  logic    [PLACEMENTS-1:0][CostWidth-1:0] candidate_cost;
+
+  always_ff @(posedge clk) begin
+    if (boundary_step[1]) begin
+      for (int place = 0; place < PLACEMENTS; place++) begin
+        logic [WORD_W-1:0] words;
+        logic              valid;
+        words = raw_placement[place].cooperative ? raw_hint_words[place]
+                                                 : raw_placement[place].words;
+        valid = raw_placement[place].enable &&
+            due_in(raw_frame_low, raw_placement[place].phase, raw_placement[place].period_log) &&
+            raw_enabled[place] && (!raw_placement[place].cooperative || raw_hint_valid[place]);
+        candidate_valid[place] <= valid;
+        candidate[place] <= '{
+            kind: GRANT_ALLOC,
+            region_start: raw_placement[place].start - WORD_W'(raw_overhead[place]),
+            region_end: raw_placement[place].start + words,
+            payload_start: raw_placement[place].start,
+            words: words,
+            tcont: raw_placement[place].tcont,
+            tenant: raw_tenant[place],
+            alloc_id: raw_alloc_id[place],
+            profile: raw_profile[place]
+        };
+        candidate_cost[place] <= valid ? CostWidth'(words) + CostWidth'(raw_overhead[place])
+            + CostWidth'(raw_hmax) + CostWidth'(SPLIT_SLACK) : '0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Boundary cycles 2 to 4: ordering by region start
+  // ---------------------------------------------------------------------------
+
+  // ahead_of[i][j]: candidate j sorts ahead of candidate i
+  logic    [ PLACEMENTS-1:0][PLACEMENTS-1:0] ahead_of;
+  logic    [ PLACEMENTS-1:0][ RankWidth-1:0] rank;
+  logic    [  RankWidth-1:0]                 sorted_count;
+  logic    [RegionSlots-1:0]                 sorted_valid;
+  region_t [RegionSlots-1:0]                 sorted;
+
+  always_ff @(posedge clk) begin
+    if (boundary_step[2]) begin
+      for (int self = 0; self < PLACEMENTS; self++) begin
+        for (int other = 0; other < PLACEMENTS; other++) begin
+          ahead_of[self][other] <= candidate_valid[other] && (other != self)
+              && ((candidate[other].region_start < candidate[self].region_start)
+                  || ((candidate[other].region_start == candidate[self].region_start)
+                      && (other < self)));
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (boundary_step[3]) begin
+      for (int self = 0; self < PLACEMENTS; self++) begin
+        rank[self] <= RankWidth'($countones(ahead_of[self]));
+      end
+      sorted_count <= RankWidth'($countones(candidate_valid));
+    end
+  end
+
+
+
+  always_ff @(posedge clk) begin
+    if (boundary_step[4]) begin
+      for (int slot = 0; slot < RegionSlots; slot++) begin
+        region_t entry;
+        entry = '0;
+        for (int place = 0; place < PLACEMENTS; place++) begin
+          if (candidate_valid[place] && (rank[place] == RankWidth'(slot))) begin
+            entry = region_t'(entry | candidate[place]);
+          end
+        end
+        sorted[slot] <= entry;
+        sorted_valid[slot] <= (slot < int'(sorted_count));
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Boundary cycle 5: gaps; cycles 6 to 8: largest gap
+  // ---------------------------------------------------------------------------
+
+  gap_t [GapCount-1:0] gap;
+  gap_t [         8:0] gap_round1;
+  gap_t [         4:0] gap_round2;
+  gap_t [         2:0] gap_round3;
+  gap_t [         1:0] gap_round4;
+  gap_t                gap_best;
+
+  always_ff @(posedge clk) begin
+    if (boundary_step[5]) begin
+      for (int index = 0; index < GapCount; index++) begin
+        logic [WORD_W-1:0] gap_start;
+        logic [WORD_W-1:0] gap_end;
+        gap_start = (index == 0) ? '0 : sorted[index-1].region_end;
+        gap_end   = sorted_valid[index] ? sorted[index].region_start : FrameEnd;
+        gap[index].index <= GapIndexWidth'(index);
+        gap[index].start <= gap_start;
+        if ((index == 0 || sorted_valid[index-1]) && (gap_end > gap_start)) begin
+          gap[index].length <= gap_end - gap_start;
+        end else begin
+          gap[index].length <= '0;
+        end
+      end
+    end
+  end
+
+  // Tournament in which the earlier gap wins a tie
+  always_ff @(posedge clk) begin
+    if (boundary_step[6]) begin
+      for (int pair = 0; pair < 8; pair++) begin
+        gap_round1[pair] <= larger_gap(gap[2*pair], gap[2*pair+1]);
+      end
+      gap_round1[8] <= gap[16];
+    end
+    if (boundary_step[7]) begin
+      for (int pair = 0; pair < 4; pair++) begin
+        gap_round2[pair] <= larger_gap(gap_round1[2*pair], gap_round1[2*pair+1]);
+      end
+      gap_round2[4] <= gap_round1[8];
+    end
+    if (boundary_step[8]) begin
+      gap_round3[0] <= larger_gap(gap_round2[0], gap_round2[1]);
+      gap_round3[1] <= larger_gap(gap_round2[2], gap_round2[3]);
+      gap_round3[2] <= gap_round2[4];
+    end
+  end
+
+  assign gap_round4[0] = larger_gap(gap_round3[0], gap_round3[1]);
+  assign gap_round4[1] = gap_round3[2];
+  assign gap_best = larger_gap(gap_round4[0], gap_round4[1]);
+
+  // Region cost sum, one adder level per cycle
+  logic [          7:0][CostWidth-1:0] cost_round1;
+  logic [          3:0][CostWidth-1:0] cost_round2;
+  logic [          1:0][CostWidth-1:0] cost_round3;
+  logic [CostWidth-1:0]                cost_total;
+
+  always_ff @(posedge clk) begin
+    if (boundary_step[2]) begin
+      for (int pair = 0; pair < 8; pair++) begin
+        cost_round1[pair] <= candidate_cost[2*pair] + candidate_cost[2*pair+1];
+      end
+    end
+    if (boundary_step[3]) begin
+      for (int pair = 0; pair < 4; pair++) begin
+        cost_round2[pair] <= cost_round1[2*pair] + cost_round1[2*pair+1];
+      end
+    end
+    if (boundary_step[4]) begin
+      cost_round3[0] <= cost_round2[0] + cost_round2[1];
+      cost_round3[1] <= cost_round2[2] + cost_round2[3];
+    end
+    if (boundary_step[5]) begin
+      cost_total <= cost_round3[0] + cost_round3[1];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Per-port region state
+  // ---------------------------------------------------------------------------
+
+  logic    [           PORTS-1:0][CostWidth-1:0] region_cost;
+  gap_t    [           PORTS-1:0]                region_gap;
+  logic                                          list_write;
+  region_t [     RegionSlots-1:0]                list_source;
+  logic    [RegionCountWidth-1:0]                list_count;
+  region_t [     RegionSlots-1:0]                inserted;
+  logic    [     RegionSlots-1:0]                inserted_valid;
+  logic                                          quiet_place_c2;
+  logic                                          capacity_report;
+
+  // The sorted list at the boundary, or the list with a placed window
+  assign list_write = boundary_step[5] || (capacity_report && quiet_place_c2);
+  assign list_source = (job_kind == JOB_CAPACITY) ? inserted : sorted;
+  assign list_count = RegionCountWidth'($countones(
+      (job_kind == JOB_CAPACITY) ? inserted_valid : sorted_valid
+  ));
+
+
+  for (genvar port = 0; port < PORTS; port++) begin : g_region_port
+    logic selected;
+
+    assign selected = (job_port == PORT_W'(port));
+
+    always_ff @(posedge clk) begin
+      if (list_write && selected) begin
+        plc_all_region[port] <= list_source;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        plc_all_region_count[port] <= '0;
+      end else if (list_write && selected) begin
+        plc_all_region_count[port] <= list_count;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (boundary_last_step && selected) begin
+        region_cost[port] <= cost_total;
+        region_gap[port]  <= gap_best;
+      end
+    end
+  end
+
+
+
+  // ===========================================================================
+  // Capacity step
+  // ===========================================================================
+
+  quiet_t [           PORTS-1:0] quiet;
+
+  logic   [           TCONT_W:0] count_c0;
+  logic   [           CAP_W-1:0] words_c0;
+  logic   [           CAP_W-1:0] overhead_c0;
+  logic   [       CostWidth-1:0] cost_c0;
+  gap_t                          gap_c0;
+  logic   [RegionCountWidth-1:0] regions_c0;
+  logic   [      OVERHEAD_W-1:0] hmax_c0;
+  logic   [          WORD_W-1:0] quiet_length_c0;
+  logic   [      ALLOC_ID_W-1:0] quiet_alloc_id_c0;
+  logic                          consider_c0;
+
+  // A pending request made before the sync for frame k+1 or earlier
+  logic   [         FRAME_W-1:0] start_build;
+  logic                          start_consider;
+
+  assign start_build = seq_all_build[seq_wheel_port];
+  assign start_consider = plc_reg_quiet_pending[seq_wheel_port] && frame_before(
+      quiet[seq_wheel_port].stamp, start_build
+  ) && !frame_before(
+      start_build + 1'b1, quiet[seq_wheel_port].frame
+  );
+
+  always_ff @(posedge clk) begin
+    if (capacity_load) begin
+      count_c0          <= pck_plc_alloc_count[seq_wheel_port];
+      words_c0          <= pck_plc_alloc_words[seq_wheel_port];
+      overhead_c0       <= pck_plc_overhead_words[seq_wheel_port];
+      cost_c0           <= region_cost[seq_wheel_port];
+      gap_c0            <= region_gap[seq_wheel_port];
+      regions_c0        <= plc_all_region_count[seq_wheel_port];
+      hmax_c0           <= cfg_all_hmax[seq_wheel_port];
+      quiet_length_c0   <= quiet[seq_wheel_port].length;
+      quiet_alloc_id_c0 <= quiet[seq_wheel_port].alloc_id;
+      consider_c0       <= start_consider;
+    end
+  end
+
+  // Cycle 1: C0, B0 and the window test
+  logic signed [   SignedCapWidth-1:0] capacity_c1;
+  logic signed [SignedBudgetWidth-1:0] budget_c1;
+  logic        [   SignedCapWidth-1:0] threshold_c1;
+  logic                                quiet_fits_c1;
+  logic                                consider_c1;
+
+  always_ff @(posedge clk) begin
+    if (capacity_step[1]) begin
+      capacity_c1 <= SignedCapWidth'(FRAME_WORDS) - SignedCapWidth'(cost_c0)
+          - SignedCapWidth'(words_c0) - SignedCapWidth'(overhead_c0);
+      budget_c1 <= SignedBudgetWidth'(MAX_RECORDS) - SignedBudgetWidth'(count_c0)
+          - SignedBudgetWidth'({regions_c0, 1'b0});
+      threshold_c1 <= SignedCapWidth'(quiet_length_c0) + SignedCapWidth'(hmax_c0)
+          + SignedCapWidth'(SplitSlack);
+      quiet_fits_c1 <= (quiet_length_c0 != '0) && (gap_c0.length >= quiet_length_c0);
+      consider_c1 <= consider_c0;
+    end
+  end
+
+  // Cycle 2: decision and the list with the window
+  logic                                quiet_defer_c2;
+  logic signed [   SignedCapWidth-1:0] capacity_c2;
+  logic signed [SignedBudgetWidth-1:0] budget_c2;
+  logic                                quiet_place_c1;
+  region_t                             quiet_region_c1;
+  region_t     [      RegionSlots-1:0] list_c1;
+  logic        [      RegionSlots-1:0] list_valid_c1;
+
+  assign quiet_place_c1 = consider_c1 && quiet_fits_c1 && (capacity_c1 >= $signed(threshold_c1));
+  assign list_c1 = plc_all_region[job_port];
+
+  always_comb begin
+    quiet_region_c1 = '0;
+    quiet_region_c1.kind = GRANT_QUIET;
+    quiet_region_c1.region_start = gap_c0.start;
+    quiet_region_c1.region_end = gap_c0.start + quiet_length_c0;
+    quiet_region_c1.payload_start = gap_c0.start;
+    quiet_region_c1.words = quiet_length_c0;
+    quiet_region_c1.alloc_id = quiet_alloc_id_c0;
+    for (int slot = 0; slot < RegionSlots; slot++) begin
+      list_valid_c1[slot] = (slot <= int'(regions_c0));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (capacity_step[2]) begin
+      quiet_place_c2 <= quiet_place_c1;
+      quiet_defer_c2 <= consider_c1 && !quiet_place_c1;
+      capacity_c2 <= quiet_place_c1 ? capacity_c1 - threshold_c1 : capacity_c1;
+      budget_c2 <= quiet_place_c1 ? budget_c1 - SignedBudgetWidth'(2) : budget_c1;
+      for (int slot = 0; slot < RegionSlots; slot++) begin
+        if (slot < int'(gap_c0.index)) begin
+          inserted[slot] <= list_c1[slot];
+        end else if (slot == int'(gap_c0.index)) begin
+          inserted[slot] <= quiet_region_c1;
+        end else begin
+          inserted[slot] <= list_c1[slot-1];
+        end
+        inserted_valid[slot] <= list_valid_c1[slot];
+      end
+    end
+  end
+
+  // Cycle 3: results
+  logic [       CAP_W-1:0] capacity_result;
+  logic [RECORD_CNT_W-1:0] budget_result;
+
+  assign capacity_result = capacity_c2[SignedCapWidth-1] ? '0 : CAP_W'(capacity_c2);
+  assign budget_result   = budget_c2[SignedBudgetWidth-1] ? '0 : RECORD_CNT_W'(budget_c2);
+  assign capacity_report = capacity_last_step && !job_squashed && !seq_all_abort[job_port];
+
+  for (genvar port = 0; port < PORTS; port++) begin : g_capacity_port
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        plc_tns_cap_valid[port] <= 1'b0;
+      end else begin
+        plc_tns_cap_valid[port] <= capacity_report && (job_port == PORT_W'(port));
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (capacity_report && (job_port == PORT_W'(port))) begin
+        plc_tns_capacity[port] <= capacity_result;
+        plc_tns_budget[port]   <= budget_result;
+      end
+    end
+  end
+
+  // Done of the boundary and capacity phases
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      plc_seq_done <= '0;
+    end else begin
+      for (int port = 0; port < PORTS; port++) begin
+        plc_seq_done[port] <= (job_port == PORT_W'(port))
+            && ((boundary_last_step && !seq_all_abort[port]) || capacity_report);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      plc_evt_quiet_placed   <= 1'b0;
+      plc_evt_quiet_deferred <= 1'b0;
+    end else begin
+      plc_evt_quiet_placed   <= capacity_report && quiet_place_c2;
+      plc_evt_quiet_deferred <= capacity_report && quiet_defer_c2;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (capacity_report) begin
+      plc_evt_quiet_placed_port   <= job_port;
+      plc_evt_quiet_deferred_port <= job_port;
+    end
+  end
+
+  // ===========================================================================
+  // Quiet-window requests
+  // ===========================================================================
+
+  logic                request_held;
+  logic   [PORT_W-1:0] request_port;
+  quiet_t              request;
+  logic                request_apply;
+  logic                capacity_busy;
+
+  // A request waits while the capacity step of its port reads or writes the
+  // pending request.
+  assign capacity_busy = ((job_kind == JOB_CAPACITY) && (job_port == request_port))
+      || (capacity_load && (seq_wheel_port == request_port));
+  assign request_apply = request_held && (seq_wheel_port == request_port) && !capacity_busy;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      request_held <= 1'b0;
+    end else if (reg_plc_quiet_valid) begin
+      request_held <= 1'b1;
+    end else if (request_apply) begin
+      request_held <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (reg_plc_quiet_valid) begin
+      request_port <= reg_plc_quiet_port;
+      request <= '{
+          stamp: reg_plc_quiet_stamp,
+          frame: reg_plc_quiet_frame,
+          length: reg_plc_quiet_length,
+          alloc_id: reg_plc_quiet_alloc_id
+      };
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      plc_reg_quiet_done   <= 1'b0;
+      plc_reg_quiet_result <= RESULT_OK;
+    end else begin
+      plc_reg_quiet_done <= request_apply;
+      if (request_apply) begin
+        plc_reg_quiet_result <= (plc_reg_quiet_pending[request_port] && (request.length != '0))
+            ? RESULT_BUSY : RESULT_OK;
+      end
+    end
+  end
+
+  for (genvar port = 0; port < PORTS; port++) begin : g_quiet_port
+    logic apply_here;
+    logic decided_here;
+
+    assign apply_here   = request_apply && (request_port == PORT_W'(port));
+    assign decided_here = capacity_report && (job_port == PORT_W'(port));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        plc_reg_quiet_pending[port] <= 1'b0;
+      end else if (apply_here && (request.length == '0)) begin
+        plc_reg_quiet_pending[port] <= 1'b0;
+      end else if (apply_here && !plc_reg_quiet_pending[port]) begin
+        plc_reg_quiet_pending[port] <= 1'b1;
+      end else if (decided_here && quiet_place_c2) begin
+        plc_reg_quiet_pending[port] <= 1'b0;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (apply_here && !plc_reg_quiet_pending[port] && (request.length != '0)) begin
+        quiet[port] <= request;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        plc_reg_quiet_deferred[port] <= 1'b0;
+      end else if (decided_here && quiet_place_c2) begin
+        plc_reg_quiet_deferred[port] <= 1'b0;
+      end else if (decided_here && quiet_defer_c2) begin
+        plc_reg_quiet_deferred[port] <= 1'b1;
+      end
+    end
+  end
+
+endmodule

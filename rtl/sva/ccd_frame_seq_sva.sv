@@ -1,0 +1,125 @@
+// =============================================================================
+// ccd_frame_seq_sva.sv
+// Checker for the frame sequencer
+// =============================================================================
+
+module ccd_frame_seq_sva
+  import ccd_pkg::*;
+#(
+    parameter  int UNITS      = 12,
+    localparam int FirstPhase = int'(PHASE_BOUNDARY),
+    localparam int LastPhase  = int'(PHASE_PACKING)
+) (
+    input logic                                       clk,
+    input logic                                       rst_n,
+    input logic   [           PORTS-1:0]              frame_sync,
+    input logic   [LastPhase:FirstPhase][  UNITS-1:0] top_seq_phase_members,
+    input logic   [          PORT_W-1:0]              seq_wheel_port,
+    input logic                                       seq_all_init_done,
+    input logic   [           PORTS-1:0][FRAME_W-1:0] seq_all_frame,
+    input logic   [           PORTS-1:0][FRAME_W-1:0] seq_all_build,
+    input phase_e [           PORTS-1:0]              seq_all_phase,
+    input logic   [           PORTS-1:0]              seq_all_phase_start,
+    input logic   [           PORTS-1:0]              seq_all_abort,
+    input logic                                       seq_evt_overrun,
+    input logic                                       seq_evt_build,
+    input logic   [           PORTS-1:0]              seq_reg_overrun
+);
+
+  wheel_steps_a :
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 seq_wheel_port == $past(
+      seq_wheel_port
+  ) + 1'b1);
+
+  init_done_sticky_a :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_all_init_done |=> seq_all_init_done);
+
+  // Every phase waits for at least one unit
+  phases_have_members_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    seq_all_phase_start != '0 |-> (top_seq_phase_members[PHASE_BOUNDARY] != '0)
+    && (top_seq_phase_members[PHASE_PASS] != '0) && (top_seq_phase_members[PHASE_CAPACITY] != '0)
+    && (top_seq_phase_members[PHASE_SURPLUS] != '0)
+    && (top_seq_phase_members[PHASE_PACKING] != '0));
+
+
+  events_known_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {seq_evt_overrun, seq_evt_build, seq_all_phase_start, seq_all_abort}
+  ));
+
+  for (genvar port = 0; port < PORTS; port++) begin : g_port
+    frame_counts_sync_a :
+    assert property (@(posedge clk) disable iff (!rst_n) ##1 seq_all_frame[port] == $past(
+        seq_all_frame[port]
+    ) + FRAME_W'($past(
+        frame_sync[port]
+    )));
+
+    phase_legal_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      seq_all_phase[port] inside {PHASE_IDLE, PHASE_BOUNDARY, PHASE_PASS, PHASE_CAPACITY,
+                                  PHASE_SURPLUS, PHASE_PACKING});
+
+    start_not_idle_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      seq_all_phase_start[port] |-> (seq_all_phase[port] != PHASE_IDLE));
+
+    build_after_init_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      seq_all_phase_start[port] && (seq_all_phase[port] == PHASE_BOUNDARY)
+      |-> $past(
+        seq_all_init_done
+    ) && (seq_all_build[port] == seq_all_frame[port]));
+
+    boundary_follows_sync_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      frame_sync[port] && seq_all_init_done
+      |=> seq_all_phase_start[port] && (seq_all_phase[port] == PHASE_BOUNDARY));
+
+    abort_starts_boundary_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      seq_all_abort[port] |-> seq_all_phase_start[port]
+      && (seq_all_phase[port] == PHASE_BOUNDARY) && seq_reg_overrun[port]);
+
+    phase_moves_with_start_a :
+    assert property (@(posedge clk) disable iff (!rst_n) ##1 (seq_all_phase[port] != $past(
+        seq_all_phase[port]
+    )) |-> seq_all_phase_start[port] || (seq_all_phase[port] == PHASE_IDLE));
+
+    phase_order_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      seq_all_phase_start[port] && !seq_all_abort[port] && !$past(
+        frame_sync[port]
+    ) |-> (seq_all_phase[port] == phase_e'($past(
+        seq_all_phase[port]
+    ) + 1'b1)));
+
+    build_stable_a :
+    assert property (@(posedge clk) disable iff (!rst_n) ##1 !$past(
+        frame_sync[port]
+    ) |-> $stable(
+        seq_all_build[port]
+    ));
+  end
+
+endmodule
+
+bind ccd_frame_seq ccd_frame_seq_sva #(
+    .UNITS(UNITS)
+) u_ccd_frame_seq_sva (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .frame_sync           (frame_sync),
+    .top_seq_phase_members(top_seq_phase_members),
+    .seq_wheel_port       (seq_wheel_port),
+    .seq_all_init_done    (seq_all_init_done),
+    .seq_all_frame        (seq_all_frame),
+    .seq_all_build        (seq_all_build),
+    .seq_all_phase        (seq_all_phase),
+    .seq_all_phase_start  (seq_all_phase_start),
+    .seq_all_abort        (seq_all_abort),
+    .seq_evt_overrun      (seq_evt_overrun),
+    .seq_evt_build        (seq_evt_build),
+    .seq_reg_overrun      (seq_reg_overrun)
+);

@@ -1,0 +1,192 @@
+// =============================================================================
+// ccd_packer_sva.sv
+// Checker for the packer and its grant table
+// =============================================================================
+
+module ccd_packer_sva
+  import ccd_pkg::*;
+(
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic       [PORT_W-1:0] seq_wheel_port,
+    input logic       [PORT_W-1:0] wheel_port,
+    input phase_e     [ PORTS-1:0] seq_all_phase,
+    input logic       [ PORTS-1:0] seq_all_abort,
+    input logic                    sla_pck_alloc_valid,
+    input alloc_req_t              sla_pck_alloc,
+    input logic                    tns_pck_alloc_valid,
+    input alloc_req_t              tns_pck_alloc,
+    input logic                    pck_map_rec_valid,
+    input map_rec_t                pck_map_rec,
+    input logic                    pck_map_rec_ready,
+    input logic       [ PORTS-1:0] pck_seq_done,
+    input logic                    commit_s1,
+    input logic                    overflow_s1,
+    input logic       [ PORTS-1:0] table_intake_push,
+    input logic       [ PORTS-1:0] table_queue_ready,
+    input logic                    table_op_valid_s2,
+    input logic       [PORT_W-1:0] table_op_port_s2,
+    input logic                    table_engine_node_read_s2,
+    input logic       [PORT_W-1:0] table_engine_node_port_s2
+);
+
+  localparam int RecordCountWidth = $clog2(MAX_RECORDS + 2);
+
+  logic       transfer;
+  grant_rec_t record;
+
+  assign transfer = pck_map_rec_valid && pck_map_rec_ready;
+  assign record   = pck_map_rec.rec;
+
+  wheel_copy_matches_a :
+  assert property (@(posedge clk) disable iff (!rst_n) wheel_port == seq_wheel_port);
+
+  // ---------------------------------------------------------------------------
+  // Record channel
+  // ---------------------------------------------------------------------------
+
+  // A record of a port that is aborted may be withdrawn, any other waits.
+  record_holds_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pck_map_rec_valid && !pck_map_rec_ready && !seq_all_abort[record.port]
+    |=> pck_map_rec_valid && $stable(
+      pck_map_rec
+  ));
+
+  record_known_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {pck_map_rec_valid, pck_map_rec_ready}
+  ) && (pck_map_rec_valid -> !$isunknown(
+      pck_map_rec
+  )));
+
+  burst_inside_frame_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pck_map_rec_valid && (record.kind == GRANT_ALLOC || record.kind == GRANT_QUIET)
+    |-> (int'(record.start) + int'(record.size) <= FRAME_WORDS));
+
+  grant_at_least_min_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pck_map_rec_valid && (record.kind == GRANT_ALLOC) |-> (int'(record.size) >= MIN_GRANT));
+
+  record_in_packing_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+        pck_map_rec_valid && !seq_all_abort[record.port]
+    |-> (seq_all_phase[record.port] == PHASE_PACKING));
+
+  empty_record_is_last_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pck_map_rec_valid && (record.kind == GRANT_EMPTY) |-> pck_map_rec.last);
+
+  no_abort_record_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pck_map_rec_valid |-> (record.kind != GRANT_ABORT));
+
+  for (genvar port = 0; port < PORTS; port++) begin : g_done
+    done_after_last_a :
+    assert property (@(posedge clk) disable iff (!rst_n) pck_seq_done[port] |-> $past(
+        transfer && pck_map_rec.last && (record.port == PORT_W'(port))
+    ));
+  end
+
+  // ---------------------------------------------------------------------------
+  // Map order and size, per port
+  // ---------------------------------------------------------------------------
+
+  logic [PORTS-1:0][RecordCountWidth-1:0] map_records;
+  logic [PORTS-1:0][            WORD_W:0] map_end;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      map_records <= '0;
+      map_end     <= '0;
+    end else begin
+      for (int port = 0; port < PORTS; port++) begin
+        if (seq_all_abort[port]) begin
+          map_records[port] <= '0;
+          map_end[port]     <= '0;
+        end else if (transfer && (record.port == PORT_W'(port))) begin
+          map_records[port] <= pck_map_rec.last ? '0 : map_records[port] + 1'b1;
+          map_end[port]     <= pck_map_rec.last ? '0 : (WORD_W + 1)'(record.start) + record.size;
+        end
+      end
+    end
+  end
+
+  records_per_map_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    transfer |-> (int'(map_records[record.port]) < MAX_RECORDS));
+
+  records_ascending_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    transfer && (record.kind != GRANT_EMPTY)
+    |-> ((WORD_W + 1)'(record.start) >= map_end[record.port]));
+
+  empty_record_alone_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    transfer && (record.kind == GRANT_EMPTY) |-> (map_records[record.port] == '0));
+
+  // ---------------------------------------------------------------------------
+  // Packing invariants
+  // ---------------------------------------------------------------------------
+
+  // The capacity step leaves room for every allocation
+  no_frame_overflow_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !(commit_s1 && overflow_s1));
+
+  // ---------------------------------------------------------------------------
+  // Grant table
+  // ---------------------------------------------------------------------------
+
+  queue_never_full_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (table_intake_push & ~table_queue_ready) == '0);
+
+  requests_on_different_ports_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sla_pck_alloc_valid && tns_pck_alloc_valid |-> (sla_pck_alloc.port != tns_pck_alloc.port));
+
+  pass_request_in_pass_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sla_pck_alloc_valid |-> (seq_all_phase[sla_pck_alloc.port] == PHASE_PASS));
+
+  surplus_request_in_surplus_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tns_pck_alloc_valid |-> (seq_all_phase[tns_pck_alloc.port] == PHASE_SURPLUS));
+
+  request_at_least_one_word_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (sla_pck_alloc_valid -> (sla_pck_alloc.words != '0))
+    && (tns_pck_alloc_valid -> (tns_pck_alloc.words != '0)));
+
+  bank_single_access_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(table_op_valid_s2 && table_engine_node_read_s2
+      && (table_op_port_s2 == table_engine_node_port_s2)));
+
+endmodule
+
+bind ccd_packer ccd_packer_sva u_ccd_packer_sva (
+    .clk                      (clk),
+    .rst_n                    (rst_n),
+    .seq_wheel_port           (seq_wheel_port),
+    .wheel_port               (wheel_port),
+    .seq_all_phase            (seq_all_phase),
+    .seq_all_abort            (seq_all_abort),
+    .sla_pck_alloc_valid      (sla_pck_alloc_valid),
+    .sla_pck_alloc            (sla_pck_alloc),
+    .tns_pck_alloc_valid      (tns_pck_alloc_valid),
+    .tns_pck_alloc            (tns_pck_alloc),
+    .pck_map_rec_valid        (pck_map_rec_valid),
+    .pck_map_rec              (pck_map_rec),
+    .pck_map_rec_ready        (pck_map_rec_ready),
+    .pck_seq_done             (pck_seq_done),
+    .commit_s1                (commit_s1),
+    .overflow_s1              (overflow_s1),
+    .table_intake_push        (u_grant_table.intake_push),
+    .table_queue_ready        (u_grant_table.queue_ready),
+    .table_op_valid_s2        (u_grant_table.op_valid_s2),
+    .table_op_port_s2         (u_grant_table.op_port_s2),
+    .table_engine_node_read_s2(engine_table_node_read_s2),
+    .table_engine_node_port_s2(engine_table_node_port_s2)
+);
