@@ -733,28 +733,28 @@ A T-CONT is inserted into its tenant's ready calendar with key ``f[i]`` when
 
 Calendar. Each calendar has a base ``cb``, a multiple of 2^16, 64 buckets
 that are lists in insertion order, and an overflow list in insertion order.
-A key ``x`` goes to the bucket of ``cb`` when ``x`` is before ``cb``, to the
-overflow list when ``x - cb`` (taken as a signed number) is at least
-``64 * 2^16``, and to bucket ``(x >> 16) mod 64`` otherwise. An insertion into
+A key ``x`` goes to the head of the bucket of ``cb`` when ``x`` is before
+``cb``, to the overflow list when ``x - cb`` (taken as a signed number) is at least
+``64 * 2^16``, and to the end of bucket ``(x >> 16) mod 64`` otherwise. An insertion into
 an empty calendar first sets ``cb`` to ``x`` with the low 16 bits cleared.
 The first entry of a calendar is found as follows: if the bucket of ``cb``
 is empty, ``cb`` moves to the base of the first non-empty bucket counting
 up from ``cb`` modulo 64, or if every bucket is empty, to the key of the
 first overflow entry with the low 16 bits cleared, and then every overflow
-entry whose key now falls inside the horizon moves, in list order, to the
-end of its bucket. The first entry is the head of the bucket of ``cb``. The
+entry whose key now falls inside the horizon is taken off the overflow list,
+in list order, and filed as an insertion would file it. The first entry is the head of the bucket of ``cb``. The
 base of bucket ``b`` is ``cb + ((b - (cb >> 16)) mod 64) * 2^16``. Removal
 takes an entry out of its list and never moves ``cb``.
 
 Selection. Selecting a T-CONT for tenant ``t`` is done as follows:
 
-1. The first entry of the wait calendar is found. While the wait calendar
-   is not empty and its ``cb`` is at or before ``v[t]``, every entry of the
-   bucket of ``cb`` moves, in list order, to the ready calendar with key
-   ``f[i]``, and the first entry of the wait calendar is found again.
+1. While the wait calendar is not empty and the key of its first entry is
+   at or before ``v[t]``, its first entry moves to the ready calendar with
+   key ``f[i]``.
 2. Only when the tenant has no current T-CONT: if the ready calendar is
-   empty and the wait calendar is not, ``v[t] = max(v[t], cb)`` with the
-   ``cb`` of the wait calendar, and step 1 is repeated.
+   empty and the wait calendar is not, ``v[t]`` becomes the larger of
+   ``v[t]`` and the key of the first entry of the wait calendar, and step 1
+   is repeated.
 3. The first entry of the ready calendar is removed and selected. If the
    ready calendar is empty, no T-CONT is selected.
 
