@@ -40,18 +40,20 @@
       ts.count_seq = count_rec.seq;
     end
 
-    // moves and disabled T-CONTs
+    // move mark
+    if (ts.move_held && frame_before(ts.move_frame, k - 16'd4)) ts.move_held = 1'b0;
     if (!c.enable || int'(c.onu) != ts.rec_onu) begin
       ts.report_valid = 1'b0;
       ts.acc          = 0;
       ts.est          = 0;
       ts.move_frame   = k + 16'd1;
+      ts.move_held    = 1'b1;
     end
     ts.rec_onu = int'(c.onu);
 
     if (c.reporting) begin
       // reporting
-      if (occ_new && frame_before(occ_rec.frame, ts.move_frame)) begin
+      if (occ_new && ts.move_held && frame_before(occ_rec.frame, ts.move_frame)) begin
         count_stale();
         ts.acc = saturate24(longint'(ts.acc) + gk);
       end else if (occ_new && frame_before(occ_rec.frame, k - 16'd4)) begin
@@ -77,7 +79,8 @@
     end else begin
       // non-reporting
       if (count_new) begin
-        if (frame_before(count_rec.frame, k - 16'd3) || frame_before(count_rec.frame, ts.move_frame)) begin
+        if (frame_before(count_rec.frame, k - 16'd3) ||
+            (ts.move_held && frame_before(count_rec.frame, ts.move_frame))) begin
           count_stale();
         end else begin
           int gr;
@@ -131,7 +134,8 @@
     flags &= ~8;
 
     foreach (alloc_words[i]) begin
-      alloc_words[i]  = 0;
+      alloc_words[i]    = 0;
+      alloc_reserved[i] = 1'b0;
       has_region[i]   = 1'b0;
       region_words[i] = 0;
     end

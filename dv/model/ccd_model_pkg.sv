@@ -60,6 +60,7 @@ package ccd_model_pkg;
     bit          report_valid;
     int          acc;
     logic [15:0] move_frame;
+    bit          move_held;
     int          est;
     int          age;
     longint      occ_seq;
@@ -129,6 +130,25 @@ package ccd_model_pkg;
     return !frame_before(b, a);
   endfunction
 
+  // Entries of an indirect table, zero for no such table
+  function automatic int table_rows(int tbl);
+    case (tbl)
+      int'(TABLE_TCONT):      return TCONTS;
+      int'(TABLE_ONU):        return ONUS;
+      int'(TABLE_TENANT):     return TENANTS;
+      int'(TABLE_PROFILE):    return PROFILES;
+      int'(TABLE_PLACEMENT):  return PLACEMENTS;
+      int'(TABLE_PORT):       return 1;
+      int'(TABLE_STATS_LIVE): return StatRows;
+      int'(TABLE_STATS_SNAP): return StatRows;
+      default:                return 0;
+    endcase
+  endfunction
+
+  function automatic bit table_writable(int tbl);
+    return tbl >= int'(TABLE_TCONT) && tbl <= int'(TABLE_PORT);
+  endfunction
+
   // ===========================================================================
   // Build state of one port
   // ===========================================================================
@@ -188,6 +208,7 @@ package ccd_model_pkg;
             default: 0,
             report_frame: '0,
             move_frame: '0,
+            move_held: 1'b0,
             s: '0,
             f: '0,
             cal_key: '0,
@@ -272,11 +293,14 @@ package ccd_model_pkg;
     // Host
     // -------------------------------------------------------------------------
 
+    // Codes go in the order BUSY, BAD_TABLE, BAD_INDEX, BAD_VALUE.  A port
+    // outside the block is an index error.
     function result_e ind_write(int port, int tbl, int index, logic [31:0] data[4]);
       result_e res;
       if (!init_is_done) res = RESULT_BUSY;
-      else if (!port_ok(port)) res = RESULT_BAD_INDEX;
-      else res = port_model[port].write_entry(tbl, index, data);
+      else if (port_ok(port)) res = port_model[port].write_entry(tbl, index, data);
+      else if (!table_writable(tbl)) res = RESULT_BAD_TABLE;
+      else res = RESULT_BAD_INDEX;
       if (res != RESULT_OK) irq_global |= 1 << IRQ_REFUSED;
       return res;
     endfunction
@@ -285,8 +309,9 @@ package ccd_model_pkg;
                            output result_e res);
       foreach (data[w]) data[w] = '0;
       if (!init_is_done) res = RESULT_BUSY;
-      else if (!port_ok(port)) res = RESULT_BAD_INDEX;
-      else port_model[port].read_entry(tbl, index, active, data, res);
+      else if (port_ok(port)) port_model[port].read_entry(tbl, index, active, data, res);
+      else if (table_rows(tbl) == 0) res = RESULT_BAD_TABLE;
+      else res = RESULT_BAD_INDEX;
       if (res != RESULT_OK) irq_global |= 1 << IRQ_REFUSED;
     endfunction
 

@@ -67,6 +67,7 @@ class ccd_model_port;
   int              commits_accepted;
   int              commits_rejected;
   logic [31:0]     snapshot[StatRows][4];
+  bit              snapshot_at_last;
   int              irq;
   int              flags;
   int              host_errors;
@@ -126,6 +127,7 @@ class ccd_model_port;
     commits_accepted = 0;
     commits_rejected = 0;
     foreach (snapshot[r, w]) snapshot[r][w] = '0;
+    snapshot_at_last = 1'b0;
     irq          = 0;
     flags        = 0;
     host_errors  = 0;
@@ -179,20 +181,6 @@ class ccd_model_port;
     return (frame & mask) == (16'(pl.phase) & mask);
   endfunction
 
-  local function int table_size(int tbl);
-    case (tbl)
-      int'(TABLE_TCONT):      return TCONTS;
-      int'(TABLE_ONU):        return ONUS;
-      int'(TABLE_TENANT):     return TENANTS;
-      int'(TABLE_PROFILE):    return PROFILES;
-      int'(TABLE_PLACEMENT):  return PLACEMENTS;
-      int'(TABLE_PORT):       return 1;
-      int'(TABLE_STATS_LIVE): return StatRows;
-      int'(TABLE_STATS_SNAP): return StatRows;
-      default:          return 0;
-    endcase
-  endfunction
-
   // ===========================================================================
   // Indirect write
   // ===========================================================================
@@ -205,8 +193,8 @@ class ccd_model_port;
     port_cfg_t      pc;
 
     if (commit_pending || copy_busy) return RESULT_BUSY;
-    if (tbl < int'(TABLE_TCONT) || tbl > int'(TABLE_PORT)) return RESULT_BAD_TABLE;
-    if (idx < 0 || idx >= table_size(tbl)) return RESULT_BAD_INDEX;
+    if (!table_writable(tbl)) return RESULT_BAD_TABLE;
+    if (idx < 0 || idx >= table_rows(tbl)) return RESULT_BAD_INDEX;
     sh = 1 - active;
 
     case (tbl)
@@ -277,11 +265,11 @@ class ccd_model_port;
                            output result_e res);
     int g;
     foreach (data[w]) data[w] = '0;
-    if (table_size(tbl) == 0) begin
+    if (table_rows(tbl) == 0) begin
       res = RESULT_BAD_TABLE;
       return;
     end
-    if (idx < 0 || idx >= table_size(tbl)) begin
+    if (idx < 0 || idx >= table_rows(tbl)) begin
       res = RESULT_BAD_INDEX;
       return;
     end
@@ -533,12 +521,14 @@ class ccd_model_port;
 
     // commit decision
     foreach (last_newly[t]) last_newly[t] = 1'b0;
+    snapshot_at_last = 1'b0;
     if (commit_pending && frame_before(commit_stamp, k)) begin
       commit_pending = 1'b0;
       if (admission_ok()) begin
         bit was_enabled[TENANTS];
         foreach (was_enabled[t]) was_enabled[t] = gen_tenant[active][t].enable;
         take_snapshot();
+        snapshot_at_last = 1'b1;
         active = 1 - active;
         copy_dirty_to_shadow();
         copy_busy = 1'b1;
@@ -649,6 +639,9 @@ class ccd_model_port;
       foreach (delta[t]) st.granted[t] += delta[t];
     end else if (j == last_k && saved_valid) begin
       foreach (delta[t]) saved.granted[t] += delta[t];
+
+      // The snapshot of this sync holds only the records queued before it
+      if (snapshot_at_last) foreach (delta[t]) snapshot[t][0] += delta[t];
       st = new saved;
       if (qw_commands == saved_qw_commands) begin
         qw_pending = saved_qw_pending;

@@ -8,6 +8,7 @@
   // ===========================================================================
 
   int alloc_words[TCONTS];
+  bit alloc_reserved[TCONTS];
   bit onu_has[ONUS];
   int onu_allocs[ONUS][$];
   int cur_capacity;
@@ -141,12 +142,16 @@
   // Selection
   // ===========================================================================
 
+  // Virtual time is raised to the wait calendar only for a tenant without a
+  // current T-CONT, so a look-ahead selection never moves v[t].
   local function int select_tcont(int t);
     int ready;
     int wait_cal;
     int head;
-    ready    = 2 * t + CalReady;
-    wait_cal = 2 * t + CalWait;
+    bit may_raise;
+    ready     = 2 * t + CalReady;
+    wait_cal  = 2 * t + CalWait;
+    may_raise = st.current[t] < 0;
 
     forever begin
       cal_find_first(wait_cal);
@@ -159,7 +164,7 @@
         end
         cal_find_first(wait_cal);
       end
-      if (st.cal_count[ready] == 0 && st.cal_count[wait_cal] > 0) begin
+      if (may_raise && st.cal_count[ready] == 0 && st.cal_count[wait_cal] > 0) begin
         st.tenant_vtime[t] = tag_max(st.tenant_vtime[t], st.cal_base[wait_cal]);
         continue;
       end
@@ -175,9 +180,33 @@
   // Rounds
   // ===========================================================================
 
-  local function bit make_current(int t);
-    int x;
+  local function bit tag_before(tag_t a, tag_t b);
+    return tag_le(a, b) && a != b;
+  endfunction
+
+  local function void start_round(int t);
+    int i;
     int y;
+    i = st.current[t];
+    st.round_left[t]   = round_length(i);
+    st.round_weight[t] = round_weight_of(i);
+    st.served[t]       = 0;
+
+    // look-ahead
+    if (st.next[t] < 0) begin
+      y = select_tcont(t);
+      if (y >= 0) begin
+        st.next[t]     = y;
+        st.tc[y].place = PLACE_NEXT;
+      end
+    end
+  endfunction
+
+  // The budget is taken when a T-CONT without an allocation becomes current,
+  // so the dispatches of all tenants together never create more allocations
+  // than the budget allows.
+  local function bit take_tcont(int t);
+    int x;
     forever begin
       if (st.next[t] >= 0) begin
         x = st.next[t];
@@ -186,51 +215,60 @@
         x = select_tcont(t);
       end
       if (x < 0) return 1'b0;
+      if (alloc_words[x] > 0 || alloc_reserved[x]) break;
+      if (cur_budget > 0) begin
+        cur_budget--;
+        alloc_reserved[x] = 1'b1;
+        break;
+      end
+
       // Set-aside T-CONTs count in no calendar, so W[t] drops until they
       // return at the end of the phase.
-      if (cur_budget <= 0 && alloc_words[x] == 0) begin
-        st.aside[t].push_back(x);
-        st.tc[x].place = PLACE_ASIDE;
-        st.weight_sum[t] -= st.tc[x].weight_in;
-        st.tc[x].weight_in = 0;
-        continue;
-      end
-      break;
+      st.aside[t].push_back(x);
+      st.tc[x].place = PLACE_ASIDE;
+      st.weight_sum[t] -= st.tc[x].weight_in;
+      st.tc[x].weight_in = 0;
     end
 
-    st.current[t]      = x;
-    st.tc[x].place     = PLACE_CURRENT;
-    st.round_left[t]   = round_length(x);
-    st.round_weight[t] = round_weight_of(x);
-    st.served[t]       = 0;
-
-    y = select_tcont(t);
-    if (y >= 0) begin
-      st.next[t] = y;
-      st.tc[y].place = PLACE_NEXT;
-    end
+    st.current[t]  = x;
+    st.tc[x].place = PLACE_CURRENT;
+    start_round(t);
     return 1'b1;
   endfunction
 
-  local function void end_round(int t);
+  local function void end_round(int t, bit phase_end);
     int i;
     int wr;
     int wc;
+    int y;
     i  = st.current[t];
     wr = st.round_weight[t];
     st.tc[i].f = st.tc[i].s + tag_inc(st.served[t], wr);
-    if (st.tc[i].na + st.tc[i].be >= MinGrant) begin
-      wc = round_weight_of(i);
-      st.tc[i].s = tag_max(st.tc[i].f, st.tenant_vtime[t]);
-      st.tc[i].f = st.tc[i].s + tag_inc(round_length(i), wc);
-      insert_tcont(t, i);
-      st.weight_sum[t] += wc - wr;
-      st.tc[i].weight_in = wc;
-    end else begin
+
+    // leaves the scheduler
+    if (st.tc[i].na + st.tc[i].be < MinGrant) begin
       st.weight_sum[t] -= wr;
       st.tc[i].weight_in = 0;
       st.tc[i].place = PLACE_NONE;
+      st.current[t] = -1;
+      return;
     end
+
+    wc = round_weight_of(i);
+    st.tc[i].s = tag_max(st.tc[i].f, st.tenant_vtime[t]);
+    st.tc[i].f = st.tc[i].s + tag_inc(round_length(i), wc);
+    st.weight_sum[t] += wc - wr;
+    st.tc[i].weight_in = wc;
+
+    // continues as current
+    y = st.next[t];
+    if (!phase_end && tag_le(st.tc[i].s, st.tenant_vtime[t]) &&
+        (y < 0 || tag_before(st.tc[i].f, st.tc[y].f))) begin
+      start_round(t);
+      return;
+    end
+
+    insert_tcont(t, i);
     st.current[t] = -1;
   endfunction
 
@@ -373,7 +411,7 @@
         break;
       end
 
-      if (st.current[winner] < 0 && !make_current(winner)) begin
+      if (st.current[winner] < 0 && !take_tcont(winner)) begin
         st.sit_out[winner] = 1'b1;
         continue;
       end
@@ -382,7 +420,7 @@
 
     // end of phase
     foreach (st.current[t]) begin
-      if (st.current[t] >= 0) end_round(t);
+      if (st.current[t] >= 0) end_round(t, 1'b1);
       if (st.next[t] >= 0) begin
         int x;
         x = st.next[t];
@@ -435,10 +473,13 @@
       return;
     end
 
-    // allocation
+    // allocation reserved at take time
     if (alloc_words[i] == 0) begin
+      if (!alloc_reserved[i]) begin
+        $display("ERROR: model port %0d: T-CONT %0d dispatched without an allocation", index, i);
+        st.errors++;
+      end
       onu_allocs[onu].push_back(i);
-      cur_budget--;
       if (!onu_has[onu]) begin
         cur_capacity -= h;
         onu_has[onu] = 1'b1;
@@ -464,7 +505,7 @@
 
     // round end
     if (st.round_left[t] == 0 || round_cut) begin
-      end_round(t);
-      if (!make_current(t)) st.sit_out[t] = 1'b1;
+      end_round(t, 1'b0);
+      if (st.current[t] < 0 && !take_tcont(t)) st.sit_out[t] = 1'b1;
     end
   endfunction

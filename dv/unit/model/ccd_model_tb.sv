@@ -290,15 +290,26 @@ module ccd_model_tb;
   // 128, so rounds are 128 words.  Build 1 inserts T-CONT 0 into the ready
   // calendar with f = INC(128, 3) = 174,762 and T-CONT 1 with f = 524,288.
   //
-  // The first dispatch makes T-CONT 0 current and selects T-CONT 1 as next.
-  // Each round is two grains.  v[0] grows by INC(64, 4) = 65,536 a grain, so
-  // at the end of each round of T-CONT 0 its new start is clamped to v[0]
-  // and it goes to the ready calendar, while T-CONT 1 lands in the wait
-  // calendar.  Taking the next T-CONT empties the ready calendar, selection
-  // raises v[0] to the base of the wait calendar and takes the other
-  // T-CONT, so the rounds alternate 0, 1, 0, 1, 0, 1, 0.  The last round of
-  // T-CONT 0 gets 64 and then 48 words, when C reaches 0.  T-CONT 0 gets 496
-  // words and T-CONT 1 384, one burst of ONU 0 in creation order.
+  // INC(64, 4) = 65,536, so v[0] grows by 131,072 a round.  The first
+  // dispatch takes T-CONT 0 and selects T-CONT 1 as next.  Rounds in order:
+  //
+  //  1. T-CONT 0, v = 131,072.  s = 174,762 > v, so it goes to the wait
+  //     calendar and T-CONT 1 is taken.  The look-ahead finds the wait base
+  //     131,072 at or before v and moves T-CONT 0 to the ready calendar
+  //     (f = 349,524), where it is selected as next.
+  //  2. T-CONT 1, v = 262,144.  s = 524,288 > v, wait calendar (base
+  //     524,288).  T-CONT 0 is taken and no next is found.
+  //  3. T-CONT 0, v = 393,216.  s = max(349,524, v) = v and there is no
+  //     next, so it continues.
+  //  4. T-CONT 0, v = 524,288.  s = 567,978 > v joins bucket 8 behind
+  //     T-CONT 1.  The wait base 524,288 is at v, so the bucket moves to
+  //     the ready calendar in list order and T-CONT 1 is taken first.
+  //  5. T-CONT 1, v = 655,360, back to the wait calendar (base 1,048,576).
+  //  6. T-CONT 0, v = 786,432.  s = v, no next, it continues.
+  //  7. T-CONT 0 takes 64 and then 48 words, when C reaches 0.
+  //
+  // T-CONT 0 gets 624 words and T-CONT 1 256, one burst of ONU 0 in creation
+  // order.
   function automatic void case_rounds();
     grant_rec_t expected[$];
     fresh();
@@ -312,12 +323,261 @@ module ccd_model_tb;
     model.report(3, occupancy(1, 0, 5000), model.frame_count(3));
     commit(3);
     model.sync(3);
-    expected.push_back(grant(3, 0, 0, 900, 0, 496, 1'b1));
-    expected.push_back(grant(3, 0, 1, 901, 496, 384, 1'b0));
+    expected.push_back(grant(3, 0, 0, 900, 0, 624, 1'b1));
+    expected.push_back(grant(3, 0, 1, 901, 624, 256, 1'b0));
     expected.push_back(grant(3, 0, 100, 902, 880, 38000, 1'b1));
     check_map("rounds", 3, 2, expected);
-    check(model.tcont_surplus(3, 0) == 496 && model.tcont_surplus(3, 1) == 384,
+    check(model.tcont_surplus(3, 0) == 624 && model.tcont_surplus(3, 1) == 256,
           "rounds: surplus of the T-CONTs");
+  endfunction
+
+  // ===========================================================================
+  // Case 4d: weight 64 against weight 1 in one tenant
+  // ===========================================================================
+
+  // The set-up of case 4c with weight_be 64 for T-CONT 0 and 1 for T-CONT 1,
+  // and T-CONT 100 holding 37,344 fixed words, so C0 = 1,536 is twelve
+  // rounds of 128 words.  W[0] = 65, so a round moves v[0] by
+  // 2 * INC(64, 65) = 8,066 and the tags of T-CONT 0 by INC(128, 64) =
+  // 8,192.  T-CONT 1 moves by INC(128, 1) = 524,288.
+  //
+  //  1. T-CONT 0 (ready head), next T-CONT 1.  v = 8,066, s = 8,192 > v, so
+  //     T-CONT 0 goes to the wait calendar and T-CONT 1 is taken.  The
+  //     look-ahead moves T-CONT 0 back to the ready calendar as next.
+  //  2. T-CONT 1, v = 16,132.  s = 524,288, wait calendar with that base.
+  //  3. T-CONT 0, v = 24,198.  s = v and no next, so it continues.
+  //  4. T-CONT 0, v = 32,264.  s = 32,390 is before the wait base and joins
+  //     its bucket behind T-CONT 1.  Selection raises v to 524,288, moves
+  //     the bucket in list order, and the ready head is T-CONT 1.
+  //
+  // Rounds 5 to 12 repeat rounds 2 to 4 with the bases one bucket of 2^19
+  // further on: 1, 0, 0, 1, 0, 0, 1, 0.  T-CONT 0 gets eight rounds (1,024
+  // words) and T-CONT 1 four (512).  The weight-64 T-CONT therefore gets two
+  // rounds per round of the other, because its tags outrun v[0] by 126 units
+  // a round and the raise to the wait base makes T-CONT 1 eligible early.
+  function automatic void case_share_rounds();
+    grant_rec_t expected[$];
+    fresh();
+    put_ok(3, TABLE_PORT, 0, {16'd128, 16'd64}, {16'd0, 8'd4, 8'd16});
+    put_tenant(3, 0, 1, 0, 65535);
+    put_tenant(3, 2, 1, 0, 0);
+    put_tcont(3, 0, 0, 0, 0, 5000, 900, 0, 0, 1'b1, 1, 64);
+    put_tcont(3, 1, 0, 0, 0, 5000, 901, 0, 0, 1'b1, 1, 1);
+    put_tcont(3, 100, 37344, 0, 0, 0, 902, 2, 2, 1'b1);
+    model.report(3, occupancy(0, 0, 5000), model.frame_count(3));
+    model.report(3, occupancy(1, 0, 5000), model.frame_count(3));
+    commit(3);
+    model.sync(3);
+    expected.push_back(grant(3, 0, 0, 900, 0, 1024, 1'b1));
+    expected.push_back(grant(3, 0, 1, 901, 1024, 512, 1'b0));
+    expected.push_back(grant(3, 0, 100, 902, 1536, 37344, 1'b1));
+    check_map("share rounds", 3, 2, expected);
+    check(model.tcont_surplus(3, 0) == 1024 && model.tcont_surplus(3, 1) == 512,
+          "share rounds: surplus of the T-CONTs");
+  endfunction
+
+  // ===========================================================================
+  // Share of a weight-64 T-CONT over a whole frame
+  // ===========================================================================
+
+  // With no fixed load a frame holds about 300 rounds of 128 words.  Fair
+  // queuing at weights 64 and 1 gives T-CONT 1 about one round in 65, and
+  // the check allows twice that.  The rules as written give it one round in
+  // three (case 4d), so this check fails and is run on its own.
+  function automatic void case_share_frame();
+    int words_heavy;
+    int words_light;
+    fresh();
+    put_ok(3, TABLE_PORT, 0, {16'd128, 16'd64}, {16'd0, 8'd4, 8'd16});
+    put_tenant(3, 0, 1, 0, 65535);
+    put_tcont(3, 0, 0, 0, 0, 40000, 900, 0, 0, 1'b1, 1, 64);
+    put_tcont(3, 1, 0, 0, 0, 40000, 901, 0, 0, 1'b1, 1, 1);
+    model.report(3, occupancy(0, 0, 40000), model.frame_count(3));
+    model.report(3, occupancy(1, 0, 40000), model.frame_count(3));
+    commit(3);
+    model.sync(3);
+    words_heavy = model.tcont_surplus(3, 0);
+    words_light = model.tcont_surplus(3, 1);
+    $display("share: weight 64 got %0d words, weight 1 got %0d", words_heavy, words_light);
+    check(words_heavy + words_light > 38000, "share: frame not filled");
+    check(words_heavy >= 32 * words_light, $sformatf(
+          "share: weight 64 got %0d words against %0d", words_heavy, words_light));
+  endfunction
+
+  // ===========================================================================
+  // Case 4e: overflow list of the ready calendar
+  // ===========================================================================
+
+  // One tenant, overheads zero, max_alloc 2,048.  Each T-CONT asks for
+  // exactly one round, so it leaves the scheduler when the round ends.
+  //
+  //   T-CONT 0  weight 64, 1,000 words  f = INC(1000, 64) = 64,000
+  //   T-CONT 1  weight 4,    650 words  f = INC(650, 4)   = 665,600
+  //   T-CONT 2  weight 1,  1,050 words  f = INC(1050, 1)  = 4,300,800
+  //
+  // T-CONT 0 is inserted first and sets cb = 0.  T-CONT 1 goes to bucket 10.
+  // T-CONT 2 is 4,300,800 past cb, beyond the horizon of 4,194,304, so it
+  // goes to the overflow list.  Taking T-CONT 0 empties bucket 0, and the
+  // look-ahead moves cb to bucket 10 (655,360).  T-CONT 2 is now 3,645,440
+  // past cb and moves to bucket 65 mod 64 = 1, which counts as 55 buckets
+  // after cb.  T-CONT 1 is next.  When T-CONT 1 is taken, cb moves on to
+  // bucket 1 and T-CONT 2 becomes next.  The allocations are created in the
+  // order 0, 1, 2 and packed as one burst of ONU 0.
+  function automatic void case_overflow();
+    grant_rec_t expected[$];
+    fresh();
+    put_ok(1, TABLE_PORT, 0, {16'd2048, 16'd64}, {16'd0, 8'd4, 8'd16});
+    put_tenant(1, 0, 1, 0, 65535);
+    put_tcont(1, 0, 0, 0, 0, 1000, 800, 0, 0, 1'b1, 1, 64);
+    put_tcont(1, 1, 0, 0, 0, 650, 801, 0, 0, 1'b1, 1, 4);
+    put_tcont(1, 2, 0, 0, 0, 1050, 802, 0, 0, 1'b1, 1, 1);
+    model.report(1, occupancy(0, 0, 1000), model.frame_count(1));
+    model.report(1, occupancy(1, 0, 650), model.frame_count(1));
+    model.report(1, occupancy(2, 0, 1050), model.frame_count(1));
+    commit(1);
+    model.sync(1);
+    expected.push_back(grant(1, 0, 0, 800, 0, 1000, 1'b1));
+    expected.push_back(grant(1, 0, 1, 801, 1000, 650, 1'b0));
+    expected.push_back(grant(1, 0, 2, 802, 1650, 1050, 1'b0));
+    check_map("overflow", 1, 2, expected);
+  endfunction
+
+  // ===========================================================================
+  // Case 4f: set-aside T-CONT at zero budget
+  // ===========================================================================
+
+  // Overheads zero, poll_budget 0.  T-CONT 1 (ONU 0, tenant 0) has 16 fixed
+  // words and T-CONTs 2 to 254 (ONU equal to the index, tenant 2 with no
+  // surplus) have 16 each, so GN = 254 and B0 = 2.  A quiet window of 64
+  // words for frame 2 takes the whole frame as its gap, starts at word 0 and
+  // takes the last 2 from the budget.  T-CONT 0 (ONU 0, tenant 0) has no
+  // allocation.  Both T-CONTs of tenant 0 report 1,000 words with a
+  // best-effort rate of 1,000, so each has a surplus demand of 1,000 and
+  // f = INC(1000, 1), in the same bucket with T-CONT 0 first.
+  //
+  // Build 1: the first take selects T-CONT 0, which is set aside because B
+  // is zero, and then T-CONT 1, which holds its fixed allocation.  It gets
+  // all 1,000 words in one round and leaves, the tenant finds no other
+  // T-CONT and sits out.  Map of frame 2: the window at 0, T-CONT 1 at 64
+  // with 1,016 words, then T-CONTs 2 to 254 at 1,080 + 16 * (i - 2).
+  //
+  // Build 2: T-CONT 0 returned with its tags at the end of the phase and
+  // still wants 1,000 words, and T-CONT 1 was charged its 1,016 words.  B0
+  // = 2 with no window, so T-CONT 0 gets its allocation behind the fixed
+  // one of T-CONT 1 in ONU 0.  Map of frame 3: T-CONT 1 at 0 (16), T-CONT 0
+  // at 16 (1,000), then T-CONTs 2 to 254 from 1,016.
+  function automatic void case_aside();
+    grant_rec_t expected[$];
+    grant_rec_t quiet;
+    fresh();
+    put_ok(4, TABLE_PORT, 0, {16'd1024, 16'd64}, {16'd0, 8'd0, 8'd16});
+    put_tenant(4, 0, 1, 0, 65535);
+    put_tenant(4, 2, 1, 0, 0);
+    put_tcont(4, 0, 0, 0, 0, 1000, 700, 0, 0, 1'b1);
+    put_tcont(4, 1, 16, 0, 0, 1000, 701, 0, 0, 1'b1);
+    for (int i = 2; i < 255; i++) put_tcont(4, i, 16, 0, 0, 0, 700 + i, i, 2, 1'b1);
+    model.report(4, occupancy(0, 0, 1000), model.frame_count(4));
+    model.report(4, occupancy(1, 0, 1000), model.frame_count(4));
+    model.qw_set(2, 64, 99);
+    check(model.command(4, CMD_QUIET, model.frame_count(4)) == RESULT_OK,
+          "aside: quiet request refused");
+    commit(4);
+    model.sync(4);
+    model.copy_done(4);
+    quiet          = '0;
+    quiet.kind     = GRANT_QUIET;
+    quiet.port     = 3'd4;
+    quiet.alloc_id = 14'd99;
+    quiet.start    = 16'd0;
+    quiet.size     = 16'd64;
+    expected.push_back(quiet);
+    expected.push_back(grant(4, 0, 1, 701, 64, 1016, 1'b1));
+    for (int i = 2; i < 255; i++) begin
+      expected.push_back(grant(4, 0, i, 700 + i, 1080 + 16 * (i - 2), 16, 1'b1));
+    end
+    check_map("aside, build 1", 4, 2, expected);
+    check(model.budget(4) == 0, $sformatf("aside: budget %0d after the window", model.budget(4)));
+    check(model.tcont_surplus(4, 0) == 0 && model.tcont_surplus(4, 1) == 1000,
+          "aside: surplus of the T-CONTs in build 1");
+
+    model.sync(4);
+    expected.delete();
+    expected.push_back(grant(4, 0, 1, 701, 0, 16, 1'b1));
+    expected.push_back(grant(4, 0, 0, 700, 16, 1000, 1'b0));
+    for (int i = 2; i < 255; i++) begin
+      expected.push_back(grant(4, 0, i, 700 + i, 1016 + 16 * (i - 2), 16, 1'b1));
+    end
+    check_map("aside, build 2", 4, 3, expected);
+    check(model.errors() == 0, "aside: model errors");
+  endfunction
+
+  // ===========================================================================
+  // Case 4g: move mark
+  // ===========================================================================
+
+  // T-CONT 5 (tenant 0, ONU 3, best-effort 1,000) is enabled by build 1,
+  // which finds its ONU changed from the reset value 0 and sets m = 2.
+  //
+  //   build 2  report of frame 1 is before m: stale, demand 0
+  //   build 3  report of frame 2 is valid with acc = G(3) = 0, demand 500,
+  //            and the map of frame 4 gives it 500 words at word 0
+  //   build 4  the flip moves it to ONU 4 and sets m = 5 before the report
+  //            of frame 3 is judged, so that report is stale and the map of
+  //            frame 5 is empty
+  function automatic void case_move();
+    grant_rec_t expected[$];
+    logic [31:0] data[4];
+    fresh();
+    put_tenant(1, 0, 1, 0, 65535);
+    put_tcont(1, 5, 0, 0, 0, 1000, 55, 3, 0, 1'b1);
+    commit(1);
+    model.sync(1);
+    model.copy_done(1);
+    model.report(1, occupancy(5, 1, 500), model.frame_count(1));
+    model.sync(1);
+    check(model.demand_bound(1, 5) == 0, "move: report before the mark was used");
+    model.stats(1, 1'b0, TENANTS, data);
+    check(data[2][31:16] == 16'd1, $sformatf("move: %0d stale after build 2", data[2][31:16]));
+
+    model.report(1, occupancy(5, 2, 500), model.frame_count(1));
+    model.sync(1);
+    check(model.demand_bound(1, 5) == 500, "move: report at the mark was not used");
+    expected.push_back(grant(1, 0, 5, 55, 0, 500, 1'b1));
+    check_map("move, build 3", 1, 4, expected);
+
+    put_tcont(1, 5, 0, 0, 0, 1000, 55, 4, 0, 1'b1);
+    commit(1);
+    model.report(1, occupancy(5, 3, 700), model.frame_count(1));
+    model.sync(1);
+    check(model.demand_bound(1, 5) == 0, "move: report of the moving build was used");
+    expected.delete();
+    expected.push_back(empty_map(1));
+    check_map("move, build 4", 1, 5, expected);
+    model.stats(1, 1'b0, TENANTS, data);
+    check(data[2][31:16] == 16'd2, $sformatf("move: %0d stale after build 4", data[2][31:16]));
+  endfunction
+
+  // ===========================================================================
+  // Case 4h: no move mark after reset
+  // ===========================================================================
+
+  // Syncs during initialization only count, so the first build is 32,801.
+  // T-CONT 0 sits on ONU 0, the reset value, so it has not moved and holds
+  // no move mark.  Its report of frame 32,800 is within the history window
+  // and is used: 300 words at word 0 of frame 32,802.
+  function automatic void case_wrap();
+    grant_rec_t expected[$];
+    model.reset();
+    for (int n = 0; n < 32800; n++) model.sync(2);
+    model.init_done();
+    put_tenant(2, 0, 1, 0, 65535);
+    put_tcont(2, 0, 0, 0, 0, 300, 20, 0, 0, 1'b1);
+    model.report(2, occupancy(0, 32800, 300), model.frame_count(2));
+    commit(2);
+    model.sync(2);
+    check(model.demand_bound(2, 0) == 300, "wrap: report after 32,768 frames was stale");
+    expected.push_back(grant(2, 0, 0, 20, 0, 300, 1'b1));
+    check_map("wrap", 2, 32802, expected);
   endfunction
 
   // ===========================================================================
@@ -561,6 +821,7 @@ module ccd_model_tb;
     end
     check(most <= MAX_RECORDS, $sformatf("budget: a map of %0d records", most));
     check(most > 200, $sformatf("budget: the budget was not reached, %0d records", most));
+    check(model.errors() == 0, $sformatf("budget: %0d model errors", model.errors()));
   endfunction
 
   // ===========================================================================
@@ -570,7 +831,16 @@ module ccd_model_tb;
   function automatic void case_host();
     logic    [31:0] data[4];
     result_e        res;
-    fresh();
+
+    // code order during initialization
+    model.reset();
+    check(model.command(6, CMD_NONE, 0) == RESULT_BAD_VALUE, "host: unknown operation in init");
+    check(model.command(6, CMD_COMMIT, 0) == RESULT_BUSY, "host: commit in init");
+    check(put(6, table_e'(4'd7), 5000, 32'd5) == RESULT_BUSY, "host: bad write in init");
+    model.ind_read(6, 7, 5000, 1'b0, data, res);
+    check(res == RESULT_BUSY, "host: bad read in init");
+    model.init_done();
+
     check(put(6, TABLE_TCONT, 1, 32'd5) == RESULT_BAD_VALUE, "host: fixed 5 accepted");
     check(put(6, TABLE_PLACEMENT, 0, 32'h000A_0100, 32'h0001_0000) == RESULT_BAD_VALUE,
           "host: placement of 10 words accepted");
@@ -579,6 +849,19 @@ module ccd_model_tb;
     check(put(6, TABLE_ONU, 300, 32'd1) == RESULT_BAD_INDEX, "host: ONU 300");
     check(put(6, table_e'(4'd7), 0, 32'd1) == RESULT_BAD_TABLE, "host: table 7");
     check(put(6, TABLE_STATS_LIVE, 0, 32'd1) == RESULT_BAD_TABLE, "host: write to statistics");
+
+    // code order
+    check(put(6, table_e'(4'd7), 5000, 32'd5) == RESULT_BAD_TABLE, "host: table before index");
+    check(put(6, TABLE_STATS_SNAP, 99, 32'd1) == RESULT_BAD_TABLE, "host: read-only before index");
+    check(put(6, TABLE_TCONT, 2000, 32'd5) == RESULT_BAD_INDEX, "host: index before value");
+    check(put(9, table_e'(4'd7), 0, 32'd1) == RESULT_BAD_TABLE, "host: table before port");
+    check(put(9, TABLE_TCONT, 0, 32'd5) == RESULT_BAD_INDEX, "host: port before value");
+    model.ind_read(6, 6, 5000, 1'b0, data, res);
+    check(res == RESULT_BAD_TABLE, "host: read of table 6");
+    model.ind_read(6, int'(TABLE_STATS_SNAP), 17, 1'b0, data, res);
+    check(res == RESULT_BAD_INDEX, "host: snapshot row 17");
+    check(model.command(6, CMD_NONE, model.frame_count(6)) == RESULT_BAD_VALUE,
+          "host: unknown operation");
 
     put_tcont(6, 12, 38880, 0, 0, 0, 1, 0, 0, 1'b1);
     model.ind_read(6, int'(TABLE_TCONT), 12, 1'b0, data, res);
@@ -591,6 +874,11 @@ module ccd_model_tb;
     commit(6);
     check(put(6, TABLE_ONU, 1, 32'd1) == RESULT_BUSY, "host: write during commit");
     check(model.command(6, CMD_COMMIT, model.frame_count(6)) == RESULT_BUSY, "host: second commit");
+    check(model.command(6, CMD_NONE, model.frame_count(6)) == RESULT_BAD_VALUE,
+          "host: unknown operation during commit");
+    check(put(6, table_e'(4'd7), 5000, 32'd5) == RESULT_BUSY, "host: BUSY before BAD_TABLE");
+    check(put(6, TABLE_TCONT, 2000, 32'd5) == RESULT_BUSY, "host: BUSY before BAD_INDEX");
+    check(put(6, TABLE_TCONT, 2, 32'd5) == RESULT_BUSY, "host: BUSY before BAD_VALUE");
     model.sync(6);
     check((model.irq_status() & (1 << IRQ_COMMIT_REJECTED)) != 0, "host: rejection not raised");
     model.ind_read(6, int'(TABLE_TCONT), 12, 1'b1, data, res);
@@ -609,8 +897,11 @@ module ccd_model_tb;
     model.ind_read(6, int'(TABLE_ONU), 1, 1'b0, data, res);
     check(data[0] == 32'd0, "host: discard kept the shadow edit");
     model.copy_done(6);
+    // the snapshot holds the counters from just before the accepting sync
     model.stats(6, 1'b1, 16, data);
     check(data[3][15:8] == 8'd1, "host: snapshot of rejected commits");
+    check(data[3][7:0] == 8'd0 && data[0] == 32'd1, $sformatf(
+          "host: snapshot holds %0d accepted commits and %0d frames", data[3][7:0], data[0]));
     model.stats(6, 1'b0, 16, data);
     check(data[3][7:0] == 8'd1 && data[0] == 32'd2, "host: live commits and frames");
   endfunction
@@ -841,10 +1132,12 @@ module ccd_model_tb;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     model = new();
 
-    // The budget case checks the record limit against the allocation budget
-    // rule as written, and runs alone.
+    // The budget and share cases each run alone.  The share case is a known
+    // failure of the rules as written.
     if ($test$plusargs("budget")) begin
       case_budget();
+    end else if ($test$plusargs("share")) begin
+      case_share_frame();
     end else begin
       case_one_fixed();
       case_two_onus();
@@ -852,6 +1145,11 @@ module ccd_model_tb;
       case_weights();
       case_rates();
       case_rounds();
+      case_share_rounds();
+      case_overflow();
+      case_aside();
+      case_move();
+      case_wrap();
       case_polls();
       case_quiet();
       case_quiet_deferred();
