@@ -19,6 +19,12 @@ BUILD.ram_1r1w       := ccd_ram_1r1w    rtl/ccd_common.f
 BUILD.ram_1r1w_grid  := ccd_ram_1r1w    rtl/ccd_common.f -GDEPTH=300 -GWIDTH=100
 BUILD.fifo           := ccd_fifo        rtl/ccd_common.f
 BUILD.axis_slice     := ccd_axis_slice  rtl/ccd_common.f
+BUILD.report_ingest  := ccd_report_ingest rtl/ccd_pass.f
+BUILD.sla_engine     := ccd_sla_engine  rtl/ccd_pass.f
+BUILD.frame_seq      := ccd_frame_seq   rtl/ccd_backend.f
+BUILD.placer         := ccd_placer      rtl/ccd_backend.f
+BUILD.packer         := ccd_packer      rtl/ccd_backend.f
+BUILD.map_writer     := ccd_map_writer  rtl/ccd_backend.f
 
 # -----------------------------------------------------------------------------
 # Tests
@@ -39,6 +45,8 @@ TEST.fifo            := ccd_fifo_tb        dv/unit/common/ccd_common_tb.f -GDEPT
 TEST.fifo_single     := ccd_fifo_tb        dv/unit/common/ccd_common_tb.f -GDEPTH=1 -GWIDTH=8
 TEST.fifo_even       := ccd_fifo_tb        dv/unit/common/ccd_common_tb.f -GDEPTH=8 -GWIDTH=33
 TEST.axis_slice      := ccd_axis_slice_tb  dv/unit/common/ccd_common_tb.f
+TEST.packer          := ccd_packer_tb      dv/unit/packer/ccd_packer_tb.f +seed=1
+TEST.packer_seed7    := ccd_packer_tb      dv/unit/packer/ccd_packer_tb.f +seed=7
 TEST.model           := ccd_model_tb       dv/unit/model/ccd_model_tb.f +frames=600
 TEST.model_budget    := ccd_model_tb       dv/unit/model/ccd_model_tb.f +budget
 
@@ -103,5 +111,6 @@ SYNTH_BUILD ?= top
 
 .PHONY: synth
 synth:
+	@test "$(origin synth_command)" != undefined || { echo "ERROR: no synthesis command is defined"; exit 1; }
 	@test -n "$(BUILD.$(SYNTH_BUILD))" || { echo "ERROR: no build named $(SYNTH_BUILD)"; exit 1; }
 	@$(call synth_command,$(SYNTH_BUILD))

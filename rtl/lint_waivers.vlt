@@ -16,3 +16,4 @@ lint_off -rule UNUSEDPARAM -file "*rtl/ccd_pkg.sv"
 // Read only by the bound checkers, which lint does not load.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/backend/ccd_packer.sv" -match "*'overflow_s1'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/backend/ccd_grant_table.sv" -match "*'queue_ready'*"
+lint_off -rule UNUSEDPARAM -file "*rtl/pass/ccd_pass_pkg.sv"
