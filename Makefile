@@ -48,6 +48,7 @@ TEST.axis_slice      := ccd_axis_slice_tb  dv/unit/common/ccd_common_tb.f
 TEST.packer          := ccd_packer_tb      dv/unit/packer/ccd_packer_tb.f +seed=1
 TEST.packer_seed7    := ccd_packer_tb      dv/unit/packer/ccd_packer_tb.f +seed=7
 TEST.model           := ccd_model_tb       dv/unit/model/ccd_model_tb.f +frames=600
+TEST.model_share     := ccd_model_tb       dv/unit/model/ccd_model_tb.f +share
 TEST.model_budget    := ccd_model_tb       dv/unit/model/ccd_model_tb.f +budget
 
 # -----------------------------------------------------------------------------

@@ -40,26 +40,30 @@
     return int'(key[BUCKET_SHIFT+:BUCKET_IDX_W]);
   endfunction
 
-  local function int list_for_key(int c, tag_t key);
-    tag_t diff;
-    if (!tag_le(st.cal_base[c], key)) return bucket_index(st.cal_base[c]);
-    diff = key - st.cal_base[c];
-    if (diff >= tag_t'(Horizon)) return OverflowList;
-    return bucket_index(key);
-  endfunction
-
-  local function void cal_push(int c, int i, int list);
-    st.cal_q[c*CalLists+list].push_back(i);
-    st.tc[i].cal      = c;
+  // A key behind the base goes to the head of the base bucket, so it is the
+  // first entry found whatever the bucket already holds.
+  local function void cal_file(int c, int i);
+    tag_t key;
+    int   list;
+    key          = st.tc[i].cal_key;
+    st.tc[i].cal = c;
+    if (!tag_le(st.cal_base[c], key)) begin
+      list = bucket_index(st.cal_base[c]);
+      st.cal_q[c*CalLists+list].push_front(i);
+    end else begin
+      if (key - st.cal_base[c] >= tag_t'(Horizon)) list = OverflowList;
+      else list = bucket_index(key);
+      st.cal_q[c*CalLists+list].push_back(i);
+    end
     st.tc[i].cal_list = list;
   endfunction
 
   local function void cal_insert(int c, int i, tag_t key);
     if (st.cal_count[c] == 0) st.cal_base[c] = key & ~tag_t'((1 << BUCKET_SHIFT) - 1);
-    cal_push(c, i, list_for_key(c, key));
-    st.cal_count[c]++;
     st.tc[i].cal_key = key;
-    st.tc[i].place   = ((c % 2) == CalReady) ? PLACE_READY : PLACE_WAIT;
+    cal_file(c, i);
+    st.cal_count[c]++;
+    st.tc[i].place = ((c % 2) == CalReady) ? PLACE_READY : PLACE_WAIT;
   endfunction
 
   local function void cal_remove(int i);
@@ -109,10 +113,11 @@
 
     // overflow walk
     moving = st.cal_q[c*CalLists+OverflowList];
+    st.cal_q[c*CalLists+OverflowList].delete();
     foreach (moving[n]) begin
       tag_t diff;
       diff = st.tc[moving[n]].cal_key - st.cal_base[c];
-      if ($signed(diff) < Horizon) cal_push(c, moving[n], list_for_key(c, st.tc[moving[n]].cal_key));
+      if ($signed(diff) < Horizon) cal_file(c, moving[n]);
       else keep.push_back(moving[n]);
     end
     st.cal_q[c*CalLists+OverflowList] = keep;
@@ -154,18 +159,14 @@
     may_raise = st.current[t] < 0;
 
     forever begin
-      cal_find_first(wait_cal);
-      while (st.cal_count[wait_cal] > 0 && tag_le(st.cal_base[wait_cal], st.tenant_vtime[t])) begin
-        int moving[$];
-        moving = st.cal_q[wait_cal*CalLists+bucket_index(st.cal_base[wait_cal])];
-        foreach (moving[n]) begin
-          cal_remove(moving[n]);
-          cal_insert(ready, moving[n], st.tc[moving[n]].f);
-        end
-        cal_find_first(wait_cal);
+      head = cal_head(wait_cal);
+      while (head >= 0 && tag_le(st.tc[head].cal_key, st.tenant_vtime[t])) begin
+        cal_remove(head);
+        cal_insert(ready, head, st.tc[head].f);
+        head = cal_head(wait_cal);
       end
-      if (may_raise && st.cal_count[ready] == 0 && st.cal_count[wait_cal] > 0) begin
-        st.tenant_vtime[t] = tag_max(st.tenant_vtime[t], st.cal_base[wait_cal]);
+      if (may_raise && st.cal_count[ready] == 0 && head >= 0) begin
+        st.tenant_vtime[t] = tag_max(st.tenant_vtime[t], st.tc[head].cal_key);
         continue;
       end
       break;

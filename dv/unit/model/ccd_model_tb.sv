@@ -294,17 +294,19 @@ module ccd_model_tb;
   // dispatch takes T-CONT 0 and selects T-CONT 1 as next.  Rounds in order:
   //
   //  1. T-CONT 0, v = 131,072.  s = 174,762 > v, so it goes to the wait
-  //     calendar and T-CONT 1 is taken.  The look-ahead finds the wait base
-  //     131,072 at or before v and moves T-CONT 0 to the ready calendar
-  //     (f = 349,524), where it is selected as next.
-  //  2. T-CONT 1, v = 262,144.  s = 524,288 > v, wait calendar (base
-  //     524,288).  T-CONT 0 is taken and no next is found.
+  //     calendar (base 131,072) and T-CONT 1 is taken.  The key 174,762 of
+  //     the wait head is after v, so the look-ahead finds no next.
+  //  2. T-CONT 1, v = 262,144.  s = 524,288 > v joins bucket 8 of the wait
+  //     calendar.  Selection moves T-CONT 0 to the ready calendar
+  //     (f = 349,524), stops at T-CONT 1 and takes T-CONT 0.
   //  3. T-CONT 0, v = 393,216.  s = max(349,524, v) = v and there is no
   //     next, so it continues.
   //  4. T-CONT 0, v = 524,288.  s = 567,978 > v joins bucket 8 behind
-  //     T-CONT 1.  The wait base 524,288 is at v, so the bucket moves to
-  //     the ready calendar in list order and T-CONT 1 is taken first.
-  //  5. T-CONT 1, v = 655,360, back to the wait calendar (base 1,048,576).
+  //     T-CONT 1 (wait base 524,288).  Only the key of T-CONT 1 is at or
+  //     before v, so it alone moves to the ready calendar and is taken.
+  //  5. T-CONT 1, v = 655,360.  s = 1,048,576 goes to bucket 16 of the wait
+  //     calendar, and T-CONT 0 (key 567,978) moves with f = 742,740 and is
+  //     taken.
   //  6. T-CONT 0, v = 786,432.  s = v, no next, it continues.
   //  7. T-CONT 0 takes 64 and then 48 words, when C reaches 0.
   //
@@ -342,19 +344,22 @@ module ccd_model_tb;
   // 8,192.  T-CONT 1 moves by INC(128, 1) = 524,288.
   //
   //  1. T-CONT 0 (ready head), next T-CONT 1.  v = 8,066, s = 8,192 > v, so
-  //     T-CONT 0 goes to the wait calendar and T-CONT 1 is taken.  The
-  //     look-ahead moves T-CONT 0 back to the ready calendar as next.
-  //  2. T-CONT 1, v = 16,132.  s = 524,288, wait calendar with that base.
+  //     T-CONT 0 goes to the wait calendar (base 0) and T-CONT 1 is taken.
+  //     The key 8,192 is after v, so the look-ahead finds no next.
+  //  2. T-CONT 1, v = 16,132.  s = 524,288 goes to bucket 8 of the wait
+  //     calendar.  T-CONT 0 moves to the ready calendar (f = 16,384), the
+  //     wait base moves on to 524,288, and T-CONT 0 is taken.
   //  3. T-CONT 0, v = 24,198.  s = v and no next, so it continues.
-  //  4. T-CONT 0, v = 32,264.  s = 32,390 is before the wait base and joins
-  //     its bucket behind T-CONT 1.  Selection raises v to 524,288, moves
-  //     the bucket in list order, and the ready head is T-CONT 1.
+  //  4. T-CONT 0, v = 32,264.  s = 32,390 is before the wait base and goes
+  //     to the head of bucket 8, in front of T-CONT 1.  The ready calendar
+  //     is empty, so selection raises v to 32,390, moves T-CONT 0 alone and
+  //     takes it again.
   //
-  // Rounds 5 to 12 repeat rounds 2 to 4 with the bases one bucket of 2^19
-  // further on: 1, 0, 0, 1, 0, 0, 1, 0.  T-CONT 0 gets eight rounds (1,024
-  // words) and T-CONT 1 four (512).  The weight-64 T-CONT therefore gets two
-  // rounds per round of the other, because its tags outrun v[0] by 126 units
-  // a round and the raise to the wait base makes T-CONT 1 eligible early.
+  // Rounds 5 to 12 repeat round 4.  Each starts at s = v and ends 126 units
+  // short of f, and the raise to the wait head makes up the difference, so
+  // v[0] grows by 8,192 a round and stays far below the key 524,288 of
+  // T-CONT 1.  T-CONT 0 gets eleven rounds (1,408 words) and T-CONT 1 one
+  // (128).
   function automatic void case_share_rounds();
     grant_rec_t expected[$];
     fresh();
@@ -368,11 +373,11 @@ module ccd_model_tb;
     model.report(3, occupancy(1, 0, 5000), model.frame_count(3));
     commit(3);
     model.sync(3);
-    expected.push_back(grant(3, 0, 0, 900, 0, 1024, 1'b1));
-    expected.push_back(grant(3, 0, 1, 901, 1024, 512, 1'b0));
+    expected.push_back(grant(3, 0, 0, 900, 0, 1408, 1'b1));
+    expected.push_back(grant(3, 0, 1, 901, 1408, 128, 1'b0));
     expected.push_back(grant(3, 0, 100, 902, 1536, 37344, 1'b1));
     check_map("share rounds", 3, 2, expected);
-    check(model.tcont_surplus(3, 0) == 1024 && model.tcont_surplus(3, 1) == 512,
+    check(model.tcont_surplus(3, 0) == 1408 && model.tcont_surplus(3, 1) == 128,
           "share rounds: surplus of the T-CONTs");
   endfunction
 
@@ -382,8 +387,9 @@ module ccd_model_tb;
 
   // With no fixed load a frame holds about 300 rounds of 128 words.  Fair
   // queuing at weights 64 and 1 gives T-CONT 1 about one round in 65, and
-  // the check allows twice that.  The rules as written give it one round in
-  // three (case 4d), so this check fails and is run on its own.
+  // the check allows twice that.  As in case 4d, T-CONT 1 gets its first
+  // round and then one more each time v[0] passes a multiple of its round
+  // increment of 524,288, which is five rounds in the frame.
   function automatic void case_share_frame();
     int words_heavy;
     int words_light;
@@ -1132,8 +1138,7 @@ module ccd_model_tb;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     model = new();
 
-    // The budget and share cases each run alone.  The share case is a known
-    // failure of the rules as written.
+    // budget and share cases run alone
     if ($test$plusargs("budget")) begin
       case_budget();
     end else if ($test$plusargs("share")) begin
