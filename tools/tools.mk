@@ -16,3 +16,15 @@ ELAB_MACROS := $(foreach model,$(MACRO_MODELS),--ours $(model) --blackbox $(base
 
 elab_command = gatesyn lint --rules chip --no-latches --portable $(ELAB_MACROS) \
   --top $(call build_top,$1) $(call build_options,$1) -f $(call build_list,$1)
+
+# -----------------------------------------------------------------------------
+# Synthesis
+# -----------------------------------------------------------------------------
+
+# Slow-corner synthesis of one build into build/synth/NAME. The run fails on a
+# constraint that was not applied, an unreadable report or negative setup
+# slack at a data end.
+SYNTH_SDC ?= syn/ccd_top.sdc
+
+synth_command = tools/synth.sh build/synth/$1 $(call build_top,$1) $(SYNTH_SDC) \
+  $(call build_list,$1) $(call build_options,$1)
