@@ -1,0 +1,42 @@
+# =============================================================================
+# ccd_top.sdc
+# Clock and port constraints of the block and its units
+# =============================================================================
+
+# Times are in ps, the time unit of the ASAP7 Liberty files.
+
+# -----------------------------------------------------------------------------
+# Clock
+# -----------------------------------------------------------------------------
+
+set clock_period 3215
+
+create_clock -name clk -period $clock_period [get_ports clk]
+
+# -----------------------------------------------------------------------------
+# Port budgets
+# -----------------------------------------------------------------------------
+
+# Logic outside the block gets a fifth of the period at every port.
+set port_delay_max [expr {0.2 * $clock_period}]
+set port_delay_min 0
+
+set reset_port  [get_ports rst_n]
+set data_inputs [delete_from_list [all_inputs -no_clocks] $reset_port]
+
+set_input_delay  -clock clk -max $port_delay_max $data_inputs
+set_input_delay  -clock clk -min $port_delay_min $data_inputs
+set_output_delay -clock clk -max $port_delay_max [all_outputs]
+set_output_delay -clock clk -min $port_delay_min [all_outputs]
+
+# -----------------------------------------------------------------------------
+# Reset
+# -----------------------------------------------------------------------------
+
+set_input_delay -clock clk -max $port_delay_max $reset_port
+set_input_delay -clock clk -min $port_delay_min $reset_port
+
+# rst_n is asserted asynchronously and released through the reset
+# synchronizer, so no path from the port has a relation to clk. Paths from
+# the synchronizer to the register resets are still timed.
+set_false_path -from $reset_port
