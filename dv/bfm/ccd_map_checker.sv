@@ -1,0 +1,624 @@
+// ============================================================================
+// ccd_map_checker.sv  Port-map checker against the model and the rules
+// ============================================================================
+
+module ccd_map_checker
+  import ccd_pkg::*;
+  import ccd_tb_pkg::*;
+(
+    input logic             clk,
+    input logic             rst_n,
+    input logic [PORTS-1:0] frame_sync,
+
+    input logic        m_axis_grant_tvalid,
+    input logic        m_axis_grant_tready,
+    input logic [63:0] m_axis_grant_tdata,
+    input logic [ 2:0] m_axis_grant_tid,
+    input logic [15:0] m_axis_grant_tuser,
+    input logic        m_axis_grant_tlast
+);
+
+  // ==========================================================================
+  // Counters and figures
+  // ==========================================================================
+
+  int     maps_checked;
+  int     maps_compared;
+  int     maps_mismatched;
+  int     records_checked;
+  int     records_mismatched;
+  int     aborts               [PORTS];
+  int     maps_done            [PORTS];
+  int     bound_checked;
+  int     polls_seen;
+  int     model_checks_skipped;
+  int     placements_checked;
+  int     hints_checked;
+  longint last_build_cycles    [PORTS];
+  longint max_build_cycles     [PORTS];
+  real    utilization_min;
+  int     measured_maps;
+  longint tenant_surplus       [PORTS] [TENANTS];
+  bit     granted_ever         [PORTS] [ TCONTS];
+
+  // Words of a few watched T-CONTs in every map of one port
+  typedef struct {
+    int frame;
+    int words[4];
+  } watch_t;
+
+  int     watch_port;
+  int     watch_tcont[4];
+  watch_t watch_log  [$];
+
+  // Quiet-window records as sent
+  typedef struct {
+    int port;
+    int frame;
+    int start;
+    int size;
+    int alloc_id;
+  } quiet_t;
+
+  quiet_t                  quiet_log       [    $];
+
+  // ==========================================================================
+  // Map state per port
+  // ==========================================================================
+
+  ccd_expect               expq            [PORTS] [     $];
+  logic        [PORTS-1:0] sync_pending;
+  longint                  sync_cycle      [PORTS];
+  longint                  not_ready_cycle;
+
+  bit                      open            [PORTS];
+  int                      cur_frame       [PORTS];
+  ccd_port_cfg             cur_cfg         [PORTS];
+  grant_rec_t              got             [PORTS] [     $];
+  int                      prev_end        [PORTS];
+  int                      prev_start      [PORTS];
+  grant_kind_e             prev_kind       [PORTS];
+  int                      prev_onu        [PORTS];
+  bit                      aborted         [PORTS];
+  bit                      map_bad         [PORTS];
+  int                      burst_overhead  [PORTS];
+  int                      quiet_words     [PORTS];
+  int                      grant_words     [PORTS];
+  int                      grant_sum       [PORTS] [TCONTS];
+  int                      touched         [PORTS] [     $];
+
+  initial begin
+    maps_checked         = 0;
+    maps_compared        = 0;
+    maps_mismatched      = 0;
+    records_checked      = 0;
+    records_mismatched   = 0;
+    bound_checked        = 0;
+    polls_seen           = 0;
+    model_checks_skipped = 0;
+    placements_checked   = 0;
+    hints_checked        = 0;
+    utilization_min      = 100.0;
+    measured_maps        = 0;
+    not_ready_cycle      = -1;
+    sync_pending         = '0;
+    watch_port           = -1;
+    foreach (watch_tcont[n]) watch_tcont[n] = 0;
+    foreach (aborts[p]) begin
+      aborts[p]            = 0;
+      maps_done[p]         = 0;
+      last_build_cycles[p] = -1;
+      max_build_cycles[p]  = -1;
+      open[p]              = 1'b0;
+    end
+    foreach (tenant_surplus[p, t]) tenant_surplus[p][t] = 0;
+    foreach (granted_ever[p, i]) granted_ever[p][i] = 1'b0;
+    foreach (grant_sum[p, i]) grant_sum[p][i] = 0;
+  end
+
+  // ==========================================================================
+  // Reset
+  // ==========================================================================
+
+  always @(negedge rst_n) begin
+    sync_pending = '0;
+    for (int p = 0; p < PORTS; p++) begin
+      expq[p].delete();
+      got[p].delete();
+      open[p] = 1'b0;
+      foreach (touched[p][n]) grant_sum[p][touched[p][n]] = 0;
+      touched[p].delete();
+      hint_regions[p].delete();
+    end
+  end
+
+  // ==========================================================================
+  // Syncs go to the model half a cycle after the transfers of their cycle
+  // ==========================================================================
+
+  always @(posedge clk) begin
+    if (!m_axis_grant_tready) not_ready_cycle = cycle_now;
+    if (rst_n && frame_sync != '0) begin
+      for (int p = 0; p < PORTS; p++) begin
+        if (frame_sync[p]) begin
+          sync_pending[p] = 1'b1;
+          sync_cycle[p]   = cycle_now;
+        end
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    if (rst_n && sync_pending != '0) begin
+      for (int p = 0; p < PORTS; p++) if (sync_pending[p]) model_sync(p);
+      sync_pending = '0;
+    end
+  end
+
+  function automatic void model_sync(int p);
+    int        builds_before;
+    ccd_expect e;
+    builds_before = model.build_count(p);
+    model.sync(p);
+    if (model.build_count(p) == builds_before) return;
+    e = new();
+    model.predicted_map(p, e.recs, e.frame);
+    e.sync_cycle = sync_cycle[p];
+    if (e.frame < 0) fail($sformatf("map checker: model gave no map for port %0d", p));
+    expq[p].push_back(e);
+    if (expq[p].size() > 3) begin
+      fail($sformatf("map checker: port %0d map of frame %0d never arrived", p, expq[p][0].frame));
+      void'(expq[p].pop_front());
+    end
+  endfunction
+
+  // ==========================================================================
+  // Records at transfer
+  // ==========================================================================
+
+  always @(posedge clk) begin
+    if (rst_n && m_axis_grant_tvalid && m_axis_grant_tready)
+      take(int'(m_axis_grant_tid), grant_rec_t'(m_axis_grant_tdata), int'(m_axis_grant_tuser),
+           m_axis_grant_tlast);
+  end
+
+  function automatic void start_map(int p, int frame);
+    open[p]      = 1'b1;
+    cur_frame[p] = frame;
+    cur_cfg[p]   = mirror.at_frame(p, frame);
+    got[p].delete();
+    prev_end[p]       = 0;
+    prev_start[p]     = -1;
+    prev_kind[p]      = GRANT_EMPTY;
+    prev_onu[p]       = -1;
+    aborted[p]        = 1'b0;
+    map_bad[p]        = 1'b0;
+    burst_overhead[p] = 0;
+    quiet_words[p]    = 0;
+    grant_words[p]    = 0;
+    if (expq[p].size() == 0)
+      fail($sformatf("map checker: port %0d sent a map of frame %0d with no build", p, frame));
+    else if (expq[p][0].frame != frame)
+      fail($sformatf(
+           "map checker: port %0d sent a map of frame %0d, build was for frame %0d",
+           p,
+           frame,
+           expq[p][0].frame
+           ));
+  endfunction
+
+  function automatic void take(int p, grant_rec_t rec, int frame, bit last);
+    ccd_expect e;
+    int        idx;
+    if (!open[p]) start_map(p, frame);
+    else if (frame != cur_frame[p])
+      fail($sformatf(
+           "map checker: port %0d frame %0d changed to %0d inside a map", p, cur_frame[p], frame));
+    records_checked++;
+    e   = (expq[p].size() > 0) ? expq[p][0] : null;
+    idx = got[p].size();
+    if (int'(rec.port) != p)
+      fail($sformatf("map checker: record port field %0d on TID %0d", rec.port, p));
+
+    // Against the model
+    if (e != null) begin
+      if (rec.kind == GRANT_ABORT) begin
+        if (expq[p].size() < 2)
+          fail($sformatf("map checker: port %0d frame %0d abort record with no later sync", p, frame
+               ));
+        if (idx >= e.recs.size())
+          fail($sformatf("map checker: port %0d frame %0d abort after the whole map", p, frame));
+      end else if (idx >= e.recs.size()) begin
+        mismatch(p, $sformatf("record %0d %h beyond the %0d predicted", idx, rec, e.recs.size()));
+      end else if (rec !== e.recs[idx]) begin
+        mismatch(p, $sformatf("record %0d is %h, model %h", idx, rec, e.recs[idx]));
+      end
+    end
+
+    rules(p, rec, idx, last);
+    got[p].push_back(rec);
+    if (last) finish(p);
+  endfunction
+
+  function automatic void mismatch(int p, string text);
+    records_mismatched++;
+    map_bad[p] = 1'b1;
+    fail($sformatf("map checker: port %0d frame %0d %s", p, cur_frame[p], text));
+  endfunction
+
+  // Rules every map keeps, whatever the model says
+  function automatic void rules(int p, grant_rec_t rec, int idx, bit last);
+    ccd_port_cfg cfg;
+    int start, size, i, h;
+    string where;
+    cfg   = cur_cfg[p];
+    start = int'(rec.start);
+    size  = int'(rec.size);
+    where = $sformatf("port %0d frame %0d record %0d", p, cur_frame[p], idx);
+    if (idx == MAX_RECORDS)
+      fail($sformatf("map checker: %s more than %0d records", where, MAX_RECORDS));
+    case (rec.kind)
+      GRANT_ALLOC: begin
+        i = int'(rec.tcont);
+        if (size < MIN_GRANT) fail($sformatf("map checker: %s grant of %0d words", where, size));
+        if (start + size > FRAME_WORDS)
+          fail($sformatf("map checker: %s ends at word %0d", where, start + size - 1));
+        if (start <= prev_start[p])
+          fail($sformatf("map checker: %s start %0d not ascending", where, start));
+        if (!cfg.serves(i))
+          fail($sformatf(
+               "map checker: %s grant to T-CONT %0d, disabled or with a disabled tenant", where, i
+               ));
+        if (rec.alloc_id != cfg.tcont[i].alloc_id || int'(rec.profile) != cfg.profile_of(i))
+          fail($sformatf(
+               "map checker: %s T-CONT %0d Alloc-ID %0d profile %0d, configured %0d %0d",
+               where,
+               i,
+               rec.alloc_id,
+               rec.profile,
+               cfg.tcont[i].alloc_id,
+               cfg.profile_of(
+                   i
+               )
+               ));
+        if (rec.first) begin
+          h = cfg.profile[rec.profile].overhead;
+          if (start - h < prev_end[p])
+            fail($sformatf(
+                 "map checker: %s burst at %0d with overhead %0d overlaps word %0d",
+                 where,
+                 start,
+                 h,
+                 prev_end[p] - 1
+                 ));
+          burst_overhead[p] += h;
+        end else if (!(prev_kind[p] == GRANT_ALLOC && start == prev_end[p] &&
+                       int'(cfg.tcont[i].onu) == prev_onu[p])) begin
+          fail($sformatf("map checker: %s allocation at %0d does not continue a burst", where, start
+               ));
+        end
+        prev_end[p] = start + size;
+        prev_onu[p] = cfg.tcont[i].onu;
+        grant_words[p] += size;
+        if (grant_sum[p][i] == 0) touched[p].push_back(i);
+        grant_sum[p][i] += size;
+        granted_ever[p][i] = 1'b1;
+        prev_start[p] = start;
+      end
+      GRANT_QUIET: begin
+        if (start < prev_end[p]) fail($sformatf("map checker: %s quiet window overlaps", where));
+        if (start + size > FRAME_WORDS)
+          fail($sformatf("map checker: %s quiet window past the frame", where));
+        if (start <= prev_start[p]) fail($sformatf("map checker: %s start not ascending", where));
+        if (rec.tcont != 0 || rec.profile != 0 || rec.first)
+          fail($sformatf("map checker: %s quiet window with grant fields set", where));
+        prev_end[p]   = start + size;
+        prev_start[p] = start;
+        quiet_words[p] += size;
+        quiet_log.push_back('{p, cur_frame[p], start, size, int'(rec.alloc_id)});
+      end
+      GRANT_EMPTY: begin
+        if (idx != 0 || !last) fail($sformatf("map checker: %s empty-map record not alone", where));
+        if ((rec & ~{2'b11, 3'b111, 59'd0}) != 0)
+          fail($sformatf("map checker: %s empty-map record with fields", where));
+      end
+      default: begin
+        aborted[p] = 1'b1;
+        if (!last) fail($sformatf("map checker: %s abort record without TLAST", where));
+        if ((rec & ~{2'b11, 3'b111, 59'd0}) != 0)
+          fail($sformatf("map checker: %s abort record with fields", where));
+      end
+    endcase
+    prev_kind[p] = rec.kind;
+  endfunction
+
+  // ==========================================================================
+  // End of a map
+  // ==========================================================================
+
+  function automatic void finish(int p);
+    ccd_expect  e;
+    longint     cycles;
+    bit         later_build;
+    grant_rec_t recs        [$];
+    int         frame;
+    e = (expq[p].size() > 0) ? expq[p][0] : null;
+    maps_checked++;
+    maps_done[p]++;
+    later_build = expq[p].size() > 1;
+
+    if (e != null) begin
+      if (!aborted[p] && got[p].size() != e.recs.size())
+        mismatch(p, $sformatf("has %0d records, model %0d", got[p].size(), e.recs.size()));
+      maps_compared++;
+      if (map_bad[p]) maps_mismatched++;
+      cycles = cycle_now - e.sync_cycle;
+      if (not_ready_cycle < e.sync_cycle && (aborted[p] || cycles > DEADLINE))
+        fail($sformatf(
+             "map checker: port %0d frame %0d %s %0d cycles after its sync, stream never stalled",
+             p,
+             cur_frame[p],
+             aborted[p] ? "aborted" : "ended",
+             cycles
+             ));
+      if (!aborted[p]) begin
+        last_build_cycles[p] = cycles;
+        if (cycles > max_build_cycles[p]) max_build_cycles[p] = cycles;
+      end
+    end
+    if (aborted[p]) aborts[p]++;
+
+    if (!aborted[p]) begin
+      if (check_guaranteed) guaranteed(p);
+      if (check_placements) placements(p);
+      if (check_hints) hints(p);
+      if (check_bound || check_lag) begin
+        if (later_build) model_checks_skipped++;
+        else begin
+          if (check_bound) bound(p);
+          if (check_lag) lag(p);
+        end
+      end
+      if (measure_on && frame_le(
+              measure_from, cur_frame[p]
+          ) && frame_diff(
+              cur_frame[p], measure_to
+          ) < 0)
+        measure(p);
+    end
+
+    if (p == watch_port) begin
+      watch_t w;
+      w.frame = cur_frame[p];
+      foreach (watch_tcont[n]) w.words[n] = grant_sum[p][watch_tcont[n]];
+      watch_log.push_back(w);
+    end
+
+    // Model learns the map as sent, and a cut map reruns the build that read it
+    model.sent_map(p, cur_frame[p], got[p]);
+    if (e != null) void'(expq[p].pop_front());
+    if (aborted[p] && expq[p].size() > 0) begin
+      model.predicted_map(p, recs, frame);
+      foreach (expq[p][n]) if (expq[p][n].frame == frame) expq[p][n].recs = recs;
+    end
+
+    foreach (touched[p][n]) grant_sum[p][touched[p][n]] = 0;
+    touched[p].delete();
+    open[p] = 1'b0;
+  endfunction
+
+  function automatic bit is_placed(ccd_port_cfg cfg, int i);
+    return cfg.placement_of(i) >= 0;
+  endfunction
+
+  // Fixed words every frame, and assured words once demand is known to exceed them
+  function automatic void guaranteed(int p);
+    ccd_port_cfg cfg;
+    int k, r;
+    bit placed[TCONTS];
+    cfg = cur_cfg[p];
+    k   = cur_frame[p] - 1;
+    foreach (placed[i]) placed[i] = 1'b0;
+    foreach (cfg.placement[n]) if (cfg.placement[n].enable) placed[cfg.placement[n].tcont] = 1'b1;
+    for (int i = 0; i < TCONTS; i++) begin
+      tcont_cfg_t t;
+      int         need;
+      bit         exact;
+      t = cfg.tcont[i];
+      if (!t.enable || (t.fixed == 0 && t.assured < MIN_GRANT)) continue;
+      if (!cfg.tenant[t.tenant].enable || placed[i]) continue;
+      need = t.fixed;
+      if (t.assured >= MIN_GRANT && t.reporting && population.mode[p][i] == QUEUE_BACKLOG &&
+          population.report_in_use(
+              p, i, k, r
+          ) && frame_diff(
+              r, k - HISTORY
+          ) >= 0 && frame_diff(
+              r, mirror.changed_frame[p][i]
+          ) >= 0)
+        need += t.assured;
+      exact = t.assured == 0 && t.nonassured == 0 && t.besteffort == 0;
+      if (exact ? grant_sum[p][i] != need : grant_sum[p][i] < need)
+        fail($sformatf(
+             "map checker: port %0d frame %0d T-CONT %0d got %0d words, %s %0d",
+             p,
+             cur_frame[p],
+             i,
+             grant_sum[p][i],
+             exact ? "fixed" : "fixed and assured at least",
+             need
+             ));
+    end
+  endfunction
+
+  function automatic int find_record(int p, int start, int tcont);
+    foreach (got[p][n])
+    if (got[p][n].kind == GRANT_ALLOC && int'(got[p][n].start) == start &&
+          int'(got[p][n].tcont) == tcont)
+      return n;
+    return -1;
+  endfunction
+
+  // Fixed placements on their start words, cooperative ones only with a hint
+  function automatic void placements(int p);
+    ccd_port_cfg cfg;
+    cfg = cur_cfg[p];
+    foreach (cfg.placement[n]) begin
+      placement_cfg_t pl;
+      int             found;
+      bit             hinted;
+      pl = cfg.placement[n];
+      if (!pl.enable || !cfg.due(n, cur_frame[p]) || !cfg.serves(pl.tcont)) continue;
+      found = find_record(p, pl.start, pl.tcont);
+      placements_checked++;
+      if (!pl.cooperative) begin
+        if (found < 0 || got[p][found].size != pl.words || !got[p][found].first)
+          fail($sformatf(
+               "map checker: port %0d frame %0d fixed placement %0d not at word %0d with %0d words",
+               p,
+               cur_frame[p],
+               n,
+               pl.start,
+               pl.words
+               ));
+      end else begin
+        hinted = 1'b0;
+        foreach (hint_regions[p][m])
+        if (hint_regions[p][m].frame == cur_frame[p] && hint_regions[p][m].placement == n)
+          hinted = 1'b1;
+        if (!hinted && found >= 0)
+          fail($sformatf(
+               "map checker: port %0d frame %0d cooperative placement %0d served with no timely hint",
+               p,
+               cur_frame[p],
+               n
+               ));
+      end
+    end
+  endfunction
+
+  // Every timely hint granted in full at its placement
+  function automatic void hints(int p);
+    ccd_port_cfg  cfg;
+    hint_region_t keep[$];
+    cfg = cur_cfg[p];
+    foreach (hint_regions[p][m]) begin
+      hint_region_t r;
+      int           found;
+      r = hint_regions[p][m];
+      if (r.frame == cur_frame[p]) begin
+        hints_checked++;
+        if (cfg.serves(r.tcont)) begin
+          found = find_record(p, r.start, r.tcont);
+          if (found < 0 || int'(got[p][found].size) != r.words || !got[p][found].first)
+            fail($sformatf(
+                 "map checker: port %0d frame %0d timely hint of %0d words for T-CONT %0d not granted at word %0d",
+                 p,
+                 cur_frame[p],
+                 r.words,
+                 r.tcont,
+                 r.start
+                 ));
+        end
+      end else if (!frame_le(r.frame, cur_frame[p])) keep.push_back(r);
+    end
+    hint_regions[p] = keep;
+  endfunction
+
+  // Occupancy bound: no T-CONT above the model's demand bound, polls aside
+  function automatic void bound(int p);
+    foreach (touched[p][n]) begin
+      int i, limit;
+      i = touched[p][n];
+      if (is_placed(cur_cfg[p], i)) continue;
+      limit = model.demand_bound(p, i);
+      bound_checked++;
+      if (grant_sum[p][i] == MIN_GRANT && limit < MIN_GRANT) begin
+        polls_seen++;
+        continue;
+      end
+      if (grant_sum[p][i] > limit)
+        fail($sformatf(
+             "map checker: port %0d frame %0d T-CONT %0d granted %0d words, demand bound %0d",
+             p,
+             cur_frame[p],
+             i,
+             grant_sum[p][i],
+             limit
+             ));
+    end
+  endfunction
+
+  // Tenant surplus against the fluid reference
+  function automatic void lag(int p);
+    ccd_port_cfg cfg;
+    int          got_words [TENANTS];
+    int          weight    [TENANTS];
+    bit          backlogged[TENANTS];
+    int          capacity;
+    real         limit;
+    cfg = cur_cfg[p];
+    foreach (got_words[t]) begin
+      got_words[t]  = 0;
+      weight[t]     = cfg.tenant[t].enable ? int'(cfg.tenant[t].weight) + 1 : 0;
+      backlogged[t] = 1'b0;
+    end
+    for (int i = 0; i < TCONTS; i++) begin
+      tcont_cfg_t tc;
+      tc = cfg.tcont[i];
+      if (cfg.serves(
+              i
+          ) && population.mode[p][i] == QUEUE_BACKLOG && (tc.nonassured > 0 || tc.besteffort > 0))
+        backlogged[tc.tenant] = 1'b1;
+    end
+    foreach (touched[p][n]) begin
+      int i, extra;
+      i = touched[p][n];
+      if (is_placed(cfg, i)) continue;
+      extra = grant_sum[p][i] - model.guaranteed_words(p, i);
+      if (extra > 0) got_words[cfg.tcont[i].tenant] += extra;
+    end
+    capacity = 0;
+    foreach (got_words[t]) capacity += got_words[t];
+    gps.frame(p, capacity, weight, backlogged, got_words);
+    limit = real'(cfg.port.max_alloc) + real'(cfg.hmax());
+    foreach (backlogged[t])
+    if (backlogged[t] && gps.lag(p, t) > limit)
+      fail($sformatf(
+           "map checker: port %0d frame %0d tenant %0d lags the fluid share by %0.1f words, limit %0.0f",
+           p,
+           cur_frame[p],
+           t,
+           gps.lag(
+               p, t
+           ),
+           limit
+           ));
+  endfunction
+
+  // Full-load figures over the measured frames
+  function automatic void measure(int p);
+    ccd_port_cfg cfg;
+    real         used;
+    cfg  = cur_cfg[p];
+    used = 100.0 * real'(grant_words[p] + burst_overhead[p]) / real'(FRAME_WORDS - quiet_words[p]);
+    if (used < utilization_min) utilization_min = used;
+    measured_maps++;
+    foreach (touched[p][n]) begin
+      int i, extra;
+      i = touched[p][n];
+      extra = grant_sum[p][i] - int'(cfg.tcont[i].fixed) - int'(cfg.tcont[i].assured);
+      if (extra > 0) tenant_surplus[p][cfg.tcont[i].tenant] += extra;
+    end
+  endfunction
+
+  function automatic void summary();
+    $display(
+        "map checker: %0d maps checked, %0d compared with the model, %0d mismatched maps, %0d mismatched records of %0d",
+        maps_checked, maps_compared, maps_mismatched, records_mismatched, records_checked);
+    $display(
+        "map checker: %0d bound checks (%0d polls), %0d placement checks, %0d hint checks, %0d model checks skipped after a later sync",
+        bound_checked, polls_seen, placements_checked, hints_checked, model_checks_skipped);
+  endfunction
+
+endmodule

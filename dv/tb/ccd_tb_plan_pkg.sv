@@ -1,0 +1,208 @@
+// ============================================================================
+// ccd_tb_plan_pkg.sv  Configuration plans and ONU populations of the tests
+// ============================================================================
+
+package ccd_tb_plan_pkg;
+
+  import ccd_pkg::*;
+  import ccd_tb_pkg::*;
+
+  class ccd_plan;
+
+    localparam int MARKER = 1001;
+    localparam int OVER = 1005;
+
+    // Profiles, ONUs and tenants shared by every plan, T-CONTs disabled
+    static function ccd_port_cfg common();
+      ccd_port_cfg c;
+      c = new();
+      foreach (c.profile[j]) c.profile[j].overhead = 8'(24 + 8 * j);
+      foreach (c.onu[u]) c.onu[u].profile = 2'(u % PROFILES);
+      foreach (c.tenant[t]) begin
+        c.tenant[t].enable   = 1'b1;
+        c.tenant[t].weight   = 6'(t % 8);
+        c.tenant[t].min_rate = '0;
+        c.tenant[t].max_rate = 16'hFFFF;
+      end
+      foreach (c.tcont[i]) begin
+        c.tcont[i].alloc_id  = 14'(1024 + i);
+        c.tcont[i].onu       = 8'(i / 4);
+        c.tcont[i].tenant    = 4'(i % TENANTS);
+        c.tcont[i].weight_na = 6'((i * 13) % 64);
+        c.tcont[i].weight_be = 6'((i * 7) % 64);
+      end
+      return c;
+    endfunction
+
+    // Fixed and assured service only, reporting and non-reporting ONUs
+    static function ccd_port_cfg guaranteed();
+      ccd_port_cfg c;
+      c = common();
+      for (int i = 0; i < TCONTS; i += 8) begin
+        c.tcont[i].enable    = 1'b1;
+        c.tcont[i].reporting = ((i / 8) % 2) == 0;
+        c.tcont[i].fixed     = (i % 24 == 0) ? 16'(32 + 16 * ((i / 24) % 4)) : 16'd0;
+        c.tcont[i].assured   = 16'(32 + 16 * ((i / 8) % 6));
+      end
+      return c;
+    endfunction
+
+    // Queues that fill, surplus classes open, demand decides the grants
+    static function ccd_port_cfg load();
+      ccd_port_cfg c;
+      c = common();
+      for (int i = 0; i < TCONTS; i += 4) begin
+        c.tcont[i].enable     = 1'b1;
+        c.tcont[i].reporting  = (i % 8) == 0;
+        c.tcont[i].assured    = (i % 16 == 0) ? 16'd48 : 16'd0;
+        c.tcont[i].nonassured = 16'd512;
+        c.tcont[i].besteffort = 16'd1024;
+      end
+      return c;
+    endfunction
+
+    // Every T-CONT enabled and reporting, 64 with assured words
+    static function ccd_port_cfg full();
+      ccd_port_cfg c;
+      int          weights[TENANTS];
+      weights = '{1, 64, 2, 32, 3, 16, 5, 8, 7, 12, 20, 40, 48, 56, 63, 4};
+      c = common();
+      foreach (c.tenant[t]) c.tenant[t].weight = 6'(weights[t] - 1);
+      foreach (c.tcont[i]) begin
+        c.tcont[i].enable     = 1'b1;
+        c.tcont[i].reporting  = 1'b1;
+        c.tcont[i].assured    = (i % 16 == (i / 16) % 16) ? 16'd64 : 16'd0;
+        c.tcont[i].nonassured = 16'd8192;
+        c.tcont[i].besteffort = 16'd0;
+      end
+      return c;
+    endfunction
+
+    // Queues of the framer for a plan
+    static function void populate(int p, ccd_port_cfg c, bit backlog_all);
+      for (int i = 0; i < TCONTS; i++) begin
+        population.rtt[p][i]     = 1 + (c.tcont[i].onu % 3);
+        population.respond[p][i] = 1'b1;
+        if (!c.tcont[i].enable) population.mode[p][i] = QUEUE_IDLE;
+        else if (backlog_all || i % 16 == 0) population.mode[p][i] = QUEUE_BACKLOG;
+        else begin
+          population.mode[p][i] = QUEUE_FILL;
+          population.rate[p][i] = (i * 53) % 2500;
+        end
+        population.queue[p][i] = (population.mode[p][i] == QUEUE_BACKLOG) ? BACKLOG_WORDS : 0;
+        population.last_frame[p][i] = 0;
+      end
+    endfunction
+
+    static function ccd_port_cfg reconfig();
+      ccd_port_cfg c;
+      c = guaranteed();
+      for (int i = 8; i < TCONTS; i += 16) begin
+        c.tcont[i].nonassured = 16'd300;
+        c.tcont[i].besteffort = 16'd300;
+      end
+      c.tcont[MARKER].enable = 1'b1;
+      c.tcont[MARKER].onu    = 8'd250;
+      c.tcont[MARKER].fixed  = 16'd16;
+      return c;
+    endfunction
+
+    static function ccd_port_cfg fronthaul();
+      ccd_port_cfg c;
+      c = guaranteed();
+      for (int n = 0; n < 5; n++) begin
+        c.tcont[900+n].enable     = 1'b1;
+        c.tcont[900+n].onu        = 8'(240 + n);
+        c.tcont[900+n].reporting  = 1'b1;
+        c.tcont[900+n].assured    = 16'd0;
+        c.tcont[900+n].nonassured = 16'd200;
+      end
+      c.placement[0] = '{
+          phase: 8'd0,
+          period_log: 3'd0,
+          cooperative: 1'b0,
+          enable: 1'b1,
+          tcont: 10'd900,
+          words: 16'd1200,
+          start: 16'd2000
+      };
+      c.placement[1] = '{
+          phase: 8'd1,
+          period_log: 3'd1,
+          cooperative: 1'b0,
+          enable: 1'b1,
+          tcont: 10'd901,
+          words: 16'd800,
+          start: 16'd10000
+      };
+      c.placement[2] = '{
+          phase: 8'd2,
+          period_log: 3'd2,
+          cooperative: 1'b0,
+          enable: 1'b1,
+          tcont: 10'd902,
+          words: 16'd600,
+          start: 16'd20000
+      };
+      c.placement[3] = '{
+          phase: 8'd0,
+          period_log: 3'd0,
+          cooperative: 1'b1,
+          enable: 1'b1,
+          tcont: 10'd903,
+          words: 16'd2000,
+          start: 16'd26000
+      };
+      c.placement[4] = '{
+          phase: 8'd0,
+          period_log: 3'd1,
+          cooperative: 1'b1,
+          enable: 1'b1,
+          tcont: 10'd904,
+          words: 16'd1500,
+          start: 16'd32000
+      };
+      return c;
+    endfunction
+
+    // First word of the largest gap between the regions due in a frame
+    static function int largest_gap(ccd_port_cfg c, int frame, output int size);
+      int starts[$], ends[$], cursor, best;
+      for (int n = 0; n < PLACEMENTS; n++) begin
+        placement_cfg_t pl;
+        pl = c.placement[n];
+        if (!pl.enable || pl.cooperative || !c.due(n, frame) || !c.serves(pl.tcont)) continue;
+        starts.push_back(int'(pl.start) - c.overhead_of(pl.tcont));
+        ends.push_back(int'(pl.start) + int'(pl.words));
+      end
+      for (int a = 0; a < starts.size(); a++)
+      for (int b = a + 1; b < starts.size(); b++)
+      if (starts[b] < starts[a]) begin
+        int t;
+        t = starts[a];
+        starts[a] = starts[b];
+        starts[b] = t;
+        t = ends[a];
+        ends[a] = ends[b];
+        ends[b] = t;
+      end
+      cursor = 0;
+      best   = 0;
+      size   = -1;
+      foreach (starts[n]) begin
+        if (starts[n] - cursor > size) begin
+          size = starts[n] - cursor;
+          best = cursor;
+        end
+        cursor = ends[n];
+      end
+      if (FRAME_WORDS - cursor > size) begin
+        size = FRAME_WORDS - cursor;
+        best = cursor;
+      end
+      return best;
+    endfunction
+
+  endclass
+
+endpackage

@@ -1,0 +1,1196 @@
+// ============================================================================
+// ccd_tb_tests.sv  Test scenarios of the top-level testbench
+// ============================================================================
+
+module ccd_tb_tests;
+
+  import ccd_pkg::*;
+  import ccd_model_pkg::*;
+  import ccd_tb_pkg::*;
+  import ccd_host_pkg::*;
+  import ccd_tb_plan_pkg::*;
+
+  localparam int FRAME_CYCLES = FRAME_WORDS;
+  localparam int INIT_CYCLES = 1200;
+
+  ccd_host host;
+  int      frames_arg;
+  int      ready_arg;
+  longint  release_cycle;
+  longint  init_low_ar_cycle;
+  longint  forced_cycle;
+
+  // ==========================================================================
+  // Plumbing
+  // ==========================================================================
+
+  task automatic cycles(input int n);
+    repeat (n) @(posedge ccd_tb_top.clk);
+  endtask
+
+  task automatic rd(input int unsigned addr, output logic [31:0] data);
+    host.reg_read(12'(addr), data);
+  endtask
+
+  task automatic wr(input int unsigned addr, input logic [31:0] data);
+    host.reg_write(12'(addr), data);
+  endtask
+
+  function automatic int frames(int wanted);
+    return (frames_arg > 0) ? frames_arg : wanted;
+  endfunction
+
+  function automatic int count(int p);
+    return int'(ccd_tb_top.tb_frame_count[p]);
+  endfunction
+
+  function automatic void watchdog(longint budget);
+    ccd_tb_top.watchdog_cycles = cycle_now + budget;
+  endfunction
+
+  // Wait until port p has seen n more syncs
+  task automatic wait_frames(input int p, input int n);
+    int target;
+    target = count(p) + n;
+    while (frame_diff(count(p), target) < 0) @(posedge ccd_tb_top.clk);
+  endtask
+
+  // Wait until every port has reached frame count f
+  task automatic wait_all_frames(input int f, input logic [PORTS-1:0] ports);
+    for (int p = 0; p < PORTS; p++)
+      if (ports[p]) while (frame_diff(count(p), f) < 0) @(posedge ccd_tb_top.clk);
+  endtask
+
+  // Wait for the next map of port p to end
+  task automatic wait_map(input int p);
+    int done;
+    done = ccd_tb_top.u_checker.maps_done[p];
+    while (ccd_tb_top.u_checker.maps_done[p] == done) @(posedge ccd_tb_top.clk);
+  endtask
+
+  // ==========================================================================
+  // Reset and initialization
+  // ==========================================================================
+
+  // Asserted between clock edges, as an asynchronous reset may be
+  task automatic assert_reset();
+    #0.7;
+    ccd_tb_top.rst_n    = 1'b0;
+    ccd_tb_top.sync_run = 1'b0;
+    model.reset();
+    mirror.reset();
+    population.clear_queues();
+  endtask
+
+  task automatic release_reset();
+    @(negedge ccd_tb_top.clk);
+    ccd_tb_top.rst_n = 1'b1;
+    release_cycle = cycle_now;
+  endtask
+
+  // The sweep ends within 1,200 cycles of the block leaving reset
+  task automatic wait_init();
+    logic [31:0] status;
+    logic [31:0] caps;
+    forever begin
+      rd(rc("REG_STATUS"), status);
+      if ((status & rc("STATUS_INIT_DONE")) != 0) break;
+      init_low_ar_cycle = host.last_ar_cycle;
+      if (init_low_ar_cycle - release_cycle > INIT_CYCLES + 2) begin
+        fail(
+            $sformatf(
+            "initialization still running %0d cycles after reset", init_low_ar_cycle - release_cycle
+            ));
+        break;
+      end
+    end
+    model.init_done();
+    host.reg_expect(rc("REG_ID"), 32'hFFFF_FFFF, rc("ID_VALUE"), "ID");
+    rd(rc("REG_CAPS"), caps);
+    if (fget(
+            caps, "CAPS_PORTS"
+        ) != rc(
+            "PORTS"
+        ) || fget(
+            caps, "CAPS_TENANTS"
+        ) != rc(
+            "TENANTS"
+        ) || fget(
+            caps, "CAPS_TCONTS"
+        ) != rc(
+            "TCONTS"
+        ))
+      fail($sformatf("CAPS reads 0x%08h", caps));
+    host.irq_check(rc("IRQ_INIT_DONE"), 1'b1);
+  endtask
+
+  task automatic bring_up();
+    assert_reset();
+    cycles(8);
+    release_reset();
+    wait_init();
+  endtask
+
+  // ==========================================================================
+  // Configuration plans
+  // ==========================================================================
+
+
+
+
+
+
+  // Write a plan and commit it; the flip follows at the next sync
+  task automatic configure(input int p, input ccd_port_cfg plan);
+    int writes, stamp;
+    bit admits;
+    host.program_port(p, plan, writes);
+    host.commit(p, admits, stamp);
+    if (!admits) fail($sformatf("plan of port %0d fails admission", p));
+  endtask
+
+  // First occupancy of every reporting queue, sent once the first builds have run
+  task automatic prime(input logic [PORTS-1:0] ports);
+    for (int p = 0; p < PORTS; p++) begin
+      ccd_port_cfg c;
+      if (!ports[p]) continue;
+      c = mirror.active[p];
+      for (int i = 0; i < TCONTS; i++)
+      if (c.tcont[i].enable && c.tcont[i].reporting && population.mode[p][i] != QUEUE_IDLE)
+        void'(ccd_tb_top.u_framer.post(
+            p, ccd_tb_top.u_framer.occupancy(count(p), i, population.queue[p][i])
+        ));
+    end
+  endtask
+
+  task automatic start(input logic [PORTS-1:0] ports, input bit do_prime);
+    ccd_tb_top.u_framer.enable = 1'b1;
+    ccd_tb_top.sync_run = 1'b1;
+    wait_all_frames(2, '1);
+    if (do_prime) prime(ports);
+  endtask
+
+  // ==========================================================================
+  // End of a test
+  // ==========================================================================
+
+  // Stop the syncs and let every predicted map arrive
+  task automatic quiesce();
+    longint limit;
+    ccd_tb_top.sync_run = 1'b0;
+    limit = cycle_now + 2 * FRAME_CYCLES;
+    forever begin
+      bit outstanding;
+      outstanding = 1'b0;
+      for (int p = 0; p < PORTS; p++)
+      if (ccd_tb_top.u_checker.expq[p].size() > 0) outstanding = 1'b1;
+      if (!outstanding) break;
+      if (cycle_now > limit) begin
+        fail("maps still outstanding two frames after the last sync");
+        break;
+      end
+      @(posedge ccd_tb_top.clk);
+    end
+    cycles(256);
+  endtask
+
+  // Registers and statistics of a quiet block against the model
+  task automatic final_checks();
+    logic [31:0] data;
+    for (int p = 0; p < PORTS; p++) host.settle(p);
+    for (int p = 0; p < PORTS; p++) begin
+      rd(ccd_regs_port_frame(p), data);
+      if (data[15:0] != 16'(count(p)) || int'(data[15:0]) != model.frame_count(p))
+        fail($sformatf(
+             "PORT_FRAME(%0d) reads %0d, testbench %0d, model %0d",
+             p,
+             data[15:0],
+             count(
+                 p
+             ),
+             model.frame_count(
+                 p
+             )
+             ));
+      host.port_flags_check(p, 32'hF);
+      host.stats_check(p, 1'b0);
+      host.stats_check(p, 1'b1);
+    end
+    rd(rc("REG_STATUS"), data);
+    if (data != model.status())
+      fail($sformatf("STATUS reads 0x%08h, model 0x%08h", data, model.status()));
+    host.irq_check(rc("IRQ_ALL"), 1'b0);
+  endtask
+
+  // ==========================================================================
+  // guaranteed
+  // ==========================================================================
+
+  task automatic test_guaranteed(output int min_maps);
+    int n;
+    n = frames(200);
+    watchdog(longint'(n + 40) * FRAME_CYCLES);
+    bring_up();
+    for (int p = 0; p < PORTS; p++) begin
+      ccd_port_cfg c;
+      c = ccd_plan::guaranteed();
+      ccd_plan::populate(p, c, 1'b0);
+      configure(p, c);
+    end
+    start('1, 1'b1);
+    check_guaranteed = 1'b1;
+    wait_all_frames(n, '1);
+    quiesce();
+    final_checks();
+    min_maps = PORTS * (n - 4);
+  endtask
+
+  // ==========================================================================
+  // occupancy_bound
+  // ==========================================================================
+
+  task automatic test_occupancy_bound(output int min_maps);
+    int n;
+    n = frames(100);
+    watchdog(longint'(n + 40) * FRAME_CYCLES);
+    bring_up();
+    for (int p = 0; p < PORTS; p++) begin
+      ccd_port_cfg c;
+      c = ccd_plan::load();
+      ccd_plan::populate(p, c, 1'b0);
+      for (int i = 0; i < TCONTS; i += 64) population.rate[p][i+4] = 0;
+      configure(p, c);
+    end
+    start('1, 1'b1);
+    check_guaranteed = 1'b1;
+    check_bound      = 1'b1;
+    wait_all_frames(n, '1);
+    quiesce();
+    if (ccd_tb_top.u_checker.bound_checked == 0)
+      fail("no grant was checked against the demand bound");
+    final_checks();
+    min_maps = PORTS * (n - 4);
+  endtask
+
+  // ==========================================================================
+  // stale_report
+  // ==========================================================================
+
+  task automatic test_stale_report(output int min_maps);
+    localparam int A = 4;
+    localparam int B = 8;
+    localparam int C = 12;
+    ccd_port_cfg c;
+    int stamp, total, granted_frames, first, poll_frame, interval, n;
+    logic [31:0] row[4];
+
+    n = frames(60);
+    watchdog(longint'(n + 40) * FRAME_CYCLES);
+    bring_up();
+    c                     = ccd_plan::common();
+    c.port.poll_interval  = 8'd4;
+    c.tcont[A].enable     = 1'b1;
+    c.tcont[A].reporting  = 1'b1;
+    c.tcont[A].nonassured = 16'd400;
+    c.tcont[B].enable     = 1'b1;
+    c.tcont[B].reporting  = 1'b1;
+    c.tcont[C].enable     = 1'b1;
+    c.tcont[C].reporting  = 1'b1;
+    c.tcont[C].assured    = 16'd64;
+    ccd_plan::populate(0, c, 1'b1);
+    population.respond[0][A] = 1'b0;
+    population.respond[0][B] = 1'b0;
+    population.mode[0][A]    = QUEUE_IDLE;
+    population.mode[0][B]    = QUEUE_IDLE;
+    configure(0, c);
+    interval = c.port.poll_interval;
+    ccd_tb_top.u_checker.watch_port = 0;
+    ccd_tb_top.u_checker.watch_tcont = '{A, B, C, 0};
+    start(8'h01, 1'b1);
+    check_guaranteed = 1'b1;
+    wait_frames(0, 3);
+
+    // Demand stays exact while the report ages past four frames
+    ccd_tb_top.u_framer.send(0, ccd_tb_top.u_framer.occupancy(count(0), A, 5000), stamp);
+    wait_frames(0, 24);
+    total = 0;
+    granted_frames = 0;
+    first = stamp + 2;
+    foreach (ccd_tb_top.u_checker.watch_log[m]) begin
+      int f, w;
+      f = ccd_tb_top.u_checker.watch_log[m].frame;
+      w = ccd_tb_top.u_checker.watch_log[m].words[0];
+      if (frame_diff(f, first) < 0) begin
+        if (w != 0 && w != MIN_GRANT)
+          fail($sformatf("T-CONT %0d granted %0d words before its report", A, w));
+        continue;
+      end
+      if (w == 0 && total > 0) break;
+      if (w == MIN_GRANT && total == 0) continue;
+      total += w;
+      granted_frames++;
+    end
+    if (total > 5000 || total < 5000 - (MIN_GRANT - 1))
+      fail($sformatf("report of 5000 words gave %0d words over %0d frames", total, granted_frames));
+    if (granted_frames <= HISTORY)
+      fail($sformatf("report served within %0d frames, so it never aged past four", granted_frames
+           ));
+    note($sformatf("report of 5000 words served %0d words over %0d frames", total, granted_frames));
+
+    // A report older than four frames is stale and counted
+    ccd_tb_top.u_framer.send(0, ccd_tb_top.u_framer.occupancy(count(0) - 6, A, 3000), stamp);
+    wait_frames(0, 2);
+    wait_map(0);
+    host.stats_row(0, 1'b0, TENANTS, row);
+    if (fget(row[2], "STATS_PORT_D2_STALE") != 1)
+      fail($sformatf(
+           "stale counter reads %0d after one stale report", fget(row[2], "STATS_PORT_D2_STALE")));
+    host.irq_check(rc("IRQ_STALE"), 1'b1);
+
+    // A zero report, then a poll once the grant is poll_interval frames old
+    ccd_tb_top.u_checker.watch_log.delete();
+    poll_frame = -1;
+    while (poll_frame < 0) begin
+      wait_map(0);
+      if (ccd_tb_top.u_checker.watch_log[$].words[1] != 0)
+        poll_frame = ccd_tb_top.u_checker.watch_log[$].frame;
+      if (ccd_tb_top.u_checker.watch_log.size() > 3 * interval) begin
+        fail("T-CONT without demand never polled");
+        break;
+      end
+    end
+    if (poll_frame >= 0) begin
+      int next;
+      while (frame_diff(count(0), poll_frame) < 0) @(posedge ccd_tb_top.clk);
+      ccd_tb_top.u_framer.send(0, ccd_tb_top.u_framer.occupancy(poll_frame, B, 0), stamp);
+      ccd_tb_top.u_checker.watch_log.delete();
+      next = -1;
+      while (next < 0 && ccd_tb_top.u_checker.watch_log.size() <= interval + 3) begin
+        wait_map(0);
+        if (ccd_tb_top.u_checker.watch_log[$].words[1] != 0) begin
+          next = ccd_tb_top.u_checker.watch_log[$].frame;
+          if (ccd_tb_top.u_checker.watch_log[$].words[1] != MIN_GRANT)
+            fail($sformatf("poll of %0d words", ccd_tb_top.u_checker.watch_log[$].words[1]));
+        end
+      end
+      if (next < 0 || frame_diff(next, poll_frame) != interval + 1)
+        fail($sformatf(
+             "grant in frame %0d, poll of frame %0d expected after a zero report",
+             next,
+             poll_frame + interval + 1
+             ));
+    end
+
+    wait_all_frames(n, 8'h01);
+    quiesce();
+    final_checks();
+    min_maps = PORTS * (n - 6);
+  endtask
+
+  // ==========================================================================
+  // backpressure_overrun
+  // ==========================================================================
+
+  task automatic test_backpressure_overrun(output int min_maps);
+    int n, stall_end;
+    logic [31:0] row  [4];
+    logic [31:0] data;
+    n = frames(20);
+    watchdog(longint'(n + 50) * FRAME_CYCLES);
+    for (int p = 0; p < PORTS; p++) ccd_tb_top.sync_phase[p] = 100 + 400 * p;
+    bring_up();
+    for (int p = 0; p < PORTS; p++) begin
+      ccd_port_cfg c;
+      c = ccd_plan::full();
+      ccd_plan::populate(p, c, 1'b1);
+      configure(p, c);
+    end
+    start('1, 1'b1);
+    wait_frames(PORTS - 1, 6);
+
+    // One sync of every port falls inside the stall
+    cycles(100);
+    ccd_tb_top.ready_mode = ccd_tb_top.READY_LOW;
+    wait_frames(PORTS - 1, 1);
+    cycles(1000);
+    ccd_tb_top.ready_mode = ccd_tb_top.READY_RANDOM;
+    wait_frames(PORTS - 1, 3);
+    ccd_tb_top.ready_mode = ccd_tb_top.READY_ALWAYS;
+    stall_end = count(PORTS - 1);
+    wait_all_frames(stall_end + n - 10, '1);
+    quiesce();
+
+    for (int p = 0; p < PORTS; p++) begin
+      host.stats_row(p, 1'b0, TENANTS, row);
+      if (ccd_tb_top.u_checker.aborts[p] == 0) fail($sformatf("port %0d sent no abort record", p));
+      if (fget(row[1], "STATS_PORT_D1_OVERRUNS") != ccd_tb_top.u_checker.aborts[p])
+        fail($sformatf(
+             "port %0d counts %0d overruns, %0d maps were aborted",
+             p,
+             fget(
+                 row[1], "STATS_PORT_D1_OVERRUNS"
+             ),
+             ccd_tb_top.u_checker.aborts[p]
+             ));
+    end
+    rd(rc("REG_IRQ_STATUS"), data);
+    if ((data & rc("IRQ_OVERRUN")) == 0) fail("OVERRUN cause not raised");
+    final_checks();
+    min_maps = PORTS * (n - 6);
+  endtask
+
+  // ==========================================================================
+  // reset_traffic
+  // ==========================================================================
+
+  task automatic test_reset_traffic(output int min_maps);
+    logic   [31:0] data;
+    longint        limit;
+    int            n;
+    n = frames(10);
+    watchdog(longint'(2 * n + 60) * FRAME_CYCLES);
+    bring_up();
+    for (int p = 0; p < PORTS; p++) begin
+      ccd_port_cfg c;
+      c = ccd_plan::guaranteed();
+      ccd_plan::populate(p, c, 1'b0);
+      configure(p, c);
+    end
+    ccd_tb_top.ready_mode = ccd_tb_top.READY_RANDOM;
+    start('1, 1'b1);
+    check_guaranteed = 1'b1;
+    wait_all_frames(4, '1);
+
+    // Reset while a map, a report and a register read are in flight
+    limit = cycle_now + 2 * FRAME_CYCLES;
+    while (!(ccd_tb_top.m_axis_grant_tvalid && ccd_tb_top.s_axis_report_tvalid) && cycle_now < limit)
+      @(posedge ccd_tb_top.clk);
+    if (cycle_now >= limit) fail("no moment with a map and a report in flight");
+    fork
+      rd(rc("REG_STATUS"), data);
+    join_none
+    cycles(1);
+    ccd_tb_top.u_hint.post(0, 5, 100, 3);
+    assert_reset();
+    cycles(10);
+
+    // First cycle after reset: a read must answer, stream transfers must wait
+    void'(ccd_tb_top.u_framer.post(0, ccd_tb_top.u_framer.occupancy(0, 16, 100)));
+    ccd_tb_top.u_hint.post(0, 5, 100, 3);
+    ccd_tb_top.u_framer.manual_cycle = -1;
+    ccd_tb_top.u_hint.last_transfer_cycle = -1;
+    release_reset();
+    forced_cycle = -1;
+    fork
+      begin
+        cycles(5);
+        @(negedge ccd_tb_top.clk);
+        ccd_tb_top.sync_force[3] = 1'b1;
+        @(posedge ccd_tb_top.clk);
+        forced_cycle = cycle_now + 1;
+      end
+    join_none
+    host.reg_expect(rc("REG_ID"), 32'hFFFF_FFFF, rc("ID_VALUE"), "ID after reset");
+    if (host.last_ar_cycle > release_cycle + 4)
+      fail($sformatf("read after reset accepted %0d cycles late", host.last_ar_cycle - release_cycle
+           ));
+    init_low_ar_cycle = -1;
+    wait_init();
+    if (forced_cycle < 0 || init_low_ar_cycle <= forced_cycle)
+      fail("initialization ended before the sync placed in it, so the case was not reached");
+    cycles(64);
+    if (ccd_tb_top.u_framer.manual_cycle < 0 || ccd_tb_top.u_hint.last_transfer_cycle < 0)
+      fail("record offered after reset was never taken");
+    if (ccd_tb_top.u_framer.manual_cycle <= init_low_ar_cycle ||
+        ccd_tb_top.u_hint.last_transfer_cycle <= init_low_ar_cycle)
+      fail("stream transfer accepted during initialization");
+    rd(ccd_regs_port_frame(3), data);
+    if (data[15:0] != 16'd1 || model.frame_count(3) != 1)
+      fail($sformatf(
+           "sync during initialization: PORT_FRAME(3) reads %0d, model %0d",
+           data[15:0],
+           model.frame_count(
+               3
+           )
+           ));
+
+    // Normal service again
+    for (int p = 0; p < PORTS; p++) begin
+      ccd_port_cfg c;
+      c = ccd_plan::guaranteed();
+      ccd_plan::populate(p, c, 1'b0);
+      configure(p, c);
+    end
+    start('1, 1'b1);
+    wait_all_frames(n, '1);
+    quiesce();
+    final_checks();
+    min_maps = PORTS * (n - 4);
+  endtask
+
+  // ==========================================================================
+  // malformed
+  // ==========================================================================
+
+  task automatic test_malformed(output int min_maps);
+    localparam int HINTED = 903;
+    logic [31:0] row  [4];
+    logic [31:0] data;
+    int          n;
+    n = frames(16);
+    watchdog(longint'(n + 40) * FRAME_CYCLES);
+    bring_up();
+    for (int p = 0; p < 2; p++) begin
+      ccd_port_cfg c;
+      c = ccd_plan::guaranteed();
+      if (p == 1) begin
+        c.tcont[HINTED].enable = 1'b1;
+        c.tcont[HINTED].onu = 8'd241;
+        c.placement[0] = '{
+            phase: 8'd0,
+            period_log: 3'd0,
+            cooperative: 1'b1,
+            enable: 1'b1,
+            tcont: 10'(HINTED),
+            words: 16'd1000,
+            start: 16'd30000
+        };
+      end
+      ccd_plan::populate(p, c, 1'b0);
+      configure(p, c);
+    end
+    start(8'h03, 1'b1);
+    check_guaranteed = 1'b1;
+    check_placements = 1'b1;
+    check_hints      = 1'b1;
+    wait_frames(0, 3);
+
+    for (int p = 0; p < 2; p++) begin
+      for (int flavour = 0; flavour < 4; flavour++) begin
+        ccd_tb_top.u_framer.inject(p, flavour, 16);
+        ccd_tb_top.u_framer.inject(p, flavour, 24);
+      end
+      ccd_tb_top.u_hint.post_raw(p, 5, HINTED, 100, 3);
+      ccd_tb_top.u_hint.post_raw(p, 0, HINTED, 100, 3);
+      ccd_tb_top.u_hint.post(p, TCONTS + 476, 100, 3);
+      ccd_tb_top.u_hint.post(p, HINTED, 100, 7);
+      ccd_tb_top.u_hint.post(p, 16, 100, 3);
+      ccd_tb_top.u_hint.post(p, HINTED, 5000, 3);
+      ccd_tb_top.u_hint.post(p, HINTED, 8, 3);
+      ccd_tb_top.u_hint.post(p, HINTED, 100, 1);
+      ccd_tb_top.u_hint.post(p, HINTED, 100, 0);
+      ccd_tb_top.u_hint.post(p, HINTED, 500, 3);
+    end
+    wait_frames(0, 3);
+
+    for (int p = 0; p < 2; p++) begin
+      int dropped, late;
+      wait_map(p);
+      host.stats_row(p, 1'b0, TENANTS, row);
+      dropped = ccd_tb_top.u_framer.dropped_sent[p] + ccd_tb_top.u_hint.dropped[p];
+      late    = ccd_tb_top.u_hint.late[p];
+      if (fget(
+              row[2], "STATS_PORT_D2_DROPPED"
+          ) != dropped || fget(
+              row[1], "STATS_PORT_D1_LATE_HINTS"
+          ) != late)
+        fail($sformatf(
+             "port %0d counts %0d dropped and %0d late, sent %0d and %0d",
+             p,
+             fget(
+                 row[2], "STATS_PORT_D2_DROPPED"
+             ),
+             fget(
+                 row[1], "STATS_PORT_D1_LATE_HINTS"
+             ),
+             dropped,
+             late
+             ));
+    end
+    if (ccd_tb_top.u_framer.dropped_sent[0] != 8 || ccd_tb_top.u_hint.timely[1] != 1)
+      fail("malformed records were not sent as planned");
+    rd(rc("REG_IRQ_STATUS"), data);
+    if ((data & rc("IRQ_DROPPED")) == 0 || (data & rc("IRQ_LATE_HINT")) == 0)
+      fail($sformatf("IRQ_STATUS 0x%03h lacks DROPPED or LATE_HINT", data));
+    wait_all_frames(n, 8'h03);
+    quiesce();
+    final_checks();
+    min_maps = PORTS * (n - 4);
+  endtask
+
+  // ==========================================================================
+  // full_load and all_granted
+  // ==========================================================================
+
+  task automatic full_load_start();
+    bring_up();
+    for (int p = 0; p < PORTS; p++) begin
+      ccd_port_cfg c;
+      c = ccd_plan::full();
+      ccd_plan::populate(p, c, 1'b1);
+      configure(p, c);
+    end
+    start('1, 1'b1);
+    check_guaranteed = 1'b1;
+    wait_all_frames(8, '1);
+  endtask
+
+  task automatic test_full_load(output int min_maps);
+    int n, from, tenants_weight;
+    longint        build_max;
+    real           share_error;
+    logic   [31:0] data;
+    n = frames(64);
+    watchdog(longint'(n + 60) * FRAME_CYCLES);
+    full_load_start();
+    gps          = new(PORTS);
+    check_lag    = 1'b1;
+    from         = count(0) + 2;
+    measure_from = from;
+    measure_to   = from + n;
+    measure_on   = 1'b1;
+    for (int p = 0; p < PORTS; p++) ccd_tb_top.u_checker.max_build_cycles[p] = -1;
+    wait_all_frames(from + n, '1);
+
+    // Build time, and PORT_BUILD right after a map ends
+    build_max = 0;
+    for (int p = 0; p < PORTS; p++) begin
+      wait_map(p);
+      rd(ccd_regs_port_build(p), data);
+      if (longint'(data) != ccd_tb_top.u_checker.last_build_cycles[p])
+        fail($sformatf(
+             "PORT_BUILD(%0d) reads %0d, map ended %0d cycles after its sync",
+             p,
+             data,
+             ccd_tb_top.u_checker.last_build_cycles[p]
+             ));
+      if (ccd_tb_top.u_checker.max_build_cycles[p] > build_max)
+        build_max = ccd_tb_top.u_checker.max_build_cycles[p];
+    end
+
+    // Non-assured words of each tenant against its weighted share
+    share_error = 0.0;
+    for (int p = 0; p < PORTS; p++) begin
+      ccd_port_cfg c;
+      longint      total;
+      c = mirror.active[p];
+      total = 0;
+      tenants_weight = 0;
+      foreach (c.tenant[t]) begin
+        total += ccd_tb_top.u_checker.tenant_surplus[p][t];
+        tenants_weight += int'(c.tenant[t].weight) + 1;
+      end
+      foreach (c.tenant[t]) begin
+        real share, error;
+        share = real'(total) * real'(int'(c.tenant[t].weight) + 1) / real'(tenants_weight);
+        error = (share > 0.0) ? 100.0 * (real'(ccd_tb_top.u_checker.tenant_surplus[p][t]) - share) / share : 100.0;
+        if (error < 0.0) error = -error;
+        if (error > share_error) share_error = error;
+      end
+    end
+
+    $display("FIGURE build_cycles %0d %0d", build_max, DEADLINE);
+    $display("FIGURE share_error_pct %0.3f 1.000", share_error);
+    $display("FIGURE utilization_pct %0.3f 99.000", ccd_tb_top.u_checker.utilization_min);
+    if (ccd_tb_top.u_checker.measured_maps < PORTS * n)
+      fail("fewer saturated maps measured than planned");
+    if (build_max > DEADLINE || build_max < 0) fail("build time target missed");
+    if (share_error > 1.0) fail("weighted share target missed");
+    if (ccd_tb_top.u_checker.utilization_min < 99.0) fail("utilization target missed");
+    measure_on = 1'b0;
+    quiesce();
+    final_checks();
+    min_maps = PORTS * (n + 4);
+  endtask
+
+  task automatic test_all_granted(output int min_maps);
+    int n, from, missing;
+    n = frames(128);
+    watchdog(longint'(n + 60) * FRAME_CYCLES);
+    full_load_start();
+    from = count(0) + 1;
+    wait_all_frames(from, '1);
+    foreach (ccd_tb_top.u_checker.granted_ever[p, i])
+      ccd_tb_top.u_checker.granted_ever[p][i] = 1'b0;
+    wait_all_frames(from + n, '1);
+    missing = 0;
+    for (int p = 0; p < PORTS; p++)
+      for (int i = 0; i < TCONTS; i++)
+        if (mirror.active[p].serves(
+                i
+            ) && population.mode[p][i] == QUEUE_BACKLOG &&
+                !ccd_tb_top.u_checker.granted_ever[p][i]) begin
+          missing++;
+          if (missing <= 10)
+            fail($sformatf("port %0d T-CONT %0d not granted in %0d frames", p, i, n));
+        end
+    if (missing > 0)
+      fail($sformatf("%0d backlogged T-CONTs not granted in %0d frames", missing, n));
+    quiesce();
+    final_checks();
+    min_maps = PORTS * n;
+  endtask
+
+  // ==========================================================================
+  // reconfig
+  // ==========================================================================
+
+
+  task automatic reconfig_port(input int p, input int n);
+    logic    [31:0] data[4];
+    result_e        res;
+    int stamp, writes;
+    bit admits;
+    for (int step = 0; step < n; step++) begin
+      ccd_port_cfg plan;
+      wait_frames(p, 1);
+      host.settle(p);
+      plan = mirror.shadow[p].copy();
+
+      // Oversubscribed commit, rejected with the old generation kept
+      if (step % 25 == 12) begin
+        plan.tcont[ccd_plan::OVER].enable = 1'b1;
+        plan.tcont[ccd_plan::OVER].fixed  = 16'd30000;
+        host.program_port(p, plan, writes);
+        host.commit(p, admits, stamp);
+        if (admits) fail("oversubscribed plan passes the admission check of the testbench");
+        wait_frames(p, 1);
+        host.settle(p);
+        host.port_flags_check(p, rc("PORT_FLAGS_LAST_ACCEPTED") | rc("PORT_FLAGS_LAST_REJECTED"));
+        rd(ccd_regs_port_flags(p), data[0]);
+        if ((data[0] & rc("PORT_FLAGS_LAST_REJECTED")) == 0)
+          fail($sformatf("port %0d commit not rejected", p));
+        host.ind_read(p, TABLE_TCONT, ccd_plan::OVER, 1'b1, 1'b1, data, res);
+        if (flag_get(data[2], "TCONT_D2_ENABLE"))
+          fail("rejected commit changed the active generation");
+        host.command(p, CMD_DISCARD, res, stamp);
+        if (res != RESULT_OK) fail($sformatf("discard refused with %s", res.name()));
+        host.settle(p);
+        continue;
+      end
+
+      // Edits of this frame
+      plan.tcont[ccd_plan::MARKER].fixed = 16'(16 + 16 * (step % 8));
+      case ($urandom_range(
+          3, 0
+      ))
+        0: begin
+          plan.tenant[$urandom_range(13, 0)].weight = 6'($urandom_range(63, 0));
+          plan.tcont[8*$urandom_range(127, 0)].weight_na = 6'($urandom_range(63, 0));
+        end
+        1: plan.tenant[15].enable = !plan.tenant[15].enable;
+        2: begin
+          int i;
+          i = 200 + 8 * $urandom_range(3, 0);
+          plan.tcont[i].onu = 8'((plan.tcont[i].onu + 1 + $urandom_range(4, 0)) % 200);
+        end
+        default: plan.profile[$urandom_range(3, 0)].overhead = 8'(16 + $urandom_range(32, 0));
+      endcase
+      host.program_port(p, plan, writes);
+      host.commit(p, admits, stamp);
+      if (!admits) fail($sformatf("port %0d step %0d plan fails admission", p, step));
+
+      // A write right after the commit is refused
+      encode_entry(plan, TABLE_TENANT, 0, data);
+      host.ind_write_expect(p, TABLE_TENANT, 0, data, RESULT_BUSY);
+    end
+  endtask
+
+  task automatic test_reconfig(output int min_maps);
+    int n;
+    n = frames(200);
+    watchdog(longint'(n + 60) * FRAME_CYCLES);
+    bring_up();
+    for (int p = 0; p < PORTS; p++) begin
+      ccd_port_cfg c;
+      c = ccd_plan::reconfig();
+      ccd_plan::populate(p, c, 1'b0);
+      configure(p, c);
+    end
+    start('1, 1'b1);
+    check_guaranteed = 1'b1;
+    for (int p = 0; p < PORTS; p++) begin
+      automatic int port = p;
+      fork
+        reconfig_port(port, n);
+      join_none
+    end
+    wait fork;
+    wait_frames(0, 3);
+    quiesce();
+    final_checks();
+    min_maps = PORTS * (n - 4);
+  endtask
+
+  // ==========================================================================
+  // fronthaul
+  // ==========================================================================
+
+
+  task automatic test_fronthaul(output int min_maps);
+    int          n;
+    logic [31:0] row[4];
+    n = frames(40);
+    watchdog(longint'(n + 40) * FRAME_CYCLES);
+    bring_up();
+    for (int p = 0; p < PORTS; p++) begin
+      ccd_port_cfg c;
+      c = (p < 4) ? ccd_plan::fronthaul() : ccd_plan::guaranteed();
+      ccd_plan::populate(p, c, 1'b0);
+      configure(p, c);
+    end
+    start('1, 1'b1);
+    check_guaranteed = 1'b1;
+    check_placements = 1'b1;
+    check_hints      = 1'b1;
+    for (int step = 0; step < n; step++) begin
+      wait_frames(0, 1);
+      for (int p = 0; p < 4; p++) begin
+        ccd_tb_top.u_hint.post(p, 903, $urandom_range(2000, 16), 3);
+        if (step % 3 == 0) ccd_tb_top.u_hint.post(p, 903, $urandom_range(2000, 16), 3);
+        if (step % 5 == 1) ccd_tb_top.u_hint.post(p, 903, 100, 1);
+        if (step % 7 == 2) ccd_tb_top.u_hint.post(p, 903, 100, 6);
+        ccd_tb_top.u_hint.post(p, 904, $urandom_range(1500, 16), 2 + (step % 2));
+        if (step % 4 == 3) ccd_tb_top.u_hint.post(p, 904, 1501, 3);
+        if (step % 6 == 5) ccd_tb_top.u_hint.post(p, 904, 300, 0);
+      end
+    end
+    wait_frames(0, 3);
+    for (int p = 0; p < 4; p++) begin
+      wait_map(p);
+      host.stats_row(p, 1'b0, TENANTS, row);
+      if (fget(row[1], "STATS_PORT_D1_LATE_HINTS") != ccd_tb_top.u_hint.late[p])
+        fail($sformatf(
+             "port %0d counts %0d late hints, %0d sent",
+             p,
+             fget(
+                 row[1], "STATS_PORT_D1_LATE_HINTS"
+             ),
+             ccd_tb_top.u_hint.late[p]
+             ));
+      if (ccd_tb_top.u_hint.timely[p] < n)
+        fail($sformatf("port %0d had only %0d timely hints", p, ccd_tb_top.u_hint.timely[p]));
+    end
+    quiesce();
+    final_checks();
+    min_maps = PORTS * (n - 4);
+  endtask
+
+  // ==========================================================================
+  // quiet_window
+  // ==========================================================================
+
+
+  task automatic test_quiet_window(output int min_maps);
+    ccd_port_cfg c0, c1;
+    result_e res;
+    int target, gap, gap_start, found, n;
+    logic [31:0] data;
+    n = frames(24);
+    watchdog(longint'(n + 40) * FRAME_CYCLES);
+    bring_up();
+    c0 = ccd_plan::guaranteed();
+    c0.tcont[900].enable = 1'b1;
+    c0.tcont[900].onu = 8'd240;
+    c0.placement[0] = '{
+        phase: 8'd0,
+        period_log: 3'd0,
+        cooperative: 1'b0,
+        enable: 1'b1,
+        tcont: 10'd900,
+        words: 16'd4000,
+        start: 16'd20000
+    };
+    ccd_plan::populate(0, c0, 1'b0);
+    configure(0, c0);
+
+    // Guaranteed load that leaves less capacity than the window needs
+    c1 = ccd_plan::common();
+    for (int i = 0; i < 800; i += 4) begin
+      c1.tcont[i].enable    = 1'b1;
+      c1.tcont[i].reporting = 1'b1;
+      c1.tcont[i].assured   = 16'd140;
+    end
+    ccd_plan::populate(1, c1, 1'b1);
+    configure(1, c1);
+    start(8'h03, 1'b1);
+    check_guaranteed = 1'b1;
+    check_placements = 1'b1;
+    wait_frames(0, 4);
+
+    // Placed at the first word of the largest gap
+    target = count(0) + 3;
+    ccd_tb_top.u_checker.quiet_log.delete();
+    host.quiet(0, target, 3000, 77, res);
+    if (res != RESULT_OK) fail($sformatf("quiet request refused with %s", res.name()));
+    wait_frames(0, 4);
+    gap_start = ccd_plan::largest_gap(mirror.at_frame(0, target), target, gap);
+    found = 0;
+    foreach (ccd_tb_top.u_checker.quiet_log[m]) begin
+      if (ccd_tb_top.u_checker.quiet_log[m].port != 0) continue;
+      found++;
+      if (ccd_tb_top.u_checker.quiet_log[m].frame != target || ccd_tb_top.u_checker.quiet_log[m].start != gap_start ||
+          ccd_tb_top.u_checker.quiet_log[m].size != 3000 || ccd_tb_top.u_checker.quiet_log[m].alloc_id != 77)
+        fail($sformatf(
+             "quiet window in frame %0d at %0d for %0d words, expected frame %0d at %0d for 3000",
+             ccd_tb_top.u_checker.quiet_log[m].frame,
+             ccd_tb_top.u_checker.quiet_log[m].start,
+             ccd_tb_top.u_checker.quiet_log[m].size,
+             target,
+             gap_start
+             ));
+    end
+    if (found != 1) fail($sformatf("%0d quiet windows placed for one request", found));
+    host.irq_check(rc("IRQ_QUIET_PLACED"), 1'b1);
+
+    // Longer than every gap: deferred, flagged, and a second request refused
+    target = count(0) + 3;
+    host.quiet(0, target, gap + 1, 78, res);
+    if (res != RESULT_OK) fail($sformatf("quiet request refused with %s", res.name()));
+    host.quiet(0, target, 1000, 79, res);
+    if (res != RESULT_BUSY) fail($sformatf("second quiet request answered %s", res.name()));
+
+    // Fits a gap but not the capacity left by guaranteed service
+    host.quiet(1, count(1) + 3, 4000, 80, res);
+    if (res != RESULT_OK) fail($sformatf("quiet request refused with %s", res.name()));
+    wait_frames(0, 5);
+    for (int p = 0; p < 2; p++) begin
+      wait_map(p);
+      rd(ccd_regs_port_flags(p), data);
+      if ((data & rc("PORT_FLAGS_QUIET_DEFERRED")) == 0)
+        fail($sformatf("port %0d window not flagged deferred", p));
+      rd(rc("REG_STATUS"), data);
+      if (((data >> rc("STATUS_QUIET_PENDING_SHIFT")) & (1 << p)) == 0)
+        fail($sformatf("port %0d deferred window not pending", p));
+      host.port_flags_check(p, 32'hF);
+    end
+    foreach (ccd_tb_top.u_checker.quiet_log[m])
+      if (ccd_tb_top.u_checker.quiet_log[m].alloc_id != 77)
+        fail($sformatf(
+             "window %0d placed although it cannot fit", ccd_tb_top.u_checker.quiet_log[m].alloc_id
+             ));
+    host.irq_check(rc("IRQ_QUIET_DEFERRED"), 1'b1);
+
+    // A request of length zero cancels
+    for (int p = 0; p < 2; p++) begin
+      host.quiet(p, 0, 0, 0, res);
+      if (res != RESULT_OK) fail($sformatf("cancel refused with %s", res.name()));
+    end
+    wait_all_frames(n, 8'h03);
+    quiesce();
+    final_checks();
+    min_maps = PORTS * (n - 4);
+  endtask
+
+  // ==========================================================================
+  // Corner cases
+  // ==========================================================================
+
+  // Weight-one tenants with few T-CONTs, so tags wrap and rounds overflow the calendar
+  task automatic test_calendar_wrap(output int min_maps);
+    ccd_port_cfg c;
+    int          n;
+    n = frames(120);
+    watchdog(longint'(n + 40) * FRAME_CYCLES);
+    bring_up();
+    c                = ccd_plan::common();
+    c.port.max_alloc = 16'd32768;
+    c.port.grain     = 16'd4096;
+    foreach (c.tenant[t]) c.tenant[t].weight = 6'd0;
+    for (int i = 0; i < 16; i++) begin
+      c.tcont[i].enable     = 1'b1;
+      c.tcont[i].reporting  = 1'b1;
+      c.tcont[i].tenant     = 4'(i / 8);
+      c.tcont[i].weight_na  = (i % 2 == 0) ? 6'd0 : 6'd63;
+      c.tcont[i].nonassured = (i % 4 < 2) ? 16'hFFFF : 16'd64;
+    end
+    ccd_plan::populate(0, c, 1'b1);
+    configure(0, c);
+    start(8'h01, 1'b1);
+    check_guaranteed = 1'b1;
+    wait_all_frames(n, 8'h01);
+    quiesce();
+    final_checks();
+    min_maps = PORTS * (n - 4);
+  endtask
+
+  // A tenant disabled while its T-CONTs wait in the calendars, then enabled again
+  task automatic test_tenant_delete(output int min_maps);
+    ccd_port_cfg c;
+    int stamp, writes, n;
+    bit admits;
+    n = frames(30);
+    watchdog(longint'(n + 40) * FRAME_CYCLES);
+    bring_up();
+    c = ccd_plan::full();
+    ccd_plan::populate(0, c, 1'b1);
+    configure(0, c);
+    start(8'h01, 1'b1);
+    check_guaranteed = 1'b1;
+    wait_frames(0, 8);
+    host.settle(0);
+    c = mirror.shadow[0].copy();
+    c.tenant[5].enable = 1'b0;
+    host.program_port(0, c, writes);
+    host.commit(0, admits, stamp);
+    wait_frames(0, 8);
+    host.settle(0);
+    c = mirror.shadow[0].copy();
+    c.tenant[5].enable = 1'b1;
+    host.program_port(0, c, writes);
+    host.commit(0, admits, stamp);
+    wait_frames(0, 3);
+    wait_all_frames(n, 8'h01);
+    quiesce();
+    final_checks();
+    min_maps = PORTS * (n - 4);
+  endtask
+
+  // Reports for a T-CONT arriving in the frame in which it moves
+  task automatic test_move_report(output int min_maps);
+    localparam int MOVER = 100;
+    ccd_port_cfg c;
+    int stamp, flip, writes, n;
+    bit          admits;
+    logic [31:0] row    [4];
+    n = frames(24);
+    watchdog(longint'(n + 40) * FRAME_CYCLES);
+    bring_up();
+    c                         = ccd_plan::guaranteed();
+    c.tcont[MOVER].enable     = 1'b1;
+    c.tcont[MOVER].reporting  = 1'b1;
+    c.tcont[MOVER].assured    = 16'd64;
+    c.tcont[MOVER].nonassured = 16'd500;
+    ccd_plan::populate(0, c, 1'b1);
+    configure(0, c);
+    start(8'h01, 1'b1);
+    check_guaranteed = 1'b1;
+    wait_frames(0, 6);
+    host.settle(0);
+    c = mirror.shadow[0].copy();
+    c.tcont[MOVER].onu = 8'd251;
+    host.program_port(0, c, writes);
+    host.commit(0, admits, stamp);
+
+    // The flip frame: reports from before the move are stale
+    flip = stamp + 1;
+    while (count(0) != flip) @(posedge ccd_tb_top.clk);
+    ccd_tb_top.u_framer.send(0, ccd_tb_top.u_framer.occupancy(flip - 1, MOVER, 9000), stamp);
+    if (stamp != flip) fail("report for the moving T-CONT left its frame");
+    ccd_tb_top.u_framer.send(0, ccd_tb_top.u_framer.occupancy(flip, MOVER, 9000), stamp);
+    wait_frames(0, 3);
+    wait_map(0);
+    host.stats_row(0, 1'b0, TENANTS, row);
+    if (fget(row[2], "STATS_PORT_D2_STALE") < 1)
+      fail($sformatf(
+           "reports from before the move counted %0d stale", fget(row[2], "STATS_PORT_D2_STALE")));
+    wait_all_frames(n, 8'h01);
+    quiesce();
+    final_checks();
+    min_maps = PORTS * (n - 4);
+  endtask
+
+  // A placement ending on the last word, so merged bursts meet the frame end
+  task automatic test_merge_frame_end(output int min_maps);
+    ccd_port_cfg c;
+    int          n;
+    n = frames(24);
+    watchdog(longint'(n + 40) * FRAME_CYCLES);
+    bring_up();
+    c = ccd_plan::full();
+    c.tcont[1020].onu = 8'd255;
+    c.tcont[1021].onu = 8'd254;
+    c.placement[0] = '{
+        phase: 8'd0,
+        period_log: 3'd0,
+        cooperative: 1'b0,
+        enable: 1'b1,
+        tcont: 10'd1020,
+        words: 16'd500,
+        start: 16'(FRAME_WORDS - 500)
+    };
+    c.placement[1] = '{
+        phase: 8'd1,
+        period_log: 3'd1,
+        cooperative: 1'b0,
+        enable: 1'b1,
+        tcont: 10'd1021,
+        words: 16'd300,
+        start: 16'd19000
+    };
+    ccd_plan::populate(0, c, 1'b1);
+    configure(0, c);
+    start(8'h01, 1'b1);
+    check_guaranteed = 1'b1;
+    check_placements = 1'b1;
+    wait_all_frames(n, 8'h01);
+    quiesce();
+    final_checks();
+    min_maps = PORTS * (n - 4);
+  endtask
+
+  // The weight-one tenant that leads the tags raised to 64
+  task automatic test_weight_raise(output int min_maps);
+    ccd_port_cfg c;
+    int stamp, writes, n;
+    bit admits;
+    n = frames(30);
+    watchdog(longint'(n + 40) * FRAME_CYCLES);
+    bring_up();
+    c = ccd_plan::full();
+    foreach (c.tenant[t]) c.tenant[t].enable = (t < 4);
+    foreach (c.tenant[t]) c.tenant[t].weight = 6'd0;
+    ccd_plan::populate(0, c, 1'b1);
+    configure(0, c);
+    start(8'h01, 1'b1);
+    check_guaranteed = 1'b1;
+    wait_frames(0, 8);
+    gps       = new(PORTS);
+    check_lag = 1'b1;
+    wait_frames(0, 4);
+    host.settle(0);
+    c = mirror.shadow[0].copy();
+    c.tenant[0].weight = 6'd63;
+    host.program_port(0, c, writes);
+    host.commit(0, admits, stamp);
+    wait_frames(0, 3);
+    wait_all_frames(n, 8'h01);
+    quiesce();
+    final_checks();
+    min_maps = PORTS * (n - 4);
+  endtask
+
+  // ==========================================================================
+  // Selection
+  // ==========================================================================
+
+  task automatic run(input string name, output int min_maps);
+    host = ccd_tb_top.u_host.driver;
+    if (!$value$plusargs("frames=%d", frames_arg)) frames_arg = 0;
+    if ($value$plusargs("ready=%d", ready_arg)) begin
+      ccd_tb_top.ready_mode    = ccd_tb_top.READY_RANDOM;
+      ccd_tb_top.ready_percent = ready_arg;
+    end
+    min_maps = 0;
+    case (name)
+      "guaranteed":           test_guaranteed(min_maps);
+      "occupancy_bound":      test_occupancy_bound(min_maps);
+      "stale_report":         test_stale_report(min_maps);
+      "backpressure_overrun": test_backpressure_overrun(min_maps);
+      "reset_traffic":        test_reset_traffic(min_maps);
+      "malformed":            test_malformed(min_maps);
+      "full_load":            test_full_load(min_maps);
+      "all_granted":          test_all_granted(min_maps);
+      "reconfig":             test_reconfig(min_maps);
+      "fronthaul":            test_fronthaul(min_maps);
+      "quiet_window":         test_quiet_window(min_maps);
+      "calendar_wrap":        test_calendar_wrap(min_maps);
+      "tenant_delete":        test_tenant_delete(min_maps);
+      "move_report":          test_move_report(min_maps);
+      "merge_frame_end":      test_merge_frame_end(min_maps);
+      "weight_raise":         test_weight_raise(min_maps);
+      default:                fail($sformatf("no test named %s", name));
+    endcase
+  endtask
+
+endmodule
