@@ -21,6 +21,7 @@ BUILD.fifo           := ccd_fifo        rtl/ccd_common.f
 BUILD.axis_slice     := ccd_axis_slice  rtl/ccd_common.f
 BUILD.report_ingest  := ccd_report_ingest rtl/ccd_pass.f
 BUILD.sla_engine     := ccd_sla_engine  rtl/ccd_pass.f
+BUILD.calendar       := ccd_calendar    rtl/ccd_calendar.f
 BUILD.frame_seq      := ccd_frame_seq   rtl/ccd_backend.f
 BUILD.placer         := ccd_placer      rtl/ccd_backend.f
 BUILD.packer         := ccd_packer      rtl/ccd_backend.f
@@ -47,6 +48,8 @@ TEST.fifo_even       := ccd_fifo_tb        dv/unit/common/ccd_common_tb.f -GDEPT
 TEST.axis_slice      := ccd_axis_slice_tb  dv/unit/common/ccd_common_tb.f
 TEST.packer          := ccd_packer_tb      dv/unit/packer/ccd_packer_tb.f +seed=1
 TEST.packer_seed7    := ccd_packer_tb      dv/unit/packer/ccd_packer_tb.f +seed=7
+TEST.calendar        := ccd_calendar_tb    dv/unit/calendar/ccd_calendar_tb.f
+TEST.calendar_soak   := ccd_calendar_tb    dv/unit/calendar/ccd_calendar_tb.f +operations=200000 +seed=7
 TEST.model           := ccd_model_tb       dv/unit/model/ccd_model_tb.f +frames=600
 TEST.model_share     := ccd_model_tb       dv/unit/model/ccd_model_tb.f +share
 TEST.model_budget    := ccd_model_tb       dv/unit/model/ccd_model_tb.f +budget

@@ -1,0 +1,7 @@
+// Calendar unit testbench
+-f rtl/ccd_macros_sim.f
+-f rtl/ccd_calendar.f
+-f rtl/ccd_common_sva.f
+rtl/sva/ccd_calendar_sva.sv
+dv/unit/calendar/ccd_calendar_model_pkg.sv
+dv/unit/calendar/ccd_calendar_tb.sv

@@ -1,0 +1,660 @@
+// =============================================================================
+// ccd_calendar_tb.sv
+// Directed and random test of the calendar unit
+// =============================================================================
+
+module ccd_calendar_tb #(
+    parameter int OPERATIONS = 30_000
+);
+
+  import ccd_pkg::*;
+  import ccd_calendar_model_pkg::*;
+
+  localparam int TurnCycles = PORTS;
+  localparam int InitCyclesMax = 1200;
+  localparam int PoolSize = 48;
+  localparam int Bucket = 1 << BUCKET_SHIFT;
+
+  logic                                clk;
+  logic                                rst_n;
+  logic      [PORT_W-1:0]              seq_wheel_port;
+  logic                                cal_seq_init_done;
+  logic                                tcs_cal_req_valid;
+  cal_req_t                            tcs_cal_req;
+  logic                                cal_tcs_req_ready;
+  logic                                tcs_cal_req_may_raise;
+  logic                                cal_tcs_resp_valid;
+  cal_resp_t                           cal_tcs_resp;
+  logic      [ PORTS-1:0][TENANTS-1:0] cal_tcs_occupied;
+
+  ccd_calendar u_dut (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .seq_wheel_port       (seq_wheel_port),
+      .cal_seq_init_done    (cal_seq_init_done),
+      .tcs_cal_req_valid    (tcs_cal_req_valid),
+      .tcs_cal_req          (tcs_cal_req),
+      .tcs_cal_req_may_raise(tcs_cal_req_may_raise),
+      .cal_tcs_req_ready    (cal_tcs_req_ready),
+      .cal_tcs_resp_valid   (cal_tcs_resp_valid),
+      .cal_tcs_resp         (cal_tcs_resp),
+      .cal_tcs_occupied     (cal_tcs_occupied)
+  );
+
+  // ===========================================================================
+  // Clock, wheel and watchdog
+  // ===========================================================================
+
+  longint cycle;
+  longint watchdog_cycles;
+
+  initial begin
+    clk = 1'b0;
+    forever #1.6 clk = !clk;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_wheel_port <= '0;
+    end else begin
+      seq_wheel_port <= seq_wheel_port + 1'b1;
+    end
+  end
+
+  initial begin
+    cycle = 0;
+    forever begin
+      @(posedge clk);
+      cycle++;
+      if (watchdog_cycles != 0 && cycle > watchdog_cycles) begin
+        $display("ERROR: watchdog expired after %0d cycles", cycle);
+        $fatal(1);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Scoreboard
+  // ===========================================================================
+
+  typedef struct {
+    cal_req_t request;
+    bit       may_raise;
+  } request_t;
+
+  typedef struct {
+    cal_resp_t          response;
+    logic [TENANTS-1:0] occupied;
+  } expected_t;
+
+  ccd_calendar_model model;
+  expected_t         expected       [PORTS] [$];
+  request_t          pending        [PORTS] [$];
+  cal_resp_t         last_response  [PORTS];
+  int                issued         [PORTS];
+  int                completed      [PORTS];
+  int                errors;
+  int                checks;
+  int                responses_by_op[    4];
+  int                found_selects;
+  int                empty_selects;
+  int                random_left;
+  int                refused_offers;
+
+  function automatic void error(string message);
+    errors++;
+    if (errors <= 20) begin
+      $display("ERROR: cycle %0d %s", cycle, message);
+    end
+  endfunction
+
+  function automatic void check_field(string name, int port, longint actual, longint wanted);
+    checks++;
+    if (actual != wanted) begin
+      error($sformatf("port %0d %s is %0h, expected %0h", port, name, actual, wanted));
+    end
+  endfunction
+
+  // Apply an accepted request to the model and queue what the unit must answer
+  function automatic void predict(request_t item);
+    model_result_t result;
+    expected_t     entry;
+    cal_req_t      request = item.request;
+    int            port = int'(request.port);
+    unique case (request.op)
+      CAL_INSERT, CAL_REINSERT: begin
+        result = model.insert(
+            port,
+            int'(request.tenant),
+            int'(request.tcont),
+            request.key_start,
+            request.key_finish,
+            request.vtime
+        );
+      end
+      CAL_REMOVE: begin
+        result = model.remove(
+            port,
+            int'(request.tenant),
+            int'(request.tcont),
+            request.key_start,
+            request.key_finish,
+            request.vtime
+        );
+      end
+      default: begin
+        result = model.select(port, int'(request.tenant), request.vtime, item.may_raise);
+      end
+    endcase
+    entry.response.op         = request.op;
+    entry.response.port       = request.port;
+    entry.response.tenant     = TENANT_W'(result.tenant);
+    entry.response.found      = result.found;
+    entry.response.tcont      = TCONT_W'(result.tcont);
+    entry.response.key_start  = result.key_start;
+    entry.response.key_finish = result.key_finish;
+    entry.response.vtime      = result.vtime;
+    for (int tenant = 0; tenant < TENANTS; tenant++) begin
+      entry.occupied[tenant] = model.occupied(port, tenant);
+    end
+    expected[port].push_back(entry);
+  endfunction
+
+  function automatic void check_response();
+    expected_t entry;
+    int        port = int'(cal_tcs_resp.port);
+    if (expected[port].size() == 0) begin
+      error($sformatf("port %0d response without a request", port));
+      return;
+    end
+    entry = expected[port].pop_front();
+    check_field("op", port, longint'(cal_tcs_resp.op), longint'(entry.response.op));
+    check_field("tenant", port, longint'(cal_tcs_resp.tenant), longint'(entry.response.tenant));
+    check_field("found", port, longint'(cal_tcs_resp.found), longint'(entry.response.found));
+    check_field("tcont", port, longint'(cal_tcs_resp.tcont), longint'(entry.response.tcont));
+    check_field("key_start", port, longint'(cal_tcs_resp.key_start),
+                longint'(entry.response.key_start));
+    check_field("key_finish", port, longint'(cal_tcs_resp.key_finish),
+                longint'(entry.response.key_finish));
+    check_field("vtime", port, longint'(cal_tcs_resp.vtime), longint'(entry.response.vtime));
+    check_field("occupied", port, longint'(cal_tcs_occupied[port]), longint'(entry.occupied));
+    responses_by_op[cal_tcs_resp.op]++;
+    if (cal_tcs_resp.op == CAL_SELECT) begin
+      found_selects += int'(cal_tcs_resp.found);
+      empty_selects += int'(!cal_tcs_resp.found);
+    end
+    last_response[port] = cal_tcs_resp;
+    completed[port]++;
+  endfunction
+
+  // ===========================================================================
+  // Random stream
+  // ===========================================================================
+
+  int   pool        [PORTS][PoolSize];
+  tag_t tenant_vtime[PORTS][ TENANTS];
+
+  function automatic int random_tenant();
+    return ($urandom_range(9, 0) < 8) ? $urandom_range(3, 0) : $urandom_range(TENANTS - 1, 0);
+  endfunction
+
+  // Key offsets cluster near the virtual time and reach past the horizon
+  function automatic tag_t random_offset();
+    unique case ($urandom_range(
+        9, 0
+    ))
+      0, 1, 2: return tag_t'($urandom_range(8 * Bucket, 0)) - tag_t'(2 * Bucket);
+      3, 4: return tag_t'($urandom_range(3 * Horizon, 0)) - tag_t'(Horizon);
+      5: return tag_t'($urandom_range(12 * Horizon, 0)) - tag_t'(4 * Horizon);
+      6: return tag_t'($urandom_range(Bucket, 0));
+      7: return -tag_t'($urandom_range(4 * Bucket, 0));
+      default: return tag_t'($urandom_range(2 * Horizon, 0));
+    endcase
+  endfunction
+
+  function automatic int pick_node(int port, bit want_linked);
+    int node;
+    for (int attempt = 0; attempt < 6; attempt++) begin
+      node = pool[port][$urandom_range(PoolSize-1, 0)];
+      if (model.linked[port][node] == want_linked) return node;
+    end
+    return node;
+  endfunction
+
+  function automatic request_t random_request(int port);
+    request_t item;
+    cal_req_t request;
+    int       choice;
+    tag_t     vtime;
+    request        = '0;
+    request.port   = PORT_W'(port);
+    request.tenant = TENANT_W'(random_tenant());
+    vtime          = tenant_vtime[port][request.tenant];
+    if ($urandom_range(3, 0) == 0) begin
+      vtime += tag_t'($urandom_range(2 * Bucket, 0));
+      tenant_vtime[port][request.tenant] = vtime;
+    end
+    request.vtime      = vtime;
+    request.key_start  = vtime + random_offset();
+    request.key_finish = request.key_start + tag_t'($urandom_range(4 * Bucket, 1024));
+    if ($urandom_range(9, 0) == 0) begin
+      request.key_finish = request.key_start + tag_t'($urandom_range(2 * Horizon, 0));
+    end
+    choice = $urandom_range(99, 0);
+    if (choice < 32) begin
+      request.op    = CAL_INSERT;
+      request.tcont = TCONT_W'(pick_node(port, choice >= 2 ? 1'b0 : 1'b1));
+    end else if (choice < 47) begin
+      request.op    = CAL_REINSERT;
+      request.tcont = TCONT_W'(pick_node(port, 1'b1));
+      // Keep the keys near the old ones at times, so that moves within one
+      // bucket, to its front and to its end, are frequent
+      if (model.linked[port][request.tcont] && ($urandom_range(2, 0) == 0)) begin
+        request.key_start = model.node_start[port][request.tcont] + tag_t'($urandom_range(64, 0));
+        request.key_finish = model.node_finish[port][request.tcont] + tag_t'($urandom_range(64, 0));
+      end
+    end else if (choice < 62) begin
+      request.op    = CAL_REMOVE;
+      request.tcont = TCONT_W'(pick_node(port, choice >= 50));
+    end else begin
+      request.op    = CAL_SELECT;
+      request.tcont = '0;
+    end
+    item.request   = request;
+    item.may_raise = ($urandom_range(1, 0) == 1);
+    return item;
+  endfunction
+
+  // ===========================================================================
+  // Driver and monitor
+  // ===========================================================================
+
+  // One request is offered at a time, in any cycle, and held until taken
+  request_t offer;
+  bit       offer_valid;
+  bit       offer_taken;
+  bit       offer_gaps = 1'b1;
+  int       next_port;
+
+  always @(negedge clk) begin
+    int port;
+    if (rst_n) begin
+      if (cal_tcs_resp_valid) begin
+        check_response();
+      end
+      if (!cal_seq_init_done && cal_tcs_req_ready) begin
+        error("ready during the initialization sweep");
+      end
+      if (offer_taken) begin
+        offer_valid = 1'b0;
+        offer_taken = 1'b0;
+      end
+      for (int refill = 0; refill < PORTS; refill++) begin
+        if (pending[refill].size() == 0 && random_left > 0) begin
+          pending[refill].push_back(random_request(refill));
+          random_left--;
+        end
+      end
+      if (!offer_valid && (!offer_gaps || ($urandom_range(7, 0) != 0))) begin
+        for (int step = 0; step < PORTS; step++) begin
+          port = (next_port + step) % PORTS;
+          if (pending[port].size() != 0) begin
+            offer       = pending[port].pop_front();
+            offer_valid = 1'b1;
+            next_port   = (port + 1) % PORTS;
+            issued[port]++;
+            break;
+          end
+        end
+      end
+      tcs_cal_req           = offer.request;
+      tcs_cal_req_may_raise = offer.may_raise;
+      tcs_cal_req_valid     = offer_valid;
+      #0.2;
+      if (offer_valid && cal_tcs_req_ready) begin
+        port = int'(offer.request.port);
+        predict(offer);
+        if (offer.request.op == CAL_SELECT) begin
+          tenant_vtime[port][offer.request.tenant] = expected[port][$].response.vtime;
+        end
+        offer_taken = 1'b1;
+      end else if (offer_valid) begin
+        refused_offers++;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Directed helpers
+  // ===========================================================================
+
+  task automatic run(request_t request, output cal_resp_t response);
+    int port = int'(request.request.port);
+    int target = issued[port] + pending[port].size() + 1;
+    pending[port].push_back(request);
+    while (completed[port] < target) @(posedge clk);
+    response = last_response[port];
+  endtask
+
+  function automatic request_t make(cal_op_e op, int port, int tenant, int tcont, tag_t key_start,
+                                    tag_t key_finish, tag_t vtime, bit may_raise = 1'b1);
+    request_t item;
+    cal_req_t request;
+    request.op         = op;
+    request.port       = PORT_W'(port);
+    request.tenant     = TENANT_W'(tenant);
+    request.tcont      = TCONT_W'(tcont);
+    request.key_start  = key_start;
+    request.key_finish = key_finish;
+    request.vtime      = vtime;
+    item.request       = request;
+    item.may_raise     = may_raise;
+    return item;
+  endfunction
+
+  task automatic insert(int port, int tenant, int tcont, tag_t key_start, tag_t key_finish,
+                        tag_t vtime);
+    cal_resp_t response;
+    run(make(CAL_INSERT, port, tenant, tcont, key_start, key_finish, vtime), response);
+  endtask
+
+  task automatic reinsert(int port, int tenant, int tcont, tag_t key_start, tag_t key_finish,
+                          tag_t vtime);
+    cal_resp_t response;
+    run(make(CAL_REINSERT, port, tenant, tcont, key_start, key_finish, vtime), response);
+    if (!response.found) error($sformatf("reinsert of %0d found nothing", tcont));
+  endtask
+
+  task automatic remove(int port, int tcont, bit want_found);
+    cal_resp_t response;
+    run(make(CAL_REMOVE, port, 0, tcont, '0, '0, '0), response);
+    if (response.found != want_found) begin
+      error($sformatf("remove of %0d found %0d", tcont, response.found));
+    end
+  endtask
+
+  // Select with a hand-computed expectation, on top of the comparison with the model
+  task automatic expect_select(int port, int tenant, tag_t vtime, bit may_raise, bit want_found,
+                               int want_tcont, tag_t want_vtime);
+    cal_resp_t response;
+    run(make(CAL_SELECT, port, tenant, 0, '0, '0, vtime, may_raise), response);
+    checks++;
+    if (response.found != want_found || (want_found && int'(response.tcont) != want_tcont) ||
+        response.vtime != want_vtime) begin
+      error($sformatf(
+            "select port %0d tenant %0d gave found %0d tcont %0d vtime %h, wanted %0d %0d %h",
+            port,
+            tenant,
+            response.found,
+            response.tcont,
+            response.vtime,
+            want_found,
+            want_tcont,
+            want_vtime
+            ));
+    end
+  endtask
+
+  task automatic drain();
+    bit busy;
+    do begin
+      @(posedge clk);
+      busy = 0;
+      for (int port = 0; port < PORTS; port++) begin
+        busy |= (pending[port].size() != 0) || (expected[port].size() != 0);
+      end
+    end while (busy || random_left > 0);
+    repeat (4 * TurnCycles) @(posedge clk);
+  endtask
+
+  // ===========================================================================
+  // Directed cases
+  // ===========================================================================
+
+  task automatic test_empty();
+    expect_select(0, 9, 32'h1234_5678, 1, 0, 0, 32'h1234_5678);
+    remove(0, 77, 0);
+  endtask
+
+  // Head, tail and middle removal in one bucket
+  task automatic test_remove_positions();
+    tag_t vtime = 32'h0400_0000;
+    for (int node = 0; node < 5; node++) begin
+      insert(1, 2, 100 + node, vtime - 16, vtime + 32'h100 + node, vtime);
+    end
+    remove(1, 100, 1);
+    remove(1, 104, 1);
+    remove(1, 102, 1);
+    remove(1, 102, 0);
+    expect_select(1, 2, vtime, 1, 1, 101, vtime);
+    expect_select(1, 2, vtime, 1, 1, 103, vtime);
+    expect_select(1, 2, vtime, 1, 0, 0, vtime);
+  endtask
+
+  // A whole wait bucket moves to ready in list order
+  task automatic test_wait_bucket();
+    tag_t vtime = 32'h1000_0000;
+    tag_t start = vtime + 3 * Bucket + 32'h40;
+    insert(2, 5, 200, vtime, vtime + Bucket, vtime);
+    for (int node = 0; node < 4; node++) begin
+      insert(2, 5, 210 + node, start + node, start + 4 * Bucket + 32'h10 - node, vtime);
+    end
+    expect_select(2, 5, vtime + 4 * Bucket, 0, 1, 200, vtime + 4 * Bucket);
+    for (int node = 0; node < 4; node++) begin
+      expect_select(2, 5, vtime + 4 * Bucket, 0, 1, 210 + node, vtime + 4 * Bucket);
+    end
+    expect_select(2, 5, vtime + 4 * Bucket, 0, 0, 0, vtime + 4 * Bucket);
+  endtask
+
+  // Only the due part of a wait bucket moves, and the rest waits for a raise
+  task automatic test_wait_partial();
+    tag_t base = 32'h1800_0000;
+    insert(2, 6, 220, base + 32'h100, base + 2 * Bucket, base);
+    insert(2, 6, 221, base + 32'h200, base + 2 * Bucket + 1, base);
+    insert(2, 6, 222, base + 32'h300, base + 2 * Bucket + 2, base);
+    expect_select(2, 6, base + 32'h180, 0, 1, 220, base + 32'h180);
+    expect_select(2, 6, base + 32'h180, 0, 0, 0, base + 32'h180);
+    expect_select(2, 6, base + 32'h180, 1, 1, 221, base + 32'h200);
+    expect_select(2, 6, base + 32'h200, 1, 1, 222, base + 32'h300);
+  endtask
+
+  // Ready empty, so the virtual time rises to the first wait key
+  task automatic test_raise();
+    tag_t vtime = 32'h2000_0000;
+    tag_t start = vtime + 10 * Bucket + 5;
+    insert(3, 1, 300, start, start + Bucket, vtime);
+    insert(3, 1, 301, start + 20 * Bucket, start + 21 * Bucket, vtime);
+    expect_select(3, 1, vtime, 0, 0, 0, vtime);
+    expect_select(3, 1, vtime, 1, 1, 300, start);
+    expect_select(3, 1, vtime, 1, 1, 301, start + 20 * Bucket);
+  endtask
+
+  // Weight raised on the head: the new finish key is far behind the base and
+  // goes to the head of the base bucket, ahead of the entry already there
+  task automatic test_behind();
+    tag_t vtime = 32'h3000_0000;
+    tag_t base = vtime + 8 * Bucket;
+    insert(4, 7, 400, vtime, base + 32'h10, vtime);
+    insert(4, 7, 404, vtime, base + 32'h20, vtime);
+    insert(4, 7, 401, vtime, base + 2 * Bucket, vtime);
+    insert(4, 7, 402, vtime, base + 5 * Bucket, vtime);
+    reinsert(4, 7, 400, vtime, base - 3 * Bucket, vtime);
+    expect_select(4, 7, vtime, 1, 1, 400, vtime);
+    insert(4, 7, 403, vtime, base - 40 * Bucket, vtime);
+    insert(4, 7, 405, vtime, base - 41 * Bucket, vtime);
+    expect_select(4, 7, vtime, 1, 1, 405, vtime);
+    expect_select(4, 7, vtime, 1, 1, 403, vtime);
+    expect_select(4, 7, vtime, 1, 1, 404, vtime);
+    expect_select(4, 7, vtime, 1, 1, 401, vtime);
+    expect_select(4, 7, vtime, 1, 1, 402, vtime);
+  endtask
+
+  // Moves within one bucket: the tail, head and a middle entry go to the end,
+  // then to the front with a key behind the base
+  task automatic test_same_list();
+    tag_t vtime = 32'h6000_0000;
+    tag_t behind = vtime - 5 * Bucket;
+    insert(6, 8, 700, vtime, vtime + 32'h10, vtime);
+    insert(6, 8, 701, vtime, vtime + 32'h20, vtime);
+    insert(6, 8, 702, vtime, vtime + 32'h30, vtime);
+    reinsert(6, 8, 702, vtime, vtime + 32'h40, vtime);
+    reinsert(6, 8, 700, vtime, vtime + 32'h50, vtime);
+    reinsert(6, 8, 702, vtime, vtime + 32'h60, vtime);
+    reinsert(6, 8, 702, vtime, behind, vtime);
+    reinsert(6, 8, 700, vtime, behind + 1, vtime);
+    reinsert(6, 8, 702, vtime, behind + 2, vtime);
+    reinsert(6, 8, 702, vtime, behind + 3, vtime);
+    expect_select(6, 8, vtime, 1, 1, 702, vtime);
+    expect_select(6, 8, vtime, 1, 1, 700, vtime);
+    expect_select(6, 8, vtime, 1, 1, 701, vtime);
+    expect_select(6, 8, vtime, 1, 0, 0, vtime);
+  endtask
+
+  // Keys on both sides of the tag wrap and of the horizon
+  task automatic test_wrap();
+    tag_t vtime = 32'hFFF0_0000;
+    tag_t keys[7] = '{
+        32'hFFF2_0010,
+        32'hFFFF_8000,
+        32'h0000_4000,
+        32'h0031_0000,
+        32'h0040_0020,
+        32'h0060_0000,
+        32'h0120_0000
+    };
+    int order[7] = '{0, 1, 2, 3, 4, 5, 6};
+    int filing[7] = '{0, 6, 3, 5, 1, 4, 2};
+
+    // The first key sets the base. The last three go to the overflow list, and
+    // the middle two come back when the base reaches the bucket of key 3.
+    foreach (filing[index]) begin
+      insert(5, 3, 500 + filing[index], vtime, keys[filing[index]], vtime);
+    end
+    foreach (order[index]) begin
+      expect_select(5, 3, vtime, 1, 1, 500 + order[index], vtime);
+    end
+    expect_select(5, 3, vtime, 1, 0, 0, vtime);
+
+    // Wait keys across the wrap, selected by raising the virtual time
+    insert(5, 4, 521, 32'hFFFE_0000, 32'hFFFF_0000, vtime);
+    insert(5, 4, 520, 32'h0002_0000, 32'h0003_0000, vtime);
+    insert(5, 4, 522, 32'h00C0_0000, 32'h00C1_0000, vtime);
+    expect_select(5, 4, vtime, 1, 1, 521, 32'hFFFE_0000);
+    expect_select(5, 4, 32'hFFFE_0000, 1, 1, 520, 32'h0002_0000);
+    expect_select(5, 4, 32'h0002_0000, 1, 1, 522, 32'h00C0_0000);
+  endtask
+
+  // One insert per port and turn on every port at once
+  task automatic test_throughput();
+    int       turns = 24;
+    int       limit = (turns + 8) * TurnCycles;
+    longint   first_cycle;
+    cal_op_e  phases                           [3] = '{CAL_INSERT, CAL_REINSERT, CAL_REMOVE};
+    request_t request;
+    offer_gaps = 1'b0;
+    foreach (phases[phase]) begin
+      for (int port = 0; port < PORTS; port++) begin
+        for (int node = 0; node < turns; node++) begin
+          request = make(
+              phases[phase],
+              port,
+              11 + phase,
+              600 + node,
+              32'h10 * node,
+              32'h5000_0000 + node * 32'h3_0000 - phase * 32'h10_0000,
+              32'h0
+          );
+          pending[port].push_back(request);
+        end
+      end
+      first_cycle = cycle;
+      drain();
+      checks++;
+      if (cycle - first_cycle > longint'(limit)) begin
+        error($sformatf("%0d operations per port took %0d cycles", turns, cycle - first_cycle));
+      end
+    end
+    offer_gaps = 1'b1;
+  endtask
+
+  // ===========================================================================
+  // Sequence
+  // ===========================================================================
+
+  initial begin
+    int unsigned seed;
+    int          operations;
+    longint      init_cycles;
+
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("operations=%d", operations)) operations = OPERATIONS;
+    void'($urandom(seed));
+    $display("ccd_calendar_tb seed=%0d operations=%0d", seed, operations);
+
+    model = new();
+    watchdog_cycles = 40_000 + 400 * longint'(operations);
+    random_left = 0;
+    tcs_cal_req_valid = 1'b0;
+    tcs_cal_req = '0;
+    for (int port = 0; port < PORTS; port++) begin
+      for (int index = 0; index < PoolSize; index++) begin
+        pool[port][index] = (index == 0) ?
+            0 : (index == 1) ? TCONTS - 1 : $urandom_range(TCONTS - 1, 0);
+      end
+      for (int tenant = 0; tenant < TENANTS; tenant++) begin
+        tenant_vtime[port][tenant] = (port < 4) ? 32'hFF80_0000 + tag_t'(port) * Horizon :
+            $urandom();
+      end
+    end
+
+    rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    #0.5 rst_n = 1'b1;
+    init_cycles = cycle;
+    while (!cal_seq_init_done) @(posedge clk);
+    init_cycles = cycle - init_cycles;
+    checks++;
+    if (init_cycles > longint'(InitCyclesMax))
+      error($sformatf("initialization took %0d cycles", init_cycles));
+
+    test_empty();
+    test_remove_positions();
+    test_wait_bucket();
+    test_wait_partial();
+    test_raise();
+    test_behind();
+    test_same_list();
+    test_wrap();
+    test_throughput();
+    drain();
+    $display("directed cases done, %0d checks, %0d errors", checks, errors);
+
+    random_left = operations;
+    drain();
+
+    for (int port = 0; port < PORTS; port++) begin
+      for (int tenant = 0; tenant < TENANTS; tenant++) begin
+        check_field("final occupied", port, longint'(cal_tcs_occupied[port][tenant]),
+                    longint'(model.occupied(port, tenant)));
+      end
+    end
+
+    $display("offers refused while not ready: %0d", refused_offers);
+    $display("responses: insert %0d remove %0d reinsert %0d select %0d (%0d found, %0d empty)",
+             responses_by_op[CAL_INSERT], responses_by_op[CAL_REMOVE],
+             responses_by_op[CAL_REINSERT], responses_by_op[CAL_SELECT], found_selects,
+             empty_selects);
+    $display("model: %0d overflow filings, %0d behind filings, %0d overflow returns",
+             model.overflow_filed, model.behind_filed, model.walk_returns);
+    $display("model: %0d wait moves, %0d raises", model.wait_moves, model.vtime_raises);
+    if (errors == 0 && checks > 8 * operations && model.walk_returns > 0 && refused_offers > 0 &&
+        model.behind_filed > 0 && model.vtime_raises > 0) begin
+      $display("TEST PASSED: %0d checks in %0d cycles", checks, cycle);
+    end else begin
+      $display("ERROR: %0d errors, %0d checks", errors, checks);
+      $fatal(1);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,826 @@
+// =============================================================================
+// ccd_calendar.sv
+// Ready and wait calendars of every port and tenant
+// =============================================================================
+
+module ccd_calendar
+  import ccd_pkg::*;
+  import ccd_calendar_pkg::*;
+(
+    input  logic                                clk,
+    input  logic                                rst_n,
+    input  logic      [PORT_W-1:0]              seq_wheel_port,
+    output logic                                cal_seq_init_done,
+    input  logic                                tcs_cal_req_valid,
+    input  cal_req_t                            tcs_cal_req,
+    input  logic                                tcs_cal_req_may_raise,
+    output logic                                cal_tcs_req_ready,
+    output logic                                cal_tcs_resp_valid,
+    output cal_resp_t                           cal_tcs_resp,
+    output logic      [ PORTS-1:0][TENANTS-1:0] cal_tcs_occupied
+);
+
+  // ===========================================================================
+  // Widths and RAM clients
+  // ===========================================================================
+
+  localparam int unsigned NodeAddressWidth = TCONT_W;
+  localparam logic [NodeAddressWidth-1:0] InitLast = NodeAddressWidth'(TCONTS - 1);
+
+  info_access_t [    INFO_CLIENTS-1:0]             info_access;
+  link_access_t [    PREV_CLIENTS-1:0]             prev_access;
+  link_access_t [    NEXT_CLIENTS-1:0]             next_access;
+  list_access_t [    LIST_CLIENTS-1:0]             list_access;
+
+  logic         [           PORTS-1:0][INFO_W-1:0] info_read_data;
+  logic         [           PORTS-1:0][LINK_W-1:0] prev_read_data;
+  logic         [           PORTS-1:0][LINK_W-1:0] next_read_data;
+  list_entry_t  [           PORTS-1:0]             list_read_data;
+
+  // ===========================================================================
+  // Initialization sweep
+  // ===========================================================================
+
+  logic                                            init_active;
+  logic         [NodeAddressWidth-1:0]             init_address;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_active <= 1'b1;
+    end else if (init_active && (init_address == InitLast)) begin
+      init_active <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_address <= '0;
+    end else if (init_active) begin
+      init_address <= init_address + 1'b1;
+    end
+  end
+
+  assign cal_seq_init_done = !init_active;
+
+  // ===========================================================================
+  // Issue
+  // ===========================================================================
+
+  logic  [PORTS-1:0] plan_issue_busy;
+  logic              plan_issue_valid_s0;
+  logic              plan_issue_head_read_s0;
+  uop_t              plan_issue_uop_s0;
+  logic              step_issue_s0;
+  logic              request_issue_s0;
+  held_t             request_s0;
+  logic              valid_s1;
+  uop_t              uop_s1;
+
+  ccd_calendar_issue u_issue (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .seq_wheel_port         (seq_wheel_port),
+      .init_done              (!init_active),
+      .tcs_cal_req_valid      (tcs_cal_req_valid),
+      .tcs_cal_req            (tcs_cal_req),
+      .tcs_cal_req_may_raise  (tcs_cal_req_may_raise),
+      .cal_tcs_req_ready      (cal_tcs_req_ready),
+      .plan_issue_busy        (plan_issue_busy),
+      .plan_issue_valid_s0    (plan_issue_valid_s0),
+      .plan_issue_head_read_s0(plan_issue_head_read_s0),
+      .plan_issue_uop_s0      (plan_issue_uop_s0),
+      .head_issue_read_data_s0(list_read_data),
+      .step_issue_s0          (step_issue_s0),
+      .request_issue_s0       (request_issue_s0),
+      .request_s0             (request_s0),
+      .issue_pipe_valid_s1    (valid_s1),
+      .issue_pipe_uop_s1      (uop_s1)
+  );
+
+  // ===========================================================================
+  // Stage 1: node reads, calendar registers, ready or wait
+  // ===========================================================================
+
+  typedef struct packed {
+    uop_t       uop;
+    cal_sel_e   target_calendar;
+    cal_state_t target;
+  } stage2_t;
+
+  tenant_state_t state_pipe_tenant_s1;
+  logic          node_read_s1;
+  cal_sel_e      target_calendar_s1;
+  logic          valid_s2;
+  stage2_t       stage_s2;
+
+  assign node_read_s1 = valid_s1 && uop_s1.node_valid && (uop_s1.kind != UOP_START);
+
+  always_comb begin
+    unique case (uop_s1.kind)
+      UOP_INSERT: begin
+        target_calendar_s1 = tag_le(uop_s1.key_start, uop_s1.vtime) ? CAL_SEL_READY : CAL_SEL_WAIT;
+      end
+      UOP_NORMALIZE, UOP_WALK: target_calendar_s1 = uop_s1.calendar;
+      default: target_calendar_s1 = CAL_SEL_READY;
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s2 <= 1'b0;
+    end else begin
+      valid_s2 <= valid_s1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s1) begin
+      stage_s2.uop             <= uop_s1;
+      stage_s2.target_calendar <= target_calendar_s1;
+      stage_s2.target          <= state_pipe_tenant_s1[target_calendar_s1];
+    end
+  end
+
+  // ===========================================================================
+  // Stage 2: node data and the position of the key against the base
+  // ===========================================================================
+
+  typedef struct packed {
+    uop_t       uop;
+    cal_sel_e   target_calendar;
+    cal_state_t target;
+    node_info_t info;
+    link_t      prev;
+    link_t      next;
+    tag_t       key;
+    logic       behind;
+    logic       beyond;
+    logic       due;
+  } stage3_t;
+
+  node_info_t              info_s2;
+  link_t                   prev_s2;
+  link_t                   next_s2;
+  tag_t                    key_s2;
+  logic       [BASE_W-1:0] distance_s2;
+  logic                    valid_s3;
+  stage3_t                 stage_s3;
+
+  assign info_s2 = node_info_t'(info_read_data[stage_s2.uop.port]);
+  assign prev_s2 = link_t'(prev_read_data[stage_s2.uop.port]);
+  assign next_s2 = link_t'(next_read_data[stage_s2.uop.port]);
+
+  always_comb begin
+    unique case (stage_s2.uop.kind)
+      UOP_INSERT: begin
+        key_s2 =
+            filed_key(stage_s2.target_calendar, stage_s2.uop.key_start, stage_s2.uop.key_finish);
+      end
+      UOP_MOVE: key_s2 = info_s2.key_finish;
+      default:  key_s2 = filed_key(stage_s2.uop.calendar, info_s2.key_start, info_s2.key_finish);
+    endcase
+  end
+
+  // The base has no low bits, so only the upper halves are subtracted.
+  assign distance_s2 = key_s2[TAG_W-1:BUCKET_SHIFT] - stage_s2.target.base;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s3 <= 1'b0;
+    end else begin
+      valid_s3 <= valid_s2;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s2) begin
+      stage_s3.uop             <= stage_s2.uop;
+      stage_s3.target_calendar <= stage_s2.target_calendar;
+      stage_s3.target          <= stage_s2.target;
+      stage_s3.info            <= stage_s2.uop.node_valid ? info_s2 : '0;
+      stage_s3.prev            <= prev_s2;
+      stage_s3.next            <= next_s2;
+      stage_s3.key             <= key_s2;
+      stage_s3.behind          <= distance_s2[BASE_W-1];
+      stage_s3.beyond          <= !distance_s2[BASE_W-1] && (|distance_s2[BASE_W-2:BUCKET_IDX_W]);
+      stage_s3.due             <= tag_le(info_s2.key_start, stage_s2.uop.vtime);
+    end
+  end
+
+  // ===========================================================================
+  // Stage 3: unlink, target list
+  // ===========================================================================
+
+  typedef struct packed {
+    logic [PORT_W-1:0]   port;
+    logic [TCONT_W-1:0]  node;
+    logic                remove;
+    logic                insert;
+    logic                emptied;
+    logic                was_head;
+    logic                was_tail;
+    logic [TCONT_W-1:0]  prev_index;
+    logic [TCONT_W-1:0]  next_index;
+    logic                merge;
+    logic                rewrite_old;
+    logic                front;
+    logic [TENANT_W-1:0] old_tenant;
+    cal_sel_e            old_calendar;
+    list_t               old_list;
+    logic [TENANT_W-1:0] target_tenant;
+    cal_sel_e            target_calendar;
+    list_t               target_list;
+    logic                target_occupied;
+    logic                base_write;
+    logic [BASE_W-1:0]   base;
+    node_info_t          info;
+    logic                respond;
+    cal_resp_t           response;
+  } stage4_t;
+
+  typedef struct packed {
+    logic [PORT_W-1:0]  port;
+    logic [TCONT_W-1:0] node;
+    logic               remove;
+    logic               insert;
+    node_info_t         info;
+    logic               respond;
+    cal_resp_t          response;
+  } stage6_t;
+
+  typedef struct packed {
+    stage6_t                link;
+    logic                   was_head;
+    logic                   was_tail;
+    logic [TCONT_W-1:0]     prev_index;
+    logic [TCONT_W-1:0]     next_index;
+    logic                   merge;
+    logic                   rewrite_old;
+    logic                   front;
+    logic [LIST_ADDR_W-1:0] old_address;
+    list_entry_t            old_entry;
+    logic [TENANT_W-1:0]    target_tenant;
+    cal_sel_e               target_calendar;
+    list_t                  target_list;
+    logic                   target_occupied;
+  } stage5_t;
+
+  uop_t                             uop_s3;
+  logic                             walk_moves_s3;
+  logic                             remove_s3;
+  logic                             insert_s3;
+  logic                             emptied_s3;
+  logic                             same_calendar_s3;
+  logic           [    BUCKETS-1:0] old_bucket_mask_s3;
+  logic           [    BUCKETS-1:0] map_after_s3;
+  logic                             overflow_after_s3;
+  logic                             calendar_empty_s3;
+  list_t                            key_list_s3;
+  list_t                            target_list_s3;
+  logic                             target_occupied_s3;
+  logic           [   TENANT_W-1:0] old_tenant_s3;
+  list_t                            old_list_s3;
+  cal_sel_e                         old_calendar_s3;
+  logic                             same_list_s3;
+  logic                             merge_s3;
+  logic                             rewrite_old_s3;
+  logic           [LIST_ADDR_W-1:0] old_list_address_s3;
+  stage4_t                          stage_s4_next;
+  logic                             valid_s4;
+  stage4_t                          stage_s4;
+  logic                             ready_empty_s3;
+  logic                             move_taken_s3;
+  logic                             front_s3;
+  select_update_t                   pipe_plan_select_s3;
+
+  assign uop_s3 = stage_s3.uop;
+  assign old_tenant_s3 = stage_s3.info.tenant;
+  assign old_calendar_s3 = stage_s3.info.calendar;
+  assign old_list_s3 = stage_s3.info.list;
+
+  // Overflow entries still beyond the horizon stay where they are.
+  assign walk_moves_s3 = (uop_s3.kind == UOP_WALK) && !stage_s3.beyond;
+
+  // The first wait entry moves when its key is due, or when the ready calendar
+  // is empty and the request allows the virtual time to rise to that key.
+  assign ready_empty_s3 = !(|stage_s3.target.map) && !stage_s3.target.overflow;
+  assign move_taken_s3 = (uop_s3.kind == UOP_MOVE) &&
+      (stage_s3.due || (uop_s3.may_raise && ready_empty_s3));
+
+  assign remove_s3 = valid_s3 && (
+      (((uop_s3.kind == UOP_INSERT) || (uop_s3.kind == UOP_REMOVE)) && stage_s3.info.linked) ||
+      move_taken_s3 || (uop_s3.kind == UOP_POP) || walk_moves_s3);
+
+  assign insert_s3 = valid_s3 && ((uop_s3.kind == UOP_INSERT) || move_taken_s3 || walk_moves_s3);
+
+  assign emptied_s3 = remove_s3 && !stage_s3.prev.valid && !stage_s3.next.valid;
+
+  // Target calendar as it stands after the removal
+  assign same_calendar_s3 = (old_tenant_s3 == uop_s3.tenant) &&
+      (old_calendar_s3 == stage_s3.target_calendar);
+
+  always_comb begin
+    old_bucket_mask_s3 = '0;
+    if (emptied_s3 && same_calendar_s3 && !old_list_s3.overflow) begin
+      old_bucket_mask_s3[old_list_s3.bucket] = 1'b1;
+    end
+  end
+
+  assign map_after_s3 = stage_s3.target.map & ~old_bucket_mask_s3;
+  assign overflow_after_s3 = stage_s3.target.overflow &&
+      !(emptied_s3 && same_calendar_s3 && old_list_s3.overflow);
+  assign calendar_empty_s3 = !(|map_after_s3) && !overflow_after_s3;
+
+  assign key_list_s3.overflow = 1'b0;
+  assign key_list_s3.bucket = stage_s3.key[BUCKET_SHIFT+:BUCKET_IDX_W];
+
+  always_comb begin
+    if (calendar_empty_s3) begin
+      target_list_s3 = key_list_s3;
+    end else if (stage_s3.behind) begin
+      target_list_s3.overflow = 1'b0;
+      target_list_s3.bucket   = stage_s3.target.base[BUCKET_IDX_W-1:0];
+    end else if (stage_s3.beyond) begin
+      target_list_s3.overflow = 1'b1;
+      target_list_s3.bucket   = '0;
+    end else begin
+      target_list_s3 = key_list_s3;
+    end
+  end
+
+  assign target_occupied_s3 = !calendar_empty_s3 &&
+      (target_list_s3.overflow ? overflow_after_s3 : map_after_s3[target_list_s3.bucket]);
+
+  assign old_list_address_s3 = list_address(old_tenant_s3, old_calendar_s3, old_list_s3);
+
+  // A key behind the base goes to the head of the base bucket
+  assign front_s3 = insert_s3 && stage_s3.behind && !calendar_empty_s3;
+
+  // A move within one list folds into the append, so the old list word is
+  // rewritten only when the node leaves its list from one of its ends.
+  assign same_list_s3 = same_calendar_s3 && (old_list_s3 == target_list_s3);
+  assign merge_s3 = remove_s3 && insert_s3 && same_list_s3;
+  assign rewrite_old_s3 = remove_s3 && !emptied_s3 && !merge_s3 &&
+      (!stage_s3.prev.valid || !stage_s3.next.valid);
+
+  // Walk cursor, walk start, raised virtual time and the end of wait moves
+  always_comb begin
+    pipe_plan_select_s3               = '0;
+    pipe_plan_select_s3.valid         = valid_s3;
+    pipe_plan_select_s3.port          = uop_s3.port;
+    pipe_plan_select_s3.walk_calendar = uop_s3.calendar;
+    pipe_plan_select_s3.vtime         = stage_s3.info.key_start;
+    unique case (uop_s3.kind)
+      UOP_WALK: begin
+        pipe_plan_select_s3.walk_write  = 1'b1;
+        pipe_plan_select_s3.walk_active = stage_s3.next.valid;
+        pipe_plan_select_s3.cursor      = stage_s3.next.index;
+      end
+      UOP_NORMALIZE: begin
+        pipe_plan_select_s3.walk_write  = 1'b1;
+        pipe_plan_select_s3.walk_active = uop_s3.node_valid;
+        pipe_plan_select_s3.cursor      = uop_s3.node;
+      end
+      UOP_MOVE: begin
+        pipe_plan_select_s3.vtime_write = move_taken_s3 && !stage_s3.due;
+        pipe_plan_select_s3.wait_done   = !move_taken_s3;
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  // Next stage and the response
+  always_comb begin
+    stage_s4_next = '0;
+    stage_s4_next.port = uop_s3.port;
+    stage_s4_next.node = uop_s3.node;
+    stage_s4_next.remove = remove_s3;
+    stage_s4_next.insert = insert_s3;
+    stage_s4_next.emptied = emptied_s3;
+    stage_s4_next.was_head = !stage_s3.prev.valid;
+    stage_s4_next.was_tail = !stage_s3.next.valid;
+    stage_s4_next.prev_index = stage_s3.prev.index;
+    stage_s4_next.next_index = stage_s3.next.index;
+    stage_s4_next.merge = merge_s3;
+    stage_s4_next.rewrite_old = rewrite_old_s3;
+    stage_s4_next.front = front_s3;
+    stage_s4_next.old_tenant = old_tenant_s3;
+    stage_s4_next.old_calendar = old_calendar_s3;
+    stage_s4_next.old_list = old_list_s3;
+    stage_s4_next.target_tenant = uop_s3.tenant;
+    stage_s4_next.target_calendar = stage_s3.target_calendar;
+    stage_s4_next.target_list = target_list_s3;
+    stage_s4_next.target_occupied = target_occupied_s3;
+    stage_s4_next.base_write = (insert_s3 && calendar_empty_s3) || (uop_s3.kind == UOP_NORMALIZE);
+    stage_s4_next.base                = ((uop_s3.kind == UOP_NORMALIZE) && uop_s3.from_map) ?
+        uop_s3.base : stage_s3.key[TAG_W-1:BUCKET_SHIFT];
+    stage_s4_next.info.linked = insert_s3;
+    stage_s4_next.info.tenant = uop_s3.tenant;
+    stage_s4_next.info.calendar = stage_s3.target_calendar;
+    stage_s4_next.info.list = target_list_s3;
+    stage_s4_next.info.key_start      = (uop_s3.kind == UOP_INSERT) ? uop_s3.key_start :
+        stage_s3.info.key_start;
+    stage_s4_next.info.key_finish     = (uop_s3.kind == UOP_INSERT) ? uop_s3.key_finish :
+        stage_s3.info.key_finish;
+
+    stage_s4_next.respond             = ((uop_s3.kind == UOP_INSERT) ||
+        (uop_s3.kind == UOP_REMOVE) || (uop_s3.kind == UOP_POP) || (uop_s3.kind == UOP_EMPTY));
+    stage_s4_next.response.op = uop_s3.op;
+    stage_s4_next.response.port = uop_s3.port;
+    stage_s4_next.response.tenant = uop_s3.tenant;
+    stage_s4_next.response.tcont = uop_s3.node;
+    stage_s4_next.response.key_start = uop_s3.key_start;
+    stage_s4_next.response.key_finish = uop_s3.key_finish;
+    stage_s4_next.response.vtime = uop_s3.vtime;
+    unique case (uop_s3.kind)
+      UOP_INSERT: stage_s4_next.response.found = stage_s3.info.linked;
+      UOP_REMOVE: begin
+        stage_s4_next.response.found = stage_s3.info.linked;
+        if (stage_s3.info.linked) begin
+          stage_s4_next.response.tenant     = old_tenant_s3;
+          stage_s4_next.response.key_start  = stage_s3.info.key_start;
+          stage_s4_next.response.key_finish = stage_s3.info.key_finish;
+        end
+      end
+      UOP_POP: begin
+        stage_s4_next.response.found      = 1'b1;
+        stage_s4_next.response.key_start  = stage_s3.info.key_start;
+        stage_s4_next.response.key_finish = stage_s3.info.key_finish;
+      end
+      default: begin
+        stage_s4_next.response.found      = 1'b0;
+        stage_s4_next.response.tcont      = '0;
+        stage_s4_next.response.key_start  = '0;
+        stage_s4_next.response.key_finish = '0;
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s4 <= 1'b0;
+    end else begin
+      valid_s4 <= valid_s3;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s3) begin
+      stage_s4 <= stage_s4_next;
+    end
+  end
+
+  // ===========================================================================
+  // Stage 4: calendar registers, target list read
+  // ===========================================================================
+
+  state_update_t                   pipe_state_update_s4;
+  logic          [LIST_ADDR_W-1:0] target_list_address_s4;
+  logic                            append_s4;
+  logic                            valid_s5;
+  stage5_t                         stage_s5;
+
+  assign target_list_address_s4 = list_address(
+      stage_s4.target_tenant, stage_s4.target_calendar, stage_s4.target_list
+  );
+  assign append_s4 = stage_s4.insert && stage_s4.target_occupied;
+
+  always_comb begin
+    pipe_state_update_s4                 = '0;
+    pipe_state_update_s4.valid           = valid_s4;
+    pipe_state_update_s4.port            = stage_s4.port;
+    pipe_state_update_s4.clear           = stage_s4.remove && stage_s4.emptied;
+    pipe_state_update_s4.clear_tenant    = stage_s4.old_tenant;
+    pipe_state_update_s4.clear_calendar  = stage_s4.old_calendar;
+    pipe_state_update_s4.clear_list      = stage_s4.old_list;
+    pipe_state_update_s4.set             = stage_s4.insert;
+    pipe_state_update_s4.base_write      = stage_s4.base_write;
+    pipe_state_update_s4.target_tenant   = stage_s4.target_tenant;
+    pipe_state_update_s4.target_calendar = stage_s4.target_calendar;
+    pipe_state_update_s4.target_list     = stage_s4.target_list;
+    pipe_state_update_s4.target_base     = stage_s4.base;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s5 <= 1'b0;
+    end else begin
+      valid_s5 <= valid_s4;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s4) begin
+      stage_s5.link.port <= stage_s4.port;
+      stage_s5.link.node <= stage_s4.node;
+      stage_s5.link.remove <= stage_s4.remove;
+      stage_s5.link.insert <= stage_s4.insert;
+      stage_s5.link.info <= stage_s4.info;
+      stage_s5.link.respond <= stage_s4.respond;
+      stage_s5.link.response <= stage_s4.response;
+      stage_s5.was_head <= stage_s4.was_head;
+      stage_s5.was_tail <= stage_s4.was_tail;
+      stage_s5.prev_index <= stage_s4.prev_index;
+      stage_s5.next_index <= stage_s4.next_index;
+      stage_s5.merge <= stage_s4.merge;
+      stage_s5.rewrite_old <= stage_s4.rewrite_old;
+      stage_s5.front <= stage_s4.front;
+      stage_s5.old_address <= list_address(
+          stage_s4.old_tenant, stage_s4.old_calendar, stage_s4.old_list
+      );
+      stage_s5.old_entry <= list_read_data[stage_s4.port];
+      stage_s5.target_tenant <= stage_s4.target_tenant;
+      stage_s5.target_calendar <= stage_s4.target_calendar;
+      stage_s5.target_list <= stage_s4.target_list;
+      stage_s5.target_occupied <= stage_s4.target_occupied;
+    end
+  end
+
+  // ===========================================================================
+  // Stage 5: old list word, neighbour in the target list
+  // ===========================================================================
+
+  list_entry_t                   target_entry_s5;
+  list_entry_t                   old_entry_after_s5;
+  logic        [    TCONT_W-1:0] target_head_s5;
+  logic        [    TCONT_W-1:0] target_tail_s5;
+  link_t                         neighbour_s5;
+  list_entry_t                   new_entry_s5;
+  link_t                         neighbour_s6;
+  logic                          front_s6;
+  list_entry_t                   new_entry_s6;
+  logic        [LIST_ADDR_W-1:0] target_list_address_s6;
+  logic                          valid_s6;
+  stage6_t                       stage_s6;
+
+  assign target_entry_s5 = list_read_data[stage_s5.link.port];
+
+  assign old_entry_after_s5.head = stage_s5.was_head ? stage_s5.next_index :
+      stage_s5.old_entry.head;
+  assign old_entry_after_s5.tail = stage_s5.was_tail ? stage_s5.prev_index :
+      stage_s5.old_entry.tail;
+
+  // The target word was read before the unlink of a move within one list.
+  assign target_head_s5 = (stage_s5.merge && stage_s5.was_head) ? stage_s5.next_index :
+      target_entry_s5.head;
+  assign target_tail_s5 = (stage_s5.merge && stage_s5.was_tail) ? stage_s5.prev_index :
+      target_entry_s5.tail;
+
+  // New list word and the entry that the node is linked to
+  always_comb begin
+    neighbour_s5.valid = stage_s5.link.insert && stage_s5.target_occupied;
+    neighbour_s5.index = stage_s5.front ? target_head_s5 : target_tail_s5;
+    new_entry_s5.head  = stage_s5.link.node;
+    new_entry_s5.tail  = stage_s5.link.node;
+    if (stage_s5.target_occupied && stage_s5.front) begin
+      new_entry_s5.tail = target_tail_s5;
+    end else if (stage_s5.target_occupied) begin
+      new_entry_s5.head = target_head_s5;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s6 <= 1'b0;
+    end else begin
+      valid_s6 <= valid_s5;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s5) begin
+      stage_s6 <= stage_s5.link;
+      neighbour_s6 <= neighbour_s5;
+      front_s6 <= stage_s5.front;
+      new_entry_s6 <= new_entry_s5;
+      target_list_address_s6 <= list_address(
+          stage_s5.target_tenant, stage_s5.target_calendar, stage_s5.target_list
+      );
+    end
+  end
+
+  // ===========================================================================
+  // Stage 6: link the node, response
+  // ===========================================================================
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cal_tcs_resp_valid <= 1'b0;
+    end else begin
+      cal_tcs_resp_valid <= valid_s6 && stage_s6.respond;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cal_tcs_resp <= '0;
+    end else if (valid_s6 && stage_s6.respond) begin
+      cal_tcs_resp <= stage_s6.response;
+    end
+  end
+
+  // ===========================================================================
+  // Stage 7: old head behind a node filed in front of it
+  // ===========================================================================
+
+  logic               head_link_s7;
+  logic [ PORT_W-1:0] head_link_port_s7;
+  logic [TCONT_W-1:0] head_link_node_s7;
+  logic [TCONT_W-1:0] head_link_next_s7;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_link_s7 <= 1'b0;
+    end else begin
+      head_link_s7 <= valid_s6 && front_s6 && neighbour_s6.valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s6) begin
+      head_link_port_s7 <= stage_s6.port;
+      head_link_node_s7 <= stage_s6.node;
+      head_link_next_s7 <= neighbour_s6.index;
+    end
+  end
+
+  // ===========================================================================
+  // RAM clients
+  // ===========================================================================
+
+  // Slot plan. Stage sN runs in cycle N after the issue cycle of its port,
+  // and each RAM bank belongs to one port. The planner stages L1 to L3 of the
+  // next select step run in cycles 5 to 7 of the turn before it.
+  //
+  //   RAM    cycle 1   cycle 3        cycle 4        cycle 5     cycle 6        cycle 7
+  //   info   read n                                              write n
+  //   prev   read n    write X.prev                              write n.prev   write H.prev
+  //   next   read n    write P.next   write n.next               write T.next
+  //   list             read old       read new       write old   write new      read (L3)
+  //
+  // n is the node of the turn and P and X its neighbours before it is
+  // unlinked. An append links n behind the old tail T. A key behind the base
+  // links n in front of the old head H instead, and the cycle 6 next write
+  // is then n.next. The old list word is read and written only when n leaves
+  // its list from one end without emptying it. Calendar registers are written
+  // at the end of cycle 4 and read in cycle 1 and L1.
+
+  logic                   plan_list_enable_l3;
+  logic [     PORT_W-1:0] plan_list_port_l3;
+  logic [LIST_ADDR_W-1:0] plan_list_address_l3;
+
+  always_comb begin
+    info_access = '0;
+    prev_access = '0;
+    next_access = '0;
+    list_access = '0;
+
+    // Stage 1 reads
+    info_access[0] = '{node_read_s1, 1'b0, uop_s1.port, uop_s1.node, '0};
+    prev_access[0] = '{node_read_s1, 1'b0, uop_s1.port, uop_s1.node, '0};
+    next_access[0] = '{node_read_s1, 1'b0, uop_s1.port, uop_s1.node, '0};
+
+    // Stage 3 unlink
+    prev_access[1] = '{
+        remove_s3 && stage_s3.next.valid,
+        1'b1,
+        uop_s3.port,
+        stage_s3.next.index,
+        stage_s3.prev
+    };
+    next_access[1] = '{
+        remove_s3 && stage_s3.prev.valid,
+        1'b1,
+        uop_s3.port,
+        stage_s3.prev.index,
+        stage_s3.next
+    };
+    list_access[0] = '{rewrite_old_s3, 1'b0, uop_s3.port, old_list_address_s3, '0};
+
+    // Stage 4 end of list, target list read
+    next_access[2] = '{
+        valid_s4 && stage_s4.insert && !(stage_s4.front && stage_s4.target_occupied),
+        1'b1,
+        stage_s4.port,
+        stage_s4.node,
+        '0
+    };
+    list_access[1] = '{valid_s4 && append_s4, 1'b0, stage_s4.port, target_list_address_s4, '0};
+
+    // Stage 5 old list word
+    list_access[2] = '{
+        valid_s5 && stage_s5.rewrite_old,
+        1'b1,
+        stage_s5.link.port,
+        stage_s5.old_address,
+        old_entry_after_s5
+    };
+
+    // Stage 6 target list word, link behind the old tail, node entry
+    list_access[3] = '{
+        valid_s6 && stage_s6.insert,
+        1'b1,
+        stage_s6.port,
+        target_list_address_s6,
+        new_entry_s6
+    };
+    next_access[3] = '{
+        valid_s6 && neighbour_s6.valid,
+        1'b1,
+        stage_s6.port,
+        front_s6 ? stage_s6.node : neighbour_s6.index,
+        '{1'b1, front_s6 ? neighbour_s6.index : stage_s6.node}
+    };
+    prev_access[2] = '{
+        valid_s6 && stage_s6.insert,
+        1'b1,
+        stage_s6.port,
+        stage_s6.node,
+        front_s6 ? '0 : neighbour_s6
+    };
+
+    // Stage 7 old head behind a node filed in front of it
+    prev_access[3] = '{
+        head_link_s7,
+        1'b1,
+        head_link_port_s7,
+        head_link_next_s7,
+        '{1'b1, head_link_node_s7}
+    };
+    info_access[1] = '{
+        valid_s6 && (stage_s6.insert || stage_s6.remove),
+        1'b1,
+        stage_s6.port,
+        stage_s6.node,
+        stage_s6.info
+    };
+
+    // Planner head read
+    list_access[4] = '{plan_list_enable_l3, 1'b0, plan_list_port_l3, plan_list_address_l3, '0};
+  end
+
+  // ===========================================================================
+  // Banks
+  // ===========================================================================
+
+  ccd_calendar_memory u_memory (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .init_memory_write_s0  (init_active),
+      .init_memory_address_s0(init_address),
+      .pipe_info_access_s0   (info_access),
+      .pipe_prev_access_s0   (prev_access),
+      .pipe_next_access_s0   (next_access),
+      .pipe_list_access_s0   (list_access),
+      .info_pipe_read_data_s1(info_read_data),
+      .prev_pipe_read_data_s1(prev_read_data),
+      .next_pipe_read_data_s1(next_read_data),
+      .list_pipe_read_data_s1(list_read_data)
+  );
+
+  // ===========================================================================
+  // Calendar registers and planner
+  // ===========================================================================
+
+  logic          [  PORT_W-1:0] plan_state_port_l1;
+  logic          [TENANT_W-1:0] plan_state_tenant_l1;
+  tenant_state_t                state_plan_tenant_l1;
+
+  ccd_calendar_state u_state (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .pipe_state_port_s1  (uop_s1.port),
+      .pipe_state_tenant_s1(uop_s1.tenant),
+      .state_pipe_tenant_s1(state_pipe_tenant_s1),
+      .plan_state_port_l1  (plan_state_port_l1),
+      .plan_state_tenant_l1(plan_state_tenant_l1),
+      .state_plan_tenant_l1(state_plan_tenant_l1),
+      .pipe_state_update_s4(pipe_state_update_s4),
+      .cal_tcs_occupied    (cal_tcs_occupied)
+  );
+
+  ccd_calendar_plan u_plan (
+      .clk(clk),
+      .rst_n(rst_n),
+      .seq_wheel_port(seq_wheel_port),
+      .issue_plan_start_s0(request_issue_s0 && (request_s0.request.op == CAL_SELECT)),
+      .issue_plan_finish_s0  (step_issue_s0 && ((plan_issue_uop_s0.kind == UOP_POP) ||
+                                               (plan_issue_uop_s0.kind == UOP_EMPTY))),
+      .issue_plan_tenant_s0(request_s0.request.tenant),
+      .issue_plan_vtime_s0(request_s0.request.vtime),
+      .issue_plan_may_raise_s0(request_s0.may_raise),
+      .pipe_plan_select_s3(pipe_plan_select_s3),
+      .plan_state_port_l1(plan_state_port_l1),
+      .plan_state_tenant_l1(plan_state_tenant_l1),
+      .state_plan_tenant_l1(state_plan_tenant_l1),
+      .plan_list_enable_l3(plan_list_enable_l3),
+      .plan_list_port_l3(plan_list_port_l3),
+      .plan_list_address_l3(plan_list_address_l3),
+      .plan_issue_busy(plan_issue_busy),
+      .plan_issue_valid_s0(plan_issue_valid_s0),
+      .plan_issue_head_read_s0(plan_issue_head_read_s0),
+      .plan_issue_uop_s0(plan_issue_uop_s0)
+  );
+
+endmodule

@@ -1,0 +1,123 @@
+// =============================================================================
+// ccd_calendar_issue.sv
+// Held requests and the issue cycle of each port
+// =============================================================================
+
+module ccd_calendar_issue
+  import ccd_pkg::*;
+  import ccd_calendar_pkg::*;
+(
+    input  logic                     clk,
+    input  logic                     rst_n,
+    input  logic        [PORT_W-1:0] seq_wheel_port,
+    input  logic                     init_done,
+    input  logic                     tcs_cal_req_valid,
+    input  cal_req_t                 tcs_cal_req,
+    input  logic                     tcs_cal_req_may_raise,
+    output logic                     cal_tcs_req_ready,
+    input  logic        [ PORTS-1:0] plan_issue_busy,
+    input  logic                     plan_issue_valid_s0,
+    input  logic                     plan_issue_head_read_s0,
+    input  uop_t                     plan_issue_uop_s0,
+    input  list_entry_t [ PORTS-1:0] head_issue_read_data_s0,
+    output logic                     step_issue_s0,
+    output logic                     request_issue_s0,
+    output held_t                    request_s0,
+    output logic                     issue_pipe_valid_s1,
+    output uop_t                     issue_pipe_uop_s1
+);
+
+  // ===========================================================================
+  // Held requests
+  // ===========================================================================
+
+  logic              request_accept_s0;
+  logic  [PORTS-1:0] held_valid;
+  held_t             held              [PORTS];
+  held_t             offered_s0;
+  logic              wheel_busy_s0;
+  logic              held_issue_s0;
+  logic              bypass_issue_s0;
+  uop_t              request_uop_s0;
+  uop_t              issue_uop_s0;
+
+  // Each port holds one accepted request until its issue cycle. A request
+  // that arrives in the issue cycle of an idle port goes straight in.
+  assign cal_tcs_req_ready = init_done && !held_valid[tcs_cal_req.port];
+  assign request_accept_s0 = tcs_cal_req_valid && cal_tcs_req_ready;
+
+  assign offered_s0.request = tcs_cal_req;
+  assign offered_s0.may_raise = tcs_cal_req_may_raise;
+
+  assign wheel_busy_s0 = plan_issue_busy[seq_wheel_port];
+  assign step_issue_s0 = wheel_busy_s0 && plan_issue_valid_s0;
+  assign held_issue_s0 = !wheel_busy_s0 && held_valid[seq_wheel_port];
+  assign bypass_issue_s0 = !wheel_busy_s0 && !held_valid[seq_wheel_port] && request_accept_s0 &&
+      (tcs_cal_req.port == seq_wheel_port);
+  assign request_issue_s0 = held_issue_s0 || bypass_issue_s0;
+  assign request_s0 = held_issue_s0 ? held[seq_wheel_port] : offered_s0;
+
+  for (genvar port = 0; port < PORTS; port++) begin : g_held
+    logic hold_s0;
+    logic release_s0;
+
+    assign hold_s0 = request_accept_s0 && !bypass_issue_s0 && (tcs_cal_req.port == PORT_W'(port));
+    assign release_s0 = held_issue_s0 && (seq_wheel_port == PORT_W'(port));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        held_valid[port] <= 1'b0;
+      end else if (hold_s0 || release_s0) begin
+        held_valid[port] <= hold_s0;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (hold_s0) begin
+        held[port] <= offered_s0;
+      end
+    end
+  end
+
+  always_comb begin
+    request_uop_s0            = '0;
+    request_uop_s0.op         = request_s0.request.op;
+    request_uop_s0.port       = request_s0.request.port;
+    request_uop_s0.tenant     = request_s0.request.tenant;
+    request_uop_s0.node       = request_s0.request.tcont;
+    request_uop_s0.node_valid = (request_s0.request.op != CAL_SELECT);
+    request_uop_s0.key_start  = request_s0.request.key_start;
+    request_uop_s0.key_finish = request_s0.request.key_finish;
+    request_uop_s0.vtime      = request_s0.request.vtime;
+    request_uop_s0.may_raise  = request_s0.may_raise;
+    unique case (request_s0.request.op)
+      CAL_SELECT: request_uop_s0.kind = UOP_START;
+      CAL_REMOVE: request_uop_s0.kind = UOP_REMOVE;
+      default:    request_uop_s0.kind = UOP_INSERT;
+    endcase
+  end
+
+  // A planned step that starts at a list head takes its node from the head
+  // word that the planner read in the cycle before.
+  always_comb begin
+    issue_uop_s0 = step_issue_s0 ? plan_issue_uop_s0 : request_uop_s0;
+    if (step_issue_s0 && plan_issue_head_read_s0) begin
+      issue_uop_s0.node = head_issue_read_data_s0[plan_issue_uop_s0.port].head;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issue_pipe_valid_s1 <= 1'b0;
+    end else begin
+      issue_pipe_valid_s1 <= step_issue_s0 || request_issue_s0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (step_issue_s0 || request_issue_s0) begin
+      issue_pipe_uop_s1 <= issue_uop_s0;
+    end
+  end
+
+endmodule

@@ -1,0 +1,188 @@
+// =============================================================================
+// ccd_calendar_pkg.sv
+// Calendar node, list and pipeline types
+// =============================================================================
+
+package ccd_calendar_pkg;
+
+  import ccd_pkg::*;
+
+  // ===========================================================================
+  // Sizes
+  // ===========================================================================
+
+  localparam int unsigned CALENDARS = 2;
+  localparam int unsigned BASE_W = TAG_W - BUCKET_SHIFT;
+  localparam int unsigned LIST_DEPTH = TENANTS * CALENDARS * (BUCKETS + 1);
+  localparam int unsigned LIST_ADDR_W = $clog2(LIST_DEPTH);
+  localparam int unsigned GROUPS = 8;
+  localparam int unsigned GROUP_W = BUCKETS / GROUPS;
+  localparam int unsigned GROUP_IDX_W = $clog2(GROUPS);
+  localparam int unsigned MEMBER_W = $clog2(GROUP_W);
+  localparam int unsigned WHEEL_AHEAD = 3;
+
+  // ===========================================================================
+  // Lists and nodes
+  // ===========================================================================
+
+  typedef enum logic {
+    CAL_SEL_READY = 1'b0,
+    CAL_SEL_WAIT  = 1'b1
+  } cal_sel_e;
+
+  typedef struct packed {
+    logic                    overflow;
+    logic [BUCKET_IDX_W-1:0] bucket;
+  } list_t;
+
+  typedef struct packed {
+    logic               valid;
+    logic [TCONT_W-1:0] index;
+  } link_t;
+
+  typedef struct packed {
+    logic                linked;
+    logic [TENANT_W-1:0] tenant;
+    cal_sel_e            calendar;
+    list_t               list;
+    tag_t                key_start;
+    tag_t                key_finish;
+  } node_info_t;
+
+  localparam int unsigned INFO_W = $bits(node_info_t);
+  localparam int unsigned LINK_W = $bits(link_t);
+
+  // Calendar registers of one tenant and calendar
+  typedef struct packed {
+    logic [BUCKETS-1:0] map;
+    logic               overflow;
+    logic [BASE_W-1:0]  base;
+  } cal_state_t;
+
+  typedef cal_state_t [CALENDARS-1:0] tenant_state_t;
+
+  // Bucket lists first, then one overflow list per tenant and calendar
+  function automatic logic [LIST_ADDR_W-1:0] list_address(logic [TENANT_W-1:0] tenant,
+                                                          cal_sel_e calendar, list_t list);
+    logic [LIST_ADDR_W-1:0] address;
+    if (list.overflow) begin
+      address = LIST_ADDR_W'(TENANTS * CALENDARS * BUCKETS) + LIST_ADDR_W'({tenant, calendar});
+    end else begin
+      address = LIST_ADDR_W'({tenant, calendar, list.bucket});
+    end
+    return address;
+  endfunction
+
+  // Key by which a node is filed in a calendar
+  function automatic tag_t filed_key(cal_sel_e calendar, tag_t key_start, tag_t key_finish);
+    return (calendar == CAL_SEL_READY) ? key_finish : key_start;
+  endfunction
+
+  // ===========================================================================
+  // RAM accesses
+  // ===========================================================================
+
+  localparam int unsigned INFO_CLIENTS = 2;
+  localparam int unsigned PREV_CLIENTS = 4;
+  localparam int unsigned NEXT_CLIENTS = 4;
+  localparam int unsigned LIST_CLIENTS = 5;
+
+  typedef struct packed {
+    logic               enable;
+    logic               write;
+    logic [PORT_W-1:0]  port;
+    logic [TCONT_W-1:0] address;
+    node_info_t         data;
+  } info_access_t;
+
+  typedef struct packed {
+    logic               enable;
+    logic               write;
+    logic [PORT_W-1:0]  port;
+    logic [TCONT_W-1:0] address;
+    link_t              data;
+  } link_access_t;
+
+  typedef struct packed {
+    logic [TCONT_W-1:0] head;
+    logic [TCONT_W-1:0] tail;
+  } list_entry_t;
+
+  localparam int unsigned LIST_W = $bits(list_entry_t);
+
+  typedef struct packed {
+    logic                   enable;
+    logic                   write;
+    logic [PORT_W-1:0]      port;
+    logic [LIST_ADDR_W-1:0] address;
+    list_entry_t            data;
+  } list_access_t;
+
+  // ===========================================================================
+  // Pipeline
+  // ===========================================================================
+
+  typedef enum logic [2:0] {
+    UOP_INSERT    = 3'd0,
+    UOP_REMOVE    = 3'd1,
+    UOP_START     = 3'd2,
+    UOP_NORMALIZE = 3'd3,
+    UOP_WALK      = 3'd4,
+    UOP_MOVE      = 3'd5,
+    UOP_POP       = 3'd6,
+    UOP_EMPTY     = 3'd7
+  } uop_e;
+
+  // One operation of one port turn
+  typedef struct packed {
+    uop_e                kind;
+    cal_op_e             op;
+    logic [PORT_W-1:0]   port;
+    logic [TENANT_W-1:0] tenant;
+    logic [TCONT_W-1:0]  node;
+    logic                node_valid;
+    cal_sel_e            calendar;
+    logic                from_map;
+    logic [BASE_W-1:0]   base;
+    logic                may_raise;
+    tag_t                key_start;
+    tag_t                key_finish;
+    tag_t                vtime;
+  } uop_t;
+
+  // Request held for the issue cycle of its port
+  typedef struct packed {
+    cal_req_t request;
+    logic     may_raise;
+  } held_t;
+
+  // Calendar register update, applied at the end of stage 4
+  typedef struct packed {
+    logic                valid;
+    logic [PORT_W-1:0]   port;
+    logic                clear;
+    logic [TENANT_W-1:0] clear_tenant;
+    cal_sel_e            clear_calendar;
+    list_t               clear_list;
+    logic                set;
+    logic                base_write;
+    logic [TENANT_W-1:0] target_tenant;
+    cal_sel_e            target_calendar;
+    list_t               target_list;
+    logic [BASE_W-1:0]   target_base;
+  } state_update_t;
+
+  // Select context update from the pipeline
+  typedef struct packed {
+    logic               valid;
+    logic [PORT_W-1:0]  port;
+    logic               walk_write;
+    logic               walk_active;
+    cal_sel_e           walk_calendar;
+    logic [TCONT_W-1:0] cursor;
+    logic               vtime_write;
+    tag_t               vtime;
+    logic               wait_done;
+  } select_update_t;
+
+endpackage

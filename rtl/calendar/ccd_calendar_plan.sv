@@ -1,0 +1,385 @@
+// =============================================================================
+// ccd_calendar_plan.sv
+// Select context and look-ahead planning of select steps
+// =============================================================================
+
+module ccd_calendar_plan
+  import ccd_pkg::*;
+  import ccd_calendar_pkg::*;
+(
+    input  logic                             clk,
+    input  logic                             rst_n,
+    input  logic           [     PORT_W-1:0] seq_wheel_port,
+    input  logic                             issue_plan_start_s0,
+    input  logic                             issue_plan_finish_s0,
+    input  logic           [   TENANT_W-1:0] issue_plan_tenant_s0,
+    input  tag_t                             issue_plan_vtime_s0,
+    input  logic                             issue_plan_may_raise_s0,
+    input  select_update_t                   pipe_plan_select_s3,
+    output logic           [     PORT_W-1:0] plan_state_port_l1,
+    output logic           [   TENANT_W-1:0] plan_state_tenant_l1,
+    input  tenant_state_t                    state_plan_tenant_l1,
+    output logic                             plan_list_enable_l3,
+    output logic           [     PORT_W-1:0] plan_list_port_l3,
+    output logic           [LIST_ADDR_W-1:0] plan_list_address_l3,
+    output logic           [      PORTS-1:0] plan_issue_busy,
+    output logic                             plan_issue_valid_s0,
+    output logic                             plan_issue_head_read_s0,
+    output uop_t                             plan_issue_uop_s0
+);
+
+  // ===========================================================================
+  // Select context per port
+  // ===========================================================================
+
+  logic     [TENANT_W-1:0] context_tenant       [PORTS];
+  tag_t                    context_vtime        [PORTS];
+  logic                    context_may_raise    [PORTS];
+  logic                    context_wait_done    [PORTS];
+  logic                    context_walk_active  [PORTS];
+  cal_sel_e                context_walk_calendar[PORTS];
+  logic     [ TCONT_W-1:0] context_cursor       [PORTS];
+
+  for (genvar port = 0; port < PORTS; port++) begin : g_context
+    logic start_hit_s0;
+    logic update_hit_s3;
+
+    assign start_hit_s0 = issue_plan_start_s0 && (seq_wheel_port == PORT_W'(port));
+    assign update_hit_s3 = pipe_plan_select_s3.valid && (pipe_plan_select_s3.port == PORT_W'(port));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        plan_issue_busy[port] <= 1'b0;
+      end else if (seq_wheel_port == PORT_W'(port)) begin
+        if (issue_plan_start_s0 || issue_plan_finish_s0) begin
+          plan_issue_busy[port] <= issue_plan_start_s0;
+        end
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        context_tenant[port]    <= '0;
+        context_may_raise[port] <= 1'b0;
+      end else if (start_hit_s0) begin
+        context_tenant[port]    <= issue_plan_tenant_s0;
+        context_may_raise[port] <= issue_plan_may_raise_s0;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        context_vtime[port] <= '0;
+      end else if (start_hit_s0) begin
+        context_vtime[port] <= issue_plan_vtime_s0;
+      end else if (update_hit_s3 && pipe_plan_select_s3.vtime_write) begin
+        context_vtime[port] <= pipe_plan_select_s3.vtime;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        context_wait_done[port] <= 1'b0;
+      end else if (start_hit_s0) begin
+        context_wait_done[port] <= 1'b0;
+      end else if (update_hit_s3 && pipe_plan_select_s3.wait_done) begin
+        context_wait_done[port] <= 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        context_walk_active[port] <= 1'b0;
+      end else if (start_hit_s0) begin
+        context_walk_active[port] <= 1'b0;
+      end else if (update_hit_s3 && pipe_plan_select_s3.walk_write) begin
+        context_walk_active[port] <= pipe_plan_select_s3.walk_active;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        context_walk_calendar[port] <= CAL_SEL_READY;
+        context_cursor[port]        <= '0;
+      end else if (update_hit_s3 && pipe_plan_select_s3.walk_write) begin
+        context_walk_calendar[port] <= pipe_plan_select_s3.walk_calendar;
+        context_cursor[port]        <= pipe_plan_select_s3.cursor;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // L1: calendar registers and the first find-first level
+  // ===========================================================================
+
+  typedef struct packed {
+    logic [BUCKETS-1:0] rotated;
+    logic [GROUPS-1:0]  group_any;
+    logic               overflow;
+    logic [BASE_W-1:0]  base;
+  } cal_view_t;
+
+  typedef struct packed {
+    logic [PORT_W-1:0]   port;
+    logic [TENANT_W-1:0] tenant;
+    tag_t                vtime;
+    logic                walk_active;
+    cal_sel_e            walk_calendar;
+    logic [TCONT_W-1:0]  cursor;
+    logic                may_raise;
+    logic                wait_done;
+    cal_view_t           ready;
+    cal_view_t           waiting;
+  } look_l2_t;
+
+  logic      look_valid_l1;
+  logic      look_valid_l2;
+  look_l2_t  look_l1;
+  look_l2_t  look_l2;
+  cal_view_t view_l1       [CALENDARS];
+
+  // The planned port is taken from a flop rather than the wheel input, so the
+  // input delay of the wheel stays off the calendar register lookup.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      plan_state_port_l1 <= PORT_W'(WHEEL_AHEAD);
+    end else begin
+      plan_state_port_l1 <= seq_wheel_port + PORT_W'(WHEEL_AHEAD + 1);
+    end
+  end
+
+  assign plan_state_tenant_l1 = context_tenant[plan_state_port_l1];
+
+  // Bit 0 of the rotated map is the bucket of the base
+  for (genvar calendar = 0; calendar < CALENDARS; calendar++) begin : g_view
+    logic [2*BUCKETS-1:0] doubled_l1;
+    logic [2*BUCKETS-1:0] shifted_l1;
+
+    assign doubled_l1 = {2{state_plan_tenant_l1[calendar].map}};
+    assign shifted_l1 = doubled_l1 >> state_plan_tenant_l1[calendar].base[BUCKET_IDX_W-1:0];
+
+    always_comb begin
+      view_l1[calendar].rotated  = shifted_l1[BUCKETS-1:0];
+      view_l1[calendar].overflow = state_plan_tenant_l1[calendar].overflow;
+      view_l1[calendar].base     = state_plan_tenant_l1[calendar].base;
+      for (int group = 0; group < GROUPS; group++) begin
+        view_l1[calendar].group_any[group] = |shifted_l1[group*GROUP_W+:GROUP_W];
+      end
+    end
+  end
+
+  always_comb begin
+    look_valid_l1 = plan_issue_busy[plan_state_port_l1];
+    look_l1.port = plan_state_port_l1;
+    look_l1.tenant = plan_state_tenant_l1;
+    look_l1.vtime = context_vtime[plan_state_port_l1];
+    look_l1.walk_active = context_walk_active[plan_state_port_l1];
+    look_l1.walk_calendar = context_walk_calendar[plan_state_port_l1];
+    look_l1.cursor = context_cursor[plan_state_port_l1];
+    look_l1.may_raise = context_may_raise[plan_state_port_l1];
+    look_l1.wait_done = context_wait_done[plan_state_port_l1];
+    look_l1.ready = view_l1[CAL_SEL_READY];
+    look_l1.waiting = view_l1[CAL_SEL_WAIT];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      look_valid_l2 <= 1'b0;
+    end else begin
+      look_valid_l2 <= look_valid_l1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (look_valid_l1) begin
+      look_l2.port          <= look_l1.port;
+      look_l2.tenant        <= look_l1.tenant;
+      look_l2.vtime         <= look_l1.vtime;
+      look_l2.walk_active   <= look_l1.walk_active;
+      look_l2.walk_calendar <= look_l1.walk_calendar;
+      look_l2.cursor        <= look_l1.cursor;
+      look_l2.may_raise     <= look_l1.may_raise;
+      look_l2.wait_done     <= look_l1.wait_done;
+      look_l2.ready         <= look_l1.ready;
+      look_l2.waiting       <= look_l1.waiting;
+    end
+  end
+
+  // ===========================================================================
+  // L2: step decision and second find-first level
+  // ===========================================================================
+
+  typedef struct packed {
+    uop_e                    kind;
+    logic [PORT_W-1:0]       port;
+    logic [TENANT_W-1:0]     tenant;
+    cal_sel_e                calendar;
+    tag_t                    vtime;
+    logic [TCONT_W-1:0]      cursor;
+    logic                    head_read;
+    logic                    node_valid;
+    logic                    from_map;
+    logic [BASE_W-1:0]       base;
+    logic                    may_raise;
+    logic [BUCKET_IDX_W-1:0] offset;
+  } look_l3_t;
+
+  logic                        look_valid_l3;
+  look_l3_t                    look_l3;
+  look_l3_t                    step_l2;
+  logic                        ready_nonempty_l2;
+  logic                        wait_nonempty_l2;
+  logic                        wait_open_l2;
+  cal_view_t                   norm_view_l2;
+  logic      [GROUP_IDX_W-1:0] first_group_l2;
+  logic      [   MEMBER_W-1:0] first_member_l2;
+  logic      [    GROUP_W-1:0] group_bits_l2;
+  list_t                       head_list_l2;
+  logic      [LIST_ADDR_W-1:0] head_address_l2;
+  logic      [LIST_ADDR_W-1:0] head_address_l3;
+
+  assign ready_nonempty_l2 = (|look_l2.ready.group_any) || look_l2.ready.overflow;
+  assign wait_nonempty_l2 = (|look_l2.waiting.group_any) || look_l2.waiting.overflow;
+
+  // Wait moves end for this select once the first wait entry was not moved
+  assign wait_open_l2 = wait_nonempty_l2 && !look_l2.wait_done;
+
+  // Step decision, in the order of the selection rules
+  always_comb begin
+    step_l2           = '0;
+    step_l2.port      = look_l2.port;
+    step_l2.tenant    = look_l2.tenant;
+    step_l2.vtime     = look_l2.vtime;
+    step_l2.may_raise = look_l2.may_raise;
+    step_l2.cursor    = look_l2.cursor;
+    step_l2.kind      = UOP_EMPTY;
+    step_l2.calendar  = CAL_SEL_READY;
+    if (look_l2.walk_active) begin
+      step_l2.kind       = UOP_WALK;
+      step_l2.calendar   = look_l2.walk_calendar;
+      step_l2.node_valid = 1'b1;
+    end else if (wait_open_l2 && !look_l2.waiting.rotated[0]) begin
+      step_l2.kind     = UOP_NORMALIZE;
+      step_l2.calendar = CAL_SEL_WAIT;
+    end else if (wait_open_l2) begin
+      step_l2.kind       = UOP_MOVE;
+      step_l2.calendar   = CAL_SEL_WAIT;
+      step_l2.head_read  = 1'b1;
+      step_l2.node_valid = 1'b1;
+    end else if (ready_nonempty_l2 && !look_l2.ready.rotated[0]) begin
+      step_l2.kind     = UOP_NORMALIZE;
+      step_l2.calendar = CAL_SEL_READY;
+    end else if (ready_nonempty_l2) begin
+      step_l2.kind       = UOP_POP;
+      step_l2.calendar   = CAL_SEL_READY;
+      step_l2.head_read  = 1'b1;
+      step_l2.node_valid = 1'b1;
+    end
+    if (step_l2.kind == UOP_NORMALIZE) begin
+      step_l2.head_read  = norm_view_l2.overflow;
+      step_l2.node_valid = norm_view_l2.overflow;
+      step_l2.from_map   = |norm_view_l2.group_any;
+    end
+    step_l2.base   = norm_view_l2.base;
+    step_l2.offset = {first_group_l2, first_member_l2};
+  end
+
+  // Second find-first level on the calendar being normalized
+  assign norm_view_l2 = (step_l2.calendar == CAL_SEL_WAIT) ? look_l2.waiting : look_l2.ready;
+
+  always_comb begin
+    first_group_l2 = '0;
+    for (int group = GROUPS - 1; group >= 0; group--) begin
+      if (norm_view_l2.group_any[group]) begin
+        first_group_l2 = GROUP_IDX_W'(group);
+      end
+    end
+  end
+
+  assign group_bits_l2 = norm_view_l2.rotated[first_group_l2*GROUP_W+:GROUP_W];
+
+  always_comb begin
+    first_member_l2 = '0;
+    for (int member = GROUP_W - 1; member >= 0; member--) begin
+      if (group_bits_l2[member]) begin
+        first_member_l2 = MEMBER_W'(member);
+      end
+    end
+  end
+
+  // Head of the overflow list, or of the bucket of the base
+  always_comb begin
+    head_list_l2.overflow = (step_l2.kind == UOP_NORMALIZE);
+    head_list_l2.bucket   = norm_view_l2.base[BUCKET_IDX_W-1:0];
+  end
+
+  assign head_address_l2 = list_address(look_l2.tenant, step_l2.calendar, head_list_l2);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      look_valid_l3 <= 1'b0;
+    end else begin
+      look_valid_l3 <= look_valid_l2;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (look_valid_l2) begin
+      look_l3.kind       <= step_l2.kind;
+      look_l3.port       <= step_l2.port;
+      look_l3.tenant     <= step_l2.tenant;
+      look_l3.calendar   <= step_l2.calendar;
+      look_l3.vtime      <= step_l2.vtime;
+      look_l3.cursor     <= step_l2.cursor;
+      look_l3.head_read  <= step_l2.head_read;
+      head_address_l3    <= head_address_l2;
+      look_l3.node_valid <= step_l2.node_valid;
+      look_l3.from_map   <= step_l2.from_map;
+      look_l3.base       <= step_l2.base;
+      look_l3.offset     <= step_l2.offset;
+      look_l3.may_raise  <= step_l2.may_raise;
+    end
+  end
+
+  // ===========================================================================
+  // L3: head read and the new base
+  // ===========================================================================
+
+  // The head word arrives in the issue cycle, where it names the node.
+  assign plan_list_enable_l3  = look_valid_l3 && look_l3.head_read;
+  assign plan_list_port_l3    = look_l3.port;
+  assign plan_list_address_l3 = head_address_l3;
+
+  uop_t step_l3;
+
+  always_comb begin
+    step_l3            = '0;
+    step_l3.kind       = look_l3.kind;
+    step_l3.op         = CAL_SELECT;
+    step_l3.port       = look_l3.port;
+    step_l3.tenant     = look_l3.tenant;
+    step_l3.node       = look_l3.cursor;
+    step_l3.node_valid = look_l3.node_valid;
+    step_l3.calendar   = look_l3.calendar;
+    step_l3.from_map   = look_l3.from_map;
+    step_l3.base       = look_l3.base + BASE_W'(look_l3.offset);
+    step_l3.vtime      = look_l3.vtime;
+    step_l3.may_raise  = look_l3.may_raise;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      plan_issue_valid_s0 <= 1'b0;
+    end else begin
+      plan_issue_valid_s0 <= look_valid_l3;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (look_valid_l3) begin
+      plan_issue_uop_s0       <= step_l3;
+      plan_issue_head_read_s0 <= look_l3.head_read;
+    end
+  end
+
+endmodule

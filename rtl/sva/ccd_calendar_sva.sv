@@ -1,0 +1,324 @@
+// =============================================================================
+// ccd_calendar_sva.sv
+// Checker for the calendar unit
+// =============================================================================
+
+module ccd_calendar_sva
+  import ccd_pkg::*;
+  import ccd_calendar_pkg::*;
+(
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic          [      PORT_W-1:0] seq_wheel_port,
+    input logic                             cal_seq_init_done,
+    input logic                             tcs_cal_req_valid,
+    input cal_req_t                         tcs_cal_req,
+    input logic                             cal_tcs_req_ready,
+    input logic                             cal_tcs_resp_valid,
+    input cal_resp_t                        cal_tcs_resp,
+    input logic                             request_accept_s0,
+    input logic                             request_issue_s0,
+    input cal_op_e                          request_op_s0,
+    input logic          [      PORT_W-1:0] request_port_s0,
+    input logic          [       PORTS-1:0] plan_issue_busy,
+    input logic                             plan_issue_valid_s0,
+    input uop_t                             plan_issue_uop_s0,
+    input logic                             valid_s3,
+    input uop_t                             uop_s3,
+    input node_info_t                       info_s3,
+    input link_t                            prev_s3,
+    input link_t                            next_s3,
+    input cal_sel_e                         target_calendar_s3,
+    input logic                             remove_s3,
+    input logic                             valid_s4,
+    input logic                             insert_s4,
+    input logic          [      PORT_W-1:0] port_s4,
+    input logic          [     TCONT_W-1:0] node_s4,
+    input logic          [    TENANT_W-1:0] target_tenant_s4,
+    input cal_sel_e                         target_calendar_s4,
+    input list_t                            target_list_s4,
+    input state_update_t                    pipe_state_update_s4,
+    input tenant_state_t                    tenant_state        [PORTS][TENANTS],
+    input info_access_t  [INFO_CLIENTS-1:0] info_access,
+    input link_access_t  [PREV_CLIENTS-1:0] prev_access,
+    input link_access_t  [NEXT_CLIENTS-1:0] next_access,
+    input list_access_t  [LIST_CLIENTS-1:0] list_access
+);
+
+  localparam int Unlinked = -1;
+  localparam int ListsPerCalendar = BUCKETS + 1;
+
+  // ===========================================================================
+  // Handshake
+  // ===========================================================================
+
+  request_known_a :
+  assert property (@(posedge clk) disable iff (!rst_n) tcs_cal_req_valid |-> !$isunknown(
+      tcs_cal_req
+  ));
+
+  not_ready_during_init_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !cal_seq_init_done |-> !cal_tcs_req_ready);
+
+  init_done_holds_a :
+  assert property (@(posedge clk) disable iff (!rst_n) cal_seq_init_done |=> cal_seq_init_done);
+
+  step_planned_for_busy_port_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    plan_issue_busy[seq_wheel_port] |->
+        plan_issue_valid_s0 && (plan_issue_uop_s0.port == seq_wheel_port));
+
+  request_issued_in_its_cycle_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    request_issue_s0 |-> !plan_issue_busy[seq_wheel_port] && (request_port_s0 == seq_wheel_port));
+
+  update_response_latency_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (request_issue_s0 && (request_op_s0 != CAL_SELECT)) |->
+        ##7 (cal_tcs_resp_valid && (cal_tcs_resp.port == $past(
+      request_port_s0, 7
+  ))));
+
+  response_known_a :
+  assert property (@(posedge clk) disable iff (!rst_n) cal_tcs_resp_valid |-> !$isunknown(
+      cal_tcs_resp
+  ));
+
+  // One response per request, with at most one held and one in flight per port
+  int outstanding[PORTS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int port = 0; port < PORTS; port++) outstanding[port] <= 0;
+    end else begin
+      for (int port = 0; port < PORTS; port++) begin
+        outstanding[port] <= outstanding[port] +
+            int'(request_accept_s0 && (tcs_cal_req.port == PORT_W'(port))) -
+            int'(cal_tcs_resp_valid && (cal_tcs_resp.port == PORT_W'(port)));
+      end
+    end
+  end
+
+  accept_within_limit_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    request_accept_s0 |-> (outstanding[tcs_cal_req.port] <= 1));
+
+  response_matches_request_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cal_tcs_resp_valid |-> (outstanding[cal_tcs_resp.port] >= 1));
+
+  // ===========================================================================
+  // One client per bank and cycle
+  // ===========================================================================
+
+  logic bank_conflict;
+
+  always_comb begin
+    int info_clients;
+    int prev_clients;
+    int next_clients;
+    int list_clients;
+    bank_conflict = 1'b0;
+    for (int bank = 0; bank < PORTS; bank++) begin
+      info_clients = 0;
+      prev_clients = 0;
+      next_clients = 0;
+      list_clients = 0;
+      for (int client = 0; client < INFO_CLIENTS; client++) begin
+        info_clients += int'(info_access[client].enable &&
+                             (int'(info_access[client].port) == bank));
+      end
+      for (int client = 0; client < PREV_CLIENTS; client++) begin
+        prev_clients += int'(prev_access[client].enable &&
+                             (int'(prev_access[client].port) == bank));
+      end
+      for (int client = 0; client < NEXT_CLIENTS; client++) begin
+        next_clients += int'(next_access[client].enable &&
+                             (int'(next_access[client].port) == bank));
+      end
+      for (int client = 0; client < LIST_CLIENTS; client++) begin
+        list_clients += int'(list_access[client].enable &&
+                             (int'(list_access[client].port) == bank));
+      end
+      bank_conflict |= (info_clients > 1) || (prev_clients > 1) || (next_clients > 1) ||
+          (list_clients > 1);
+    end
+  end
+
+  one_client_per_bank_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !bank_conflict);
+
+  // ===========================================================================
+  // List integrity against a shadow of list membership
+  // ===========================================================================
+
+  function automatic int list_id(logic [TENANT_W-1:0] tenant, cal_sel_e calendar, list_t list);
+    int index = list.overflow ? BUCKETS : int'(list.bucket);
+    return (int'(tenant) * CALENDARS + int'(calendar)) * ListsPerCalendar + index;
+  endfunction
+
+  int member_of[PORTS][TCONTS];
+  int list_size[PORTS][TENANTS * CALENDARS * ListsPerCalendar];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      foreach (member_of[port, node]) member_of[port][node] <= Unlinked;
+      foreach (list_size[port, list]) list_size[port][list] <= 0;
+    end else begin
+      if (remove_s3) begin
+        member_of[uop_s3.port][uop_s3.node] <= Unlinked;
+        list_size[uop_s3.port][list_id(
+            info_s3.tenant, info_s3.calendar, info_s3.list
+        )] <= list_size[uop_s3.port][list_id(
+            info_s3.tenant, info_s3.calendar, info_s3.list
+        )] - 1;
+      end
+      if (valid_s4 && insert_s4) begin
+        member_of[port_s4][node_s4] <= list_id(
+            target_tenant_s4, target_calendar_s4, target_list_s4
+        );
+        list_size[port_s4][list_id(
+            target_tenant_s4, target_calendar_s4, target_list_s4
+        )] <= list_size[port_s4][list_id(
+            target_tenant_s4, target_calendar_s4, target_list_s4
+        )] + 1;
+      end
+    end
+  end
+
+  logic node_read_s3;
+  int   member_s3;
+  int   member_s4;
+
+  assign node_read_s3 = valid_s3 && uop_s3.node_valid && (uop_s3.kind != UOP_START);
+  assign member_s3    = member_of[uop_s3.port][uop_s3.node];
+  assign member_s4    = member_of[port_s4][node_s4];
+
+  // The node entry agrees with the shadow
+  node_entry_matches_shadow_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    node_read_s3 |-> (info_s3.linked ? (member_s3 == list_id(
+      info_s3.tenant, info_s3.calendar, info_s3.list
+  )) : (member_s3 == Unlinked)));
+
+  // A node is on at most one list
+  insert_of_unlinked_node_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (valid_s4 && insert_s4) |-> (member_s4 == Unlinked));
+
+  // The head of a list has no predecessor
+  head_has_no_prev_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (valid_s3 && ((uop_s3.kind == UOP_MOVE) || (uop_s3.kind == UOP_POP))) |->
+        (info_s3.linked && !prev_s3.valid && !info_s3.list.overflow &&
+         (info_s3.tenant == uop_s3.tenant) &&
+         (info_s3.calendar == ((uop_s3.kind == UOP_MOVE) ? CAL_SEL_WAIT : CAL_SEL_READY))));
+
+  walk_stays_on_overflow_list_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (valid_s3 && (uop_s3.kind == UOP_WALK)) |->
+        (info_s3.linked && info_s3.list.overflow && (info_s3.tenant == uop_s3.tenant) &&
+         (info_s3.calendar == uop_s3.calendar)));
+
+  links_differ_from_node_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (remove_s3) |-> (!prev_s3.valid || (prev_s3.index != uop_s3.node)) &&
+                    (!next_s3.valid || (next_s3.index != uop_s3.node)));
+
+  move_targets_ready_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (valid_s3 && (uop_s3.kind == UOP_MOVE)) |-> (target_calendar_s3 == CAL_SEL_READY));
+
+  // ===========================================================================
+  // Occupancy map bit set exactly when its list is not empty
+  // ===========================================================================
+
+  logic                    updated_s5;
+  logic     [  PORT_W-1:0] updated_port_s5;
+  logic     [TENANT_W-1:0] updated_tenant_s5  [2];
+  cal_sel_e                updated_calendar_s5[2];
+  logic                    map_consistent_s5;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      updated_s5 <= 1'b0;
+    end else begin
+      updated_s5 <= pipe_state_update_s4.valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    updated_port_s5        <= pipe_state_update_s4.port;
+    updated_tenant_s5[0]   <= pipe_state_update_s4.clear_tenant;
+    updated_calendar_s5[0] <= pipe_state_update_s4.clear_calendar;
+    updated_tenant_s5[1]   <= pipe_state_update_s4.target_tenant;
+    updated_calendar_s5[1] <= pipe_state_update_s4.target_calendar;
+  end
+
+  always_comb begin
+    tenant_state_t               state;
+    logic          [BUCKETS-1:0] map;
+    logic                        overflow;
+    int                          first;
+    map_consistent_s5 = 1'b1;
+    for (int side = 0; side < 2; side++) begin
+      state = tenant_state[updated_port_s5][updated_tenant_s5[side]];
+      map = state[updated_calendar_s5[side]].map;
+      overflow = state[updated_calendar_s5[side]].overflow;
+      first = (int'(updated_tenant_s5[side]) * CALENDARS + int'(updated_calendar_s5[side])) *
+          ListsPerCalendar;
+      for (int bucket = 0; bucket < BUCKETS; bucket++) begin
+        map_consistent_s5 &= map[bucket] == (list_size[updated_port_s5][first+bucket] != 0);
+      end
+      map_consistent_s5 &= overflow == (list_size[updated_port_s5][first+BUCKETS] != 0);
+    end
+  end
+
+  map_bit_iff_list_occupied_a :
+  assert property (@(posedge clk) disable iff (!rst_n) updated_s5 |-> map_consistent_s5);
+
+  // Unused
+  logic unused_fields;
+  assign unused_fields = ^{tcs_cal_req, plan_issue_uop_s0, uop_s3, info_s3, pipe_state_update_s4,
+                          info_access, prev_access, next_access, list_access};
+
+endmodule
+
+bind ccd_calendar ccd_calendar_sva u_ccd_calendar_sva (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .seq_wheel_port      (seq_wheel_port),
+    .cal_seq_init_done   (cal_seq_init_done),
+    .tcs_cal_req_valid   (tcs_cal_req_valid),
+    .tcs_cal_req         (tcs_cal_req),
+    .cal_tcs_req_ready   (cal_tcs_req_ready),
+    .cal_tcs_resp_valid  (cal_tcs_resp_valid),
+    .cal_tcs_resp        (cal_tcs_resp),
+    .request_accept_s0   (tcs_cal_req_valid && cal_tcs_req_ready),
+    .request_issue_s0    (request_issue_s0),
+    .request_op_s0       (request_s0.request.op),
+    .request_port_s0     (request_s0.request.port),
+    .plan_issue_busy     (plan_issue_busy),
+    .plan_issue_valid_s0 (plan_issue_valid_s0),
+    .plan_issue_uop_s0   (plan_issue_uop_s0),
+    .valid_s3            (valid_s3),
+    .uop_s3              (uop_s3),
+    .info_s3             (stage_s3.info),
+    .prev_s3             (stage_s3.prev),
+    .next_s3             (stage_s3.next),
+    .target_calendar_s3  (stage_s3.target_calendar),
+    .remove_s3           (remove_s3),
+    .valid_s4            (valid_s4),
+    .insert_s4           (stage_s4.insert),
+    .port_s4             (stage_s4.port),
+    .node_s4             (stage_s4.node),
+    .target_tenant_s4    (stage_s4.target_tenant),
+    .target_calendar_s4  (stage_s4.target_calendar),
+    .target_list_s4      (stage_s4.target_list),
+    .pipe_state_update_s4(pipe_state_update_s4),
+    .tenant_state        (u_state.tenant_state),
+    .info_access         (info_access),
+    .prev_access         (prev_access),
+    .next_access         (next_access),
+    .list_access         (list_access)
+);
