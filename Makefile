@@ -22,6 +22,8 @@ BUILD.axis_slice     := ccd_axis_slice  rtl/ccd_common.f
 BUILD.report_ingest  := ccd_report_ingest rtl/ccd_pass.f
 BUILD.sla_engine     := ccd_sla_engine  rtl/ccd_pass.f
 BUILD.calendar       := ccd_calendar    rtl/ccd_calendar.f
+BUILD.tcont_sched    := ccd_tcont_sched rtl/ccd_sched.f
+BUILD.tenant_sched   := ccd_tenant_sched rtl/ccd_sched.f
 BUILD.frame_seq      := ccd_frame_seq   rtl/ccd_backend.f
 BUILD.placer         := ccd_placer      rtl/ccd_backend.f
 BUILD.packer         := ccd_packer      rtl/ccd_backend.f
@@ -50,6 +52,9 @@ TEST.packer          := ccd_packer_tb      dv/unit/packer/ccd_packer_tb.f +seed=
 TEST.packer_seed7    := ccd_packer_tb      dv/unit/packer/ccd_packer_tb.f +seed=7
 TEST.calendar        := ccd_calendar_tb    dv/unit/calendar/ccd_calendar_tb.f
 TEST.calendar_soak   := ccd_calendar_tb    dv/unit/calendar/ccd_calendar_tb.f +operations=200000 +seed=7
+TEST.tag_inc         := ccd_tag_inc_tb      dv/unit/tcont_sched/ccd_tag_inc_tb.f
+TEST.tcont_sched     := ccd_tcont_sched_tb  dv/unit/tcont_sched/ccd_tcont_sched_tb.f
+TEST.tenant_sched    := ccd_tenant_sched_tb dv/unit/tenant_sched/ccd_tenant_sched_tb.f
 TEST.model           := ccd_model_tb       dv/unit/model/ccd_model_tb.f +frames=600
 TEST.model_share     := ccd_model_tb       dv/unit/model/ccd_model_tb.f +share
 TEST.model_budget    := ccd_model_tb       dv/unit/model/ccd_model_tb.f +budget

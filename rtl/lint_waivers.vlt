@@ -17,3 +17,7 @@ lint_off -rule UNUSEDPARAM -file "*rtl/ccd_pkg.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/backend/ccd_packer.sv" -match "*'overflow_s1'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/backend/ccd_grant_table.sv" -match "*'queue_ready'*"
 lint_off -rule UNUSEDPARAM -file "*rtl/pass/ccd_pass_pkg.sv"
+
+// Unit outputs that the top level does not need are left open on purpose.
+lint_off -rule PINCONNECTEMPTY -file "*rtl/ccd_top.sv"
+lint_off -rule UNUSEDPARAM -file "*rtl/sched/ccd_sched_pkg.sv"

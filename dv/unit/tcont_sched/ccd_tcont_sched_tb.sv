@@ -1,0 +1,483 @@
+// ============================================================================
+// ccd_tcont_sched_tb.sv  Pass updates and rounds of the T-CONT scheduler
+// ============================================================================
+
+module ccd_tcont_sched_tb;
+
+  import ccd_pkg::*;
+  import ccd_sched_pkg::*;
+  import ccd_sched_model_pkg::*;
+
+  localparam int WatchdogCycles = 2_000_000;
+  localparam int Port = 5;
+  localparam int Tconts = 64;
+  localparam int Passes = 12;
+
+  logic clk;
+  logic rst_n;
+  logic [PORT_W-1:0] seq_wheel_port;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) seq_wheel_port <= '0;
+    else seq_wheel_port <= seq_wheel_port + 1'b1;
+  end
+
+  int cycle;
+  always @(posedge clk) begin
+    cycle++;
+    if (cycle > WatchdogCycles) begin
+      $display("ERROR: watchdog expired after %0d cycles", cycle);
+      $fatal(1);
+    end
+  end
+
+  // ==========================================================================
+  // Design under test
+  // ==========================================================================
+
+  port_cfg_t     [PORTS-1:0]                           cfg_all_port;
+  logic                                                sla_tcs_op_valid;
+  logic                                                tcs_sla_op_ready;
+  pass_op_t                                            sla_tcs_op;
+  logic                                                tcs_cal_req_valid;
+  logic                                                cal_tcs_req_ready;
+  cal_req_t                                            tcs_cal_req;
+  logic                                                tcs_cal_req_may_raise;
+  logic                                                cal_tcs_resp_valid;
+  cal_resp_t                                           cal_tcs_resp;
+  logic          [PORTS-1:0][TENANTS-1:0]              cal_tcs_occupied;
+  logic                                                tns_tcs_cmd_valid;
+  sched_cmd_t                                          tns_tcs_cmd;
+  logic          [PORTS-1:0]                           tcs_tns_cmd_ready;
+  logic          [PORTS-1:0][TENANTS-1:0]              tcs_tns_current_valid;
+  current_info_t [PORTS-1:0][TENANTS-1:0]              tcs_tns_current;
+  logic          [PORTS-1:0][TENANTS-1:0]              tcs_tns_next_valid;
+  logic          [PORTS-1:0][TENANTS-1:0][TCONT_W-1:0] tcs_tns_next_tcont;
+  logic          [PORTS-1:0][TENANTS-1:0]              tcs_tns_select_pending;
+  logic          [PORTS-1:0][TENANTS-1:0]              tcs_tns_backlogged;
+  logic          [PORTS-1:0]                           tcs_tns_idle;
+  logic          [PORTS-1:0]                           tcs_tns_phase_done;
+  logic                                                tcs_seq_init_done;
+
+  ccd_tcont_sched u_dut (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .seq_wheel_port        (seq_wheel_port),
+      .cfg_all_port          (cfg_all_port),
+      .sla_tcs_op_valid      (sla_tcs_op_valid),
+      .tcs_sla_op_ready      (tcs_sla_op_ready),
+      .sla_tcs_op            (sla_tcs_op),
+      .tcs_cal_req_valid     (tcs_cal_req_valid),
+      .cal_tcs_req_ready     (cal_tcs_req_ready),
+      .tcs_cal_req           (tcs_cal_req),
+      .tcs_cal_req_may_raise (tcs_cal_req_may_raise),
+      .cal_tcs_resp_valid    (cal_tcs_resp_valid),
+      .cal_tcs_resp          (cal_tcs_resp),
+      .cal_tcs_occupied      (cal_tcs_occupied),
+      .tns_tcs_cmd_valid     (tns_tcs_cmd_valid),
+      .tns_tcs_cmd           (tns_tcs_cmd),
+      .tcs_tns_cmd_ready     (tcs_tns_cmd_ready),
+      .tcs_tns_current_valid (tcs_tns_current_valid),
+      .tcs_tns_current       (tcs_tns_current),
+      .tcs_tns_next_valid    (tcs_tns_next_valid),
+      .tcs_tns_next_tcont    (tcs_tns_next_tcont),
+      .tcs_tns_select_pending(tcs_tns_select_pending),
+      .tcs_tns_backlogged    (tcs_tns_backlogged),
+      .tcs_tns_idle          (tcs_tns_idle),
+      .tcs_tns_phase_done    (tcs_tns_phase_done),
+      .tcs_seq_init_done     (tcs_seq_init_done)
+  );
+
+  // ==========================================================================
+  // Behavioural calendar, every request compared with the model's
+  // ==========================================================================
+
+  model_port            model;
+  model_tenant_calendar calendar        [TENANTS];
+  int                   calendar_busy;
+  cal_resp_t            calendar_answer;
+  int                   errors;
+  int                   checks;
+  int                   request_index;
+
+  function automatic void compare_request(cal_req_t request);
+    model_cal_req_t expected;
+    bit keyed;
+    if (model.requests.size() == 0) begin
+      $display("ERROR: calendar request %0d op %0d tenant %0d tcont %0d not in the model",
+               request_index, request.op, request.tenant, request.tcont);
+      errors++;
+      return;
+    end
+    expected = model.requests.pop_front();
+    keyed = (expected.op == MODEL_INSERT || expected.op == MODEL_REINSERT);
+    checks++;
+    if (int'(request.op) != int'(expected.op) || int'(request.tenant) != expected.tenant ||
+        int'(request.port) != Port ||
+        (expected.op != MODEL_SELECT && int'(request.tcont) != expected.tcont) ||
+        (keyed && (request.key_start != expected.start || request.key_finish != expected.finish)) ||
+        ((keyed || expected.op == MODEL_SELECT) && request.vtime != expected.vtime)) begin
+      $display(
+          "ERROR: request %0d: op %0d t %0d i %0d s %h f %h v %h, model op %0d t %0d i %0d s %h f %h v %h",
+          request_index, request.op, request.tenant, request.tcont, request.key_start,
+          request.key_finish, request.vtime, expected.op, expected.tenant, expected.tcont,
+          expected.start, expected.finish, expected.vtime);
+      errors++;
+    end
+    request_index++;
+  endfunction
+
+  always @(posedge clk) begin
+    cal_tcs_resp_valid <= 1'b0;
+    if (!rst_n) begin
+      cal_tcs_req_ready <= 1'b0;
+      calendar_busy = 0;
+    end else begin
+      if (tcs_cal_req_valid && cal_tcs_req_ready) begin
+        cal_req_t request;
+        mtag_t    vtime_value;
+        int       chosen;
+        request = tcs_cal_req;
+        if (tcs_cal_req_may_raise != (request.op == CAL_SELECT)) begin
+          $display("ERROR: may-raise flag %0d on op %0d", tcs_cal_req_may_raise, request.op);
+          errors++;
+        end
+        compare_request(request);
+        calendar_answer = '0;
+        calendar_answer.op = request.op;
+        calendar_answer.port = request.port;
+        calendar_answer.tenant = request.tenant;
+        calendar_answer.tcont = request.tcont;
+        calendar_answer.vtime = request.vtime;
+        calendar_busy = 1;
+        case (request.op)
+          CAL_INSERT:
+          calendar[request.tenant].insert(int'(request.tcont), request.key_start,
+                                          request.key_finish, request.vtime);
+          CAL_REMOVE: void'(calendar[request.tenant].remove(int'(request.tcont)));
+          CAL_REINSERT: begin
+            void'(calendar[request.tenant].remove(int'(request.tcont)));
+            calendar[request.tenant].insert(int'(request.tcont), request.key_start,
+                                            request.key_finish, request.vtime);
+          end
+          default: begin
+            vtime_value = request.vtime;
+            calendar_answer.found = calendar[request.tenant].select_entry(vtime_value, chosen);
+            calendar_answer.tcont = (chosen >= 0) ? TCONT_W'(chosen) : '0;
+            calendar_answer.vtime = vtime_value;
+            calendar_busy = $urandom_range(30, 2);
+          end
+        endcase
+      end else if (calendar_busy > 0) begin
+        calendar_busy--;
+        if (calendar_busy == 0) begin
+          cal_tcs_resp_valid <= 1'b1;
+          cal_tcs_resp <= calendar_answer;
+        end
+      end
+      cal_tcs_req_ready <= (calendar_busy == 0) && !(tcs_cal_req_valid && cal_tcs_req_ready) &&
+                           ($urandom_range(
+          2, 0
+      ) != 0);
+      cal_tcs_occupied <= '0;
+      for (int t = 0; t < TENANTS; t++) cal_tcs_occupied[Port][t] <= calendar[t].occupied();
+    end
+  end
+
+  // ==========================================================================
+  // Stimulus
+  // ==========================================================================
+
+  int pass_taken;
+  int phase_done_count;
+  always @(posedge clk) begin
+    if (sla_tcs_op_valid && tcs_sla_op_ready) pass_taken++;
+    if (tcs_tns_phase_done[Port]) phase_done_count++;
+  end
+
+  typedef struct {
+    int tenant;
+    int weight_na;
+    int weight_be;
+    int na;
+    int be;
+    bit leave;
+  } pass_plan_t;
+
+  task automatic send_pass(int i, pass_plan_t entry);
+    pass_op_t op;
+    int taken;
+    op = '0;
+    op.port = PORT_W'(Port);
+    op.tcont = TCONT_W'(i);
+    op.tenant = TENANT_W'(entry.tenant);
+    op.weight_na = WEIGHT_W'(entry.weight_na);
+    op.weight_be = WEIGHT_W'(entry.weight_be);
+    op.na = SURPLUS_W'(entry.na);
+    op.be = SURPLUS_W'(entry.be);
+    op.leave = entry.leave;
+    op.onu = ONU_W'(i % 7);
+    op.profile = PROFILE_W'(i % 4);
+    op.alloc_id = ALLOC_ID_W'(i);
+    model.pass(i, entry.leave, entry.tenant, entry.na, entry.be, entry.weight_na, entry.weight_be,
+               i % 7, i % 4);
+    @(negedge clk);
+    taken = pass_taken;
+    sla_tcs_op_valid = 1'b1;
+    sla_tcs_op = op;
+    while (pass_taken == taken) @(negedge clk);
+    sla_tcs_op_valid = 1'b0;
+  endtask
+
+  // A command is sent when the T-CONT scheduler has finished the last one
+  task automatic send_command(sched_op_e op, int tenant, int words, bit end_round);
+    @(negedge clk);
+    while (!tcs_tns_idle[Port]) @(negedge clk);
+    tns_tcs_cmd_valid = 1'b1;
+    tns_tcs_cmd = '{
+        op: op,
+        port: PORT_W'(Port),
+        tenant: TENANT_W'(tenant),
+        words: WORD_W'(words),
+        end_round: end_round
+    };
+    @(negedge clk);
+    tns_tcs_cmd_valid = 1'b0;
+    repeat (2) @(negedge clk);
+  endtask
+
+  task automatic wait_quiet();
+    repeat (4) @(negedge clk);
+    while (!tcs_tns_idle[Port]) @(negedge clk);
+  endtask
+
+  task automatic check_state(string where);
+    for (int t = 0; t < TENANTS; t++) begin
+      checks++;
+      if (u_dut.vtime[Port][t] != model.v[t] || int'(u_dut.weight_sum[Port][t]) != model.total_weight[t]) begin
+        $display("ERROR: %s tenant %0d v %h W %0d, model %h %0d", where, t, u_dut.vtime[Port][t],
+                 u_dut.weight_sum[Port][t], model.v[t], model.total_weight[t]);
+        errors++;
+      end
+      checks++;
+      if (tcs_tns_current_valid[Port][t] != (model.current[t] >= 0) ||
+          (model.current[t] >= 0 &&
+           (int'(tcs_tns_current[Port][t].tcont) != model.current[t] ||
+            int'(tcs_tns_current[Port][t].round_left) != model.round_left[t]))) begin
+        $display("ERROR: %s tenant %0d current %0d %0d R %0d, model %0d R %0d", where, t,
+                 tcs_tns_current_valid[Port][t], tcs_tns_current[Port][t].tcont,
+                 tcs_tns_current[Port][t].round_left, model.current[t], model.round_left[t]);
+        errors++;
+      end
+    end
+    if (model.requests.size() != 0) begin
+      $display("ERROR: %s: %0d model requests not issued", where, model.requests.size());
+      errors++;
+      model.requests.delete();
+    end
+  endtask
+
+  // Model side of the commands
+  function automatic void model_promote(int t);
+    int i;
+    i = model.next[t];
+    model.next[t] = -1;
+    model.current[t] = i;
+    model.round_left[t] = model.length(i);
+    model.round_weight[t] = model.wc(i);
+    model.served[t] = 0;
+    model.next[t] = model.select_next(t);
+  endfunction
+
+  function automatic void model_dispatch(int t, int q, bit end_round);
+    int i;
+    int cut;
+    i   = model.current[t];
+    cut = (q < model.na[i]) ? q : model.na[i];
+    model.na[i] -= cut;
+    model.be[i] -= q - cut;
+    model.served[t] += q;
+    model.round_left[t] -= q;
+    model.v[t] = model.v[t] + model_inc(q, model.total_weight[t]);
+    if (end_round) model.end_round(t);
+  endfunction
+
+  function automatic void model_end_phase();
+    for (int t = 0; t < TENANTS; t++) if (model.current[t] >= 0) model.end_round(t);
+    for (int t = 0; t < TENANTS; t++) begin
+      if (model.next[t] >= 0) begin
+        model.insert(model.next[t], t);
+        model.next[t] = -1;
+      end
+    end
+    for (int t = 0; t < TENANTS; t++) begin
+      foreach (model.aside[t][n]) begin
+        model.insert(model.aside[t][n], t);
+        model.total_weight[t] += model.wc(model.aside[t][n]);
+      end
+      model.aside[t].delete();
+    end
+  endfunction
+
+  pass_plan_t plan[Tconts];
+
+  function automatic void plan_pass(int pass_index);
+    for (int i = 0; i < Tconts; i++) begin
+      if (pass_index == 0) begin
+        plan[i] = '{
+            tenant: $urandom_range(3, 0),
+            weight_na: $urandom_range(63, 0),
+            weight_be: $urandom_range(63, 0),
+            na: 0,
+            be: 0,
+            leave: 0
+        };
+      end
+      case ($urandom_range(
+          9, 0
+      ))
+        0: plan[i].leave = 1;
+        1: plan[i].tenant = $urandom_range(3, 0);
+        2: plan[i].weight_na = $urandom_range(63, 0);
+        3: plan[i].weight_be = $urandom_range(63, 0);
+        default: plan[i].leave = 0;
+      endcase
+      case ($urandom_range(
+          3, 0
+      ))
+        0: begin
+          plan[i].na = 0;
+          plan[i].be = 0;
+        end
+        1: begin
+          plan[i].na = $urandom_range(300, 16);
+          plan[i].be = 0;
+        end
+        default: begin
+          plan[i].na = $urandom_range(600, 0);
+          plan[i].be = $urandom_range(600, 16);
+        end
+      endcase
+    end
+  endfunction
+
+  // Rounds of tenant t: promote, dispatch to the end of each round, and
+  // occasionally set the next T-CONT aside
+  task automatic run_rounds(int t, int rounds);
+    int q;
+    bit finish;
+    for (int r = 0; r < rounds; r++) begin
+      if (model.current[t] < 0) begin
+        if (model.next[t] < 0) begin
+          if (!model.cal[t].occupied()) return;
+          model.next[t] = model.select_next(t);
+          send_command(SCHED_SELECT, t, 0, 0);
+          wait_quiet();
+          if (model.next[t] < 0) return;
+        end
+        if ($urandom_range(5, 0) == 0) begin
+          model.aside[t].push_back(model.next[t]);
+          model.total_weight[t] -= model.wc(model.next[t]);
+          model.next[t] = -1;
+          model.next[t] = model.select_next(t);
+          send_command(SCHED_SET_ASIDE, t, 0, 0);
+          wait_quiet();
+          continue;
+        end
+        model_promote(t);
+        send_command(SCHED_PROMOTE, t, 0, 0);
+        wait_quiet();
+        check_state("promote");
+      end
+      while (model.current[t] >= 0) begin
+        q = (model.round_left[t] < 48) ? model.round_left[t] : $urandom_range(48, 16);
+        if (model.round_left[t] - q > 0 && model.round_left[t] - q < 16) q = model.round_left[t];
+        finish = (model.round_left[t] == q) || ($urandom_range(7, 0) == 0);
+        model_dispatch(t, q, finish);
+        send_command(SCHED_DISPATCH, t, q, finish);
+        if (finish) wait_quiet();
+      end
+      check_state("round end");
+    end
+  endtask
+
+  // ==========================================================================
+  // Sequence
+  // ==========================================================================
+
+  initial begin
+    int previous;
+    errors = 0;
+    checks = 0;
+    request_index = 0;
+    void'($urandom(32'd5150));
+    rst_n = 1'b0;
+    sla_tcs_op_valid = 1'b0;
+    sla_tcs_op = '0;
+    tns_tcs_cmd_valid = 1'b0;
+    tns_tcs_cmd = '0;
+    cfg_all_port = '0;
+    cfg_all_port[Port] = '{
+        poll_budget: 4,
+        poll_interval: 16,
+        max_alloc: 16'd200,
+        grain: 16'd64
+    };
+    model = new();
+    model.max_alloc = 200;
+    foreach (calendar[t]) calendar[t] = new();
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    while (!tcs_seq_init_done) @(negedge clk);
+
+    for (int pass_index = 0; pass_index < Passes; pass_index++) begin
+      plan_pass(pass_index);
+      for (int i = 0; i < Tconts; i++) send_pass(i, plan[i]);
+      wait_quiet();
+      check_state("pass");
+
+      // Weight of the head T-CONT of tenant 0 raised from 1 to 64
+      if (pass_index == 4) begin
+        int head;
+        head = -1;
+        if (model.cal[0].ready.find_first()) head = model.cal[0].ready.head();
+        if (head >= 0) begin
+          pass_plan_t entry;
+          entry = '{tenant: 0, weight_na: 0, weight_be: 0, na: 400, be: 100, leave: 0};
+          send_pass(head, entry);
+          entry.weight_na = 63;
+          send_pass(head, entry);
+          wait_quiet();
+          check_state("weight raise");
+          plan[head] = entry;
+        end else begin
+          $display("ERROR: tenant 0 had no head entry for the weight raise");
+          errors++;
+        end
+      end
+
+      for (int t = 0; t < 4; t++) run_rounds(t, $urandom_range(6, 1));
+      previous = phase_done_count;
+      model_end_phase();
+      send_command(SCHED_END_PHASE, 0, 0, 0);
+      while (phase_done_count == previous) @(negedge clk);
+      wait_quiet();
+      check_state("end of phase");
+    end
+
+    $display("%0d checks, %0d errors, %0d calendar requests", checks, errors, request_index);
+    if (errors == 0 && checks > 0 && request_index > 100) begin
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      $display("TEST FAILED");
+      $fatal(1);
+    end
+  end
+
+endmodule

@@ -1,0 +1,619 @@
+// ============================================================================
+// ccd_sched_model_pkg.sv  Reference model of surplus scheduling
+// ============================================================================
+
+package ccd_sched_model_pkg;
+
+  // ==========================================================================
+  // Tag arithmetic
+  // ==========================================================================
+
+  typedef bit [31:0] mtag_t;
+
+  localparam int ModelTconts = 1024;
+  localparam int ModelTenants = 16;
+  localparam int ModelBuckets = 64;
+  localparam mtag_t BucketMask = 32'hFFFF_0000;
+
+  function automatic bit mle(mtag_t a, mtag_t b);
+    mtag_t difference;
+    difference = b - a;
+    return difference < 32'h8000_0000;
+  endfunction
+
+  function automatic bit mlt(mtag_t a, mtag_t b);
+    return !mle(b, a);
+  endfunction
+
+  function automatic mtag_t mmax(mtag_t a, mtag_t b);
+    return mle(b, a) ? a : b;
+  endfunction
+
+  function automatic mtag_t mmin(mtag_t a, mtag_t b);
+    return mle(a, b) ? a : b;
+  endfunction
+
+  function automatic longint unsigned model_recip(longint unsigned n);
+    if (n == 0) return 0;
+    return ((64'd1 << 20) + n / 2) / n;
+  endfunction
+
+  function automatic mtag_t model_inc(int q, int w);
+    int e;
+    int length;
+    longint unsigned product;
+    if (w == 0) return 0;
+    length = 0;
+    for (int b = 0; b < 31; b++) if (w[b]) length = b + 1;
+    e = (length > 10) ? length - 10 : 0;
+    product = longint'(q) * model_recip(longint'(w) >> e);
+    return mtag_t'(product >> (8 + e));
+  endfunction
+
+  // ==========================================================================
+  // One calendar
+  // ==========================================================================
+
+  class model_calendar;
+    mtag_t cb;
+    int    bucket[ModelBuckets][$];
+    int    overflow[$];
+    mtag_t key[int];
+
+    function bit empty();
+      return key.num() == 0;
+    endfunction
+
+    function bit buckets_empty();
+      foreach (bucket[b]) if (bucket[b].size() != 0) return 0;
+      return 1;
+    endfunction
+
+    function int bucket_of(mtag_t x);
+      return int'((x >> 16) % ModelBuckets);
+    endfunction
+
+    function bit beyond(mtag_t x);
+      mtag_t distance;
+      distance = x - cb;
+      return !distance[31] && distance >= mtag_t'(ModelBuckets << 16);
+    endfunction
+
+    function void place(int tcont);
+      mtag_t x;
+      x = key[tcont];
+      if (mlt(x, cb)) bucket[bucket_of(cb)].push_back(tcont);
+      else if (beyond(x)) overflow.push_back(tcont);
+      else bucket[bucket_of(x)].push_back(tcont);
+    endfunction
+
+    function void insert(int tcont, mtag_t x);
+      if (empty()) cb = x & BucketMask;
+      key[tcont] = x;
+      place(tcont);
+    endfunction
+
+    function bit remove(int tcont);
+      foreach (bucket[b]) begin
+        foreach (bucket[b][n]) begin
+          if (bucket[b][n] == tcont) begin
+            bucket[b].delete(n);
+            key.delete(tcont);
+            return 1;
+          end
+        end
+      end
+      foreach (overflow[n]) begin
+        if (overflow[n] == tcont) begin
+          overflow.delete(n);
+          key.delete(tcont);
+          return 1;
+        end
+      end
+      return 0;
+    endfunction
+
+    // Moves cb to the first entry; returns 0 when empty
+    function bit find_first();
+      int base_bucket;
+      int found_bucket;
+      int waiting[$];
+      if (empty()) return 0;
+      base_bucket = bucket_of(cb);
+      if (bucket[base_bucket].size() == 0) begin
+        found_bucket = -1;
+        for (int step = 1; step < ModelBuckets; step++) begin
+          if (found_bucket < 0 && bucket[(base_bucket+step)%ModelBuckets].size() != 0) begin
+            found_bucket = (base_bucket + step) % ModelBuckets;
+          end
+        end
+        if (found_bucket >= 0) begin
+          cb = cb + (mtag_t'((found_bucket - base_bucket + ModelBuckets) % ModelBuckets) << 16);
+        end else begin
+          cb = key[overflow[0]] & BucketMask;
+        end
+        waiting = overflow;
+        overflow.delete();
+        foreach (waiting[n]) begin
+          if (beyond(key[waiting[n]])) overflow.push_back(waiting[n]);
+          else place(waiting[n]);
+        end
+      end
+      return 1;
+    endfunction
+
+    function int head();
+      return bucket[bucket_of(cb)][0];
+    endfunction
+  endclass
+
+  // ==========================================================================
+  // Ready and wait calendars of one tenant
+  // ==========================================================================
+
+  class model_tenant_calendar;
+    model_calendar ready;
+    model_calendar waiting;
+    mtag_t         finish[int];
+
+    function new();
+      ready   = new();
+      waiting = new();
+    endfunction
+
+    function bit occupied();
+      return !ready.empty() || !waiting.empty();
+    endfunction
+
+    function void insert(int tcont, mtag_t s, mtag_t f, mtag_t v);
+      finish[tcont] = f;
+      if (mle(s, v)) ready.insert(tcont, f);
+      else waiting.insert(tcont, s);
+    endfunction
+
+    function bit remove(int tcont);
+      if (ready.remove(tcont)) return 1;
+      return waiting.remove(tcont);
+    endfunction
+
+    function bit select_entry(ref mtag_t v, output int tcont);
+      int moving[$];
+      int b;
+      tcont = -1;
+      forever begin
+        while (waiting.find_first() && mle(
+            waiting.cb, v
+        )) begin
+          b = waiting.bucket_of(waiting.cb);
+          moving = waiting.bucket[b];
+          waiting.bucket[b].delete();
+          foreach (moving[n]) begin
+            waiting.key.delete(moving[n]);
+            ready.insert(moving[n], finish[moving[n]]);
+          end
+        end
+        if (ready.empty() && !waiting.empty()) begin
+          v = mmax(v, waiting.cb);
+        end else begin
+          break;
+        end
+      end
+      if (!ready.find_first()) return 0;
+      tcont = ready.head();
+      void'(ready.remove(tcont));
+      return 1;
+    endfunction
+  endclass
+
+  // ==========================================================================
+  // Scheduler of one port
+  // ==========================================================================
+
+  typedef struct {
+    int tenant;
+    int tcont;
+    int words;
+  } model_dispatch_t;
+
+  // Calendar operation as the T-CONT level issues it
+  typedef enum int {
+    MODEL_INSERT   = 0,
+    MODEL_REMOVE   = 1,
+    MODEL_REINSERT = 2,
+    MODEL_SELECT   = 3
+  } model_cal_op_e;
+
+  typedef struct {
+    model_cal_op_e op;
+    int            tenant;
+    int            tcont;
+    mtag_t         start;
+    mtag_t         finish;
+    mtag_t         vtime;
+  } model_cal_req_t;
+
+  typedef struct {
+    bit enable;
+    int weight;
+    int min_rate;
+    int max_rate;
+  } model_tenant_cfg_t;
+
+  class model_port;
+    // Configuration
+    model_tenant_cfg_t    tenant_cfg       [ModelTenants];
+    int                   grain;
+    int                   max_alloc;
+    int                   overhead         [           4];
+    int                   hmax;
+
+    // T-CONT level
+    mtag_t                s                [ ModelTconts];
+    mtag_t                f                [ ModelTconts];
+    int                   na               [ ModelTconts];
+    int                   be               [ ModelTconts];
+    int                   weight_na        [ ModelTconts];
+    int                   weight_be        [ ModelTconts];
+    int                   tenant_of        [ ModelTconts];
+    int                   onu_of           [ ModelTconts];
+    int                   profile_of       [ ModelTconts];
+    bit                   scheduled        [ ModelTconts];
+    mtag_t                v                [ModelTenants];
+    int                   total_weight     [ModelTenants];
+    int                   current          [ModelTenants];
+    int                   next             [ModelTenants];
+    int                   round_left       [ModelTenants];
+    int                   served           [ModelTenants];
+    int                   round_weight     [ModelTenants];
+    int                   aside            [ModelTenants] [$];
+    model_tenant_calendar cal              [ModelTenants];
+
+    // Tenant level
+    mtag_t                start_tag        [ModelTenants];
+    int                   tokens           [ModelTenants];
+    int                   min_left         [ModelTenants];
+    bit                   sit_out          [ModelTenants];
+    bit                   enabled_before   [ModelTenants];
+    mtag_t                vtime;
+    int                   guaranteed_sum   [ModelTenants];
+    int                   demand_sum       [ModelTenants];
+    int                   surplus_sum      [ModelTenants];
+
+    // Allocations of the frame
+    bit                   tcont_has        [ ModelTconts];
+    bit                   onu_has          [         256];
+    int                   capacity;
+    int                   budget;
+
+    model_dispatch_t      dispatches       [           $];
+    model_cal_req_t       requests         [           $];
+    int                   selects;
+
+    // Event counts, so that a scenario can show what it reached
+    int                   count_aside;
+    int                   count_sit_out;
+    int                   count_min_win;
+    int                   count_clamp;
+    int                   count_tail_whole;
+    int                   count_tail_end;
+    int                   count_round_end;
+    int                   count_token_stop;
+    int                   count_tail_short;
+
+    function new();
+      foreach (cal[t]) begin
+        cal[t] = new();
+        current[t] = -1;
+        next[t] = -1;
+      end
+      grain = 64;
+      max_alloc = 1024;
+    endfunction
+
+    function int wc(int i);
+      return (na[i] > 0) ? weight_na[i] + 1 : weight_be[i] + 1;
+    endfunction
+
+    function int length(int i);
+      int total;
+      total = na[i] + be[i];
+      if (total <= max_alloc) return total;
+      if (total - max_alloc < 16) return total;
+      return max_alloc;
+    endfunction
+
+    function bit backlogged(int t);
+      return current[t] >= 0 || next[t] >= 0 || cal[t].occupied();
+    endfunction
+
+    function void insert(int i, int t);
+      requests.push_back('{op: MODEL_INSERT, tenant: t, tcont: i, start: s[i], finish: f[i],
+                         vtime: v[t]});
+      cal[t].insert(i, s[i], f[i], v[t]);
+    endfunction
+
+    function void remove(int i, int t);
+      requests.push_back('{op: MODEL_REMOVE, tenant: t, tcont: i, start: 0, finish: 0,
+                         vtime: 0});
+      void'(cal[t].remove(i));
+    endfunction
+
+    // Pass update of one T-CONT
+    function void pass_update(int i, bit leave, int t, int new_na, int new_be, int new_wna,
+                              int new_wbe, int onu, int profile);
+      bit demand;
+      int recorded;
+      recorded = tenant_of[i];
+      na[i] = new_na;
+      be[i] = new_be;
+      onu_of[i] = onu;
+      profile_of[i] = profile;
+      demand = (new_na + new_be) > 0;
+      if (leave) begin
+        if (scheduled[i]) begin
+          total_weight[recorded] -= recorded_wc;
+          remove(i, recorded);
+          scheduled[i] = 0;
+        end
+        return;
+      end
+      if (recorded != t) begin
+        if (scheduled[i]) begin
+          total_weight[recorded] -= recorded_wc;
+          remove(i, recorded);
+        end
+        tenant_of[i] = t;
+        weight_na[i] = new_wna;
+        weight_be[i] = new_wbe;
+        s[i] = v[t];
+        f[i] = v[t];
+        scheduled[i] = demand;
+        if (demand) begin
+          f[i] = s[i] + model_inc(length(i), wc(i));
+          insert(i, t);
+          total_weight[t] += wc(i);
+        end
+      end else if (scheduled[i]) begin
+        total_weight[t] -= recorded_wc;
+        if (!demand) begin
+          remove(i, t);
+          scheduled[i] = 0;
+          weight_na[i] = new_wna;
+          weight_be[i] = new_wbe;
+          f[i] = mmax(f[i], v[t]);
+        end else begin
+          if (weight_na[i] != new_wna || weight_be[i] != new_wbe) begin
+            weight_na[i] = new_wna;
+            weight_be[i] = new_wbe;
+            void'(cal[t].remove(i));
+            f[i] = s[i] + model_inc(length(i), wc(i));
+            requests.push_back('{op: MODEL_REINSERT, tenant: t, tcont: i, start: s[i],
+                               finish: f[i], vtime: v[t]});
+            cal[t].insert(i, s[i], f[i], v[t]);
+          end
+          total_weight[t] += wc(i);
+        end
+      end else begin
+        weight_na[i] = new_wna;
+        weight_be[i] = new_wbe;
+        if (demand) begin
+          s[i] = mmax(f[i], v[t]);
+          f[i] = s[i] + model_inc(length(i), wc(i));
+          insert(i, t);
+          scheduled[i] = 1;
+          total_weight[t] += wc(i);
+        end else begin
+          f[i] = mmax(f[i], v[t]);
+        end
+      end
+    endfunction
+
+    // The weight a T-CONT was counted with, set before each pass update
+    int recorded_wc;
+
+    function void pass(int i, bit leave, int t, int new_na, int new_be, int new_wna, int new_wbe,
+                       int onu, int profile);
+      recorded_wc = wc(i);
+      pass_update(i, leave, t, new_na, new_be, new_wna, new_wbe, onu, profile);
+    endfunction
+
+    function void boundary();
+      for (int t = 0; t < ModelTenants; t++) begin
+        if (tenant_cfg[t].enable && !enabled_before[t]) start_tag[t] = vtime;
+        else if (!backlogged(t) || tokens[t] < 16) start_tag[t] = mmax(start_tag[t], vtime);
+        tokens[t] = tenant_cfg[t].max_rate;
+        sit_out[t] = 0;
+        enabled_before[t] = tenant_cfg[t].enable;
+        guaranteed_sum[t] = 0;
+        demand_sum[t] = 0;
+        surplus_sum[t] = 0;
+      end
+      foreach (tcont_has[i]) tcont_has[i] = 0;
+      foreach (onu_has[n]) onu_has[n] = 0;
+    endfunction
+
+    function void pass_info(int t, int guaranteed, int surplus);
+      guaranteed_sum[t] += guaranteed;
+      demand_sum[t] += surplus;
+    endfunction
+
+    function int select_next(int t);
+      int tcont;
+      selects++;
+      requests.push_back('{op: MODEL_SELECT, tenant: t, tcont: 0, start: 0, finish: 0,
+                         vtime: v[t]});
+      if (cal[t].select_entry(v[t], tcont)) return tcont;
+      return -1;
+    endfunction
+
+    // Takes a T-CONT for tenant t; returns 0 when none can be made current
+    function bit take(int t);
+      int candidate;
+      forever begin
+        if (next[t] >= 0) begin
+          candidate = next[t];
+          next[t]   = -1;
+        end else begin
+          candidate = select_next(t);
+          if (candidate < 0) return 0;
+        end
+        if (budget == 0 && !tcont_has[candidate]) begin
+          aside[t].push_back(candidate);
+          count_aside++;
+          total_weight[t] -= wc(candidate);
+        end else begin
+          break;
+        end
+      end
+      current[t] = candidate;
+      round_left[t] = length(candidate);
+      round_weight[t] = wc(candidate);
+      served[t] = 0;
+      next[t] = select_next(t);
+      return 1;
+    endfunction
+
+    function void end_round(int t);
+      int i;
+      i = current[t];
+      f[i] = s[i] + model_inc(served[t], round_weight[t]);
+      if (na[i] + be[i] >= 16) begin
+        s[i] = mmax(f[i], v[t]);
+        f[i] = s[i] + model_inc(length(i), wc(i));
+        insert(i, t);
+        total_weight[t] += wc(i) - round_weight[t];
+      end else begin
+        scheduled[i] = 0;
+        total_weight[t] -= round_weight[t];
+      end
+      current[t] = -1;
+    endfunction
+
+    function void surplus(int capacity_in, int budget_in);
+      bit candidate[ModelTenants];
+      int weight_sum;
+      int winner;
+      bit from_min;
+      bit any_min;
+      mtag_t smallest;
+      bit have_smallest;
+      int i;
+      int h;
+      int q0;
+      int q;
+      bit round_over;
+      int cut;
+      capacity = capacity_in;
+      budget   = budget_in;
+      for (int t = 0; t < ModelTenants; t++) begin
+        min_left[t] = (tenant_cfg[t].min_rate > guaranteed_sum[t]) ?
+                      tenant_cfg[t].min_rate - int'(guaranteed_sum[t]) : 0;
+      end
+      forever begin
+        if (capacity < 16 + hmax) break;
+        weight_sum = 0;
+        have_smallest = 0;
+        any_min = 0;
+        for (int t = 0; t < ModelTenants; t++) begin
+          candidate[t] = tenant_cfg[t].enable && backlogged(t) && tokens[t] >= 16 && !sit_out[t];
+          if (candidate[t]) begin
+            weight_sum += tenant_cfg[t].weight + 1;
+            if (!have_smallest || mlt(start_tag[t], smallest)) smallest = start_tag[t];
+            have_smallest = 1;
+            if (min_left[t] > 0) any_min = 1;
+          end
+        end
+        if (!have_smallest) break;
+        vtime  = mmax(vtime, smallest);
+        winner = -1;
+        for (int t = 0; t < ModelTenants; t++) begin
+          if (candidate[t] && (any_min ? min_left[t] > 0 : mle(start_tag[t], vtime))) begin
+            if (winner < 0 || mlt(finish_tag(t), finish_tag(winner))) winner = t;
+          end
+        end
+        from_min = any_min;
+        if (current[winner] < 0) begin
+          if (!take(winner)) begin
+            sit_out[winner] = 1;
+            count_sit_out++;
+            continue;
+          end
+        end
+        i  = current[winner];
+        h  = onu_has[onu_of[i]] ? 0 : overhead[profile_of[i]];
+        q0 = grain;
+        if (round_left[winner] < q0) q0 = round_left[winner];
+        if (tokens[winner] < q0) q0 = tokens[winner];
+        if (capacity - h < q0) q0 = capacity - h;
+        round_over = 0;
+        q = q0;
+        if (round_left[winner] - q0 >= 1 && round_left[winner] - q0 <= 15) begin
+          if (tokens[winner] >= round_left[winner] && capacity - h >= round_left[winner]) begin
+            q = round_left[winner];
+            count_tail_whole++;
+          end else begin
+            round_over = 1;
+            count_tail_end++;
+            if (tokens[winner] < round_left[winner]) count_tail_short++;
+          end
+        end
+        if (!tcont_has[i]) begin
+          tcont_has[i] = 1;
+          if (budget > 0) budget--;
+        end
+        if (!onu_has[onu_of[i]]) begin
+          onu_has[onu_of[i]] = 1;
+          capacity -= h;
+        end
+        capacity -= q;
+        tokens[winner] -= q;
+        round_left[winner] -= q;
+        min_left[winner] = (min_left[winner] > q) ? min_left[winner] - q : 0;
+        served[winner] += q;
+        cut = (q < na[i]) ? q : na[i];
+        na[i] -= cut;
+        be[i] -= q - cut;
+        surplus_sum[winner] += q;
+        dispatches.push_back('{tenant: winner, tcont: i, words: q});
+        start_tag[winner] = start_tag[winner] + model_inc(q, tenant_cfg[winner].weight + 1);
+        if (from_min) begin
+          count_min_win++;
+          if (mlt(
+                  vtime + model_inc(max_alloc, tenant_cfg[winner].weight + 1), start_tag[winner]
+              )) begin
+            count_clamp++;
+          end
+          start_tag[winner] =
+              mmin(start_tag[winner], vtime + model_inc(max_alloc, tenant_cfg[winner].weight + 1));
+        end
+        if (tokens[winner] < 16) count_token_stop++;
+        v[winner] = v[winner] + model_inc(q, total_weight[winner]);
+        vtime = vtime + model_inc(q, weight_sum);
+        if (round_left[winner] == 0 || round_over) begin
+          count_round_end++;
+          end_round(winner);
+          if (!take(winner)) sit_out[winner] = 1;
+        end
+      end
+
+      // End of the phase
+      for (int t = 0; t < ModelTenants; t++) begin
+        if (current[t] >= 0) end_round(t);
+        if (next[t] >= 0) begin
+          insert(next[t], t);
+          next[t] = -1;
+        end
+        foreach (aside[t][n]) begin
+          insert(aside[t][n], t);
+          total_weight[t] += wc(aside[t][n]);
+        end
+        aside[t].delete();
+      end
+    endfunction
+
+    function mtag_t finish_tag(int t);
+      return start_tag[t] + model_inc(grain, tenant_cfg[t].weight + 1);
+    endfunction
+  endclass
+
+endpackage

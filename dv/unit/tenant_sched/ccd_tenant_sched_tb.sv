@@ -1,0 +1,872 @@
+// ============================================================================
+// ccd_tenant_sched_tb.sv  Surplus phases of both scheduler levels
+// ============================================================================
+
+module ccd_tenant_sched_tb;
+
+  import ccd_pkg::*;
+  import ccd_sched_pkg::*;
+  import ccd_sched_model_pkg::*;
+
+  localparam int WatchdogCycles = 6_000_000;
+  localparam int ActiveTconts = 48;
+
+  // ==========================================================================
+  // Clock, reset and wheel
+  // ==========================================================================
+
+  logic clk;
+  logic rst_n;
+  logic [PORT_W-1:0] seq_wheel_port;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) seq_wheel_port <= '0;
+    else seq_wheel_port <= seq_wheel_port + 1'b1;
+  end
+
+  int cycle;
+  initial begin
+    cycle = 0;
+    forever begin
+      @(posedge clk);
+      cycle++;
+      if (verbose && cycle % 20000 == 0) begin
+        $display(
+            "%0d: state %0d done %0d valid %0d ready %0d port %0d wheel %0d fifo %0d pend %0d def %0d pe %0d",
+            cycle, u_tns.state[0], done_count[0], sla_tcs_op_valid, tcs_sla_op_ready,
+            sla_tcs_op.port, seq_wheel_port, u_tcs.cal_fifo_count, u_tcs.cmd_pending,
+            u_tcs.deferred_valid, u_tcs.phase_end_state[0]);
+      end
+      if (cycle >= WatchdogCycles) begin
+        $display("ERROR: watchdog expired after %0d cycles", cycle);
+        $fatal(1);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Design under test
+  // ==========================================================================
+
+  phase_e        [    PORTS-1:0]                                seq_all_phase;
+  logic          [    PORTS-1:0]                                seq_all_phase_start;
+  logic          [    PORTS-1:0]                                seq_all_abort;
+  tenant_cfg_t   [    PORTS-1:0][     TENANTS-1:0]              cfg_all_tenant;
+  profile_cfg_t  [    PORTS-1:0][    PROFILES-1:0]              cfg_all_profile;
+  port_cfg_t     [    PORTS-1:0]                                cfg_all_port;
+  logic          [    PORTS-1:0][  OVERHEAD_W-1:0]              cfg_all_hmax;
+  logic          [    PORTS-1:0]                                plc_tns_cap_valid;
+  logic          [    PORTS-1:0][       CAP_W-1:0]              plc_tns_capacity;
+  logic          [    PORTS-1:0][RECORD_CNT_W-1:0]              plc_tns_budget;
+  logic                                                         sla_tns_pass_valid;
+  logic          [   PORT_W-1:0]                                sla_tns_pass_port;
+  logic          [ TENANT_W-1:0]                                sla_tns_pass_tenant;
+  logic          [   WORD_W-1:0]                                sla_tns_pass_guaranteed;
+  logic          [SURPLUS_W-1:0]                                sla_tns_pass_surplus;
+  logic                                                         tns_pck_alloc_valid;
+  alloc_req_t                                                   tns_pck_alloc;
+  logic                                                         tns_pck_query_valid;
+  logic          [   PORT_W-1:0]                                tns_pck_query_port;
+  logic          [  TCONT_W-1:0]                                tns_pck_query_tcont;
+  logic          [    ONU_W-1:0]                                tns_pck_query_onu;
+  logic                                                         pck_tns_query_tcont_has;
+  logic                                                         pck_tns_query_onu_has;
+  logic                                                         tns_tcs_cmd_valid;
+  sched_cmd_t                                                   tns_tcs_cmd;
+  logic          [    PORTS-1:0]                                tcs_tns_cmd_ready;
+  logic          [    PORTS-1:0][     TENANTS-1:0]              tcs_tns_current_valid;
+  current_info_t [    PORTS-1:0][     TENANTS-1:0]              tcs_tns_current;
+  logic          [    PORTS-1:0][     TENANTS-1:0]              tcs_tns_next_valid;
+  logic          [    PORTS-1:0][     TENANTS-1:0][TCONT_W-1:0] tcs_tns_next_tcont;
+  logic          [    PORTS-1:0][     TENANTS-1:0]              tcs_tns_select_pending;
+  logic          [    PORTS-1:0][     TENANTS-1:0]              tcs_tns_backlogged;
+  logic          [    PORTS-1:0]                                tcs_tns_idle;
+  logic          [    PORTS-1:0]                                tcs_tns_phase_done;
+  logic                                                         tns_sts_stat_valid;
+  tenant_stat_t                                                 tns_sts_stat;
+  logic          [    PORTS-1:0]                                tns_seq_done;
+  logic                                                         tns_seq_init_done;
+  logic                                                         sla_tcs_op_valid;
+  logic                                                         tcs_sla_op_ready;
+  pass_op_t                                                     sla_tcs_op;
+  logic                                                         tcs_cal_req_valid;
+  logic                                                         cal_tcs_req_ready;
+  cal_req_t                                                     tcs_cal_req;
+  logic                                                         tcs_cal_req_may_raise;
+  logic                                                         cal_tcs_resp_valid;
+  cal_resp_t                                                    cal_tcs_resp;
+  logic          [    PORTS-1:0][     TENANTS-1:0]              cal_tcs_occupied;
+  logic                                                         tcs_seq_init_done;
+
+  ccd_tcont_sched u_tcs (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .seq_wheel_port        (seq_wheel_port),
+      .cfg_all_port          (cfg_all_port),
+      .sla_tcs_op_valid      (sla_tcs_op_valid),
+      .tcs_sla_op_ready      (tcs_sla_op_ready),
+      .sla_tcs_op            (sla_tcs_op),
+      .tcs_cal_req_valid     (tcs_cal_req_valid),
+      .cal_tcs_req_ready     (cal_tcs_req_ready),
+      .tcs_cal_req           (tcs_cal_req),
+      .tcs_cal_req_may_raise (tcs_cal_req_may_raise),
+      .cal_tcs_resp_valid    (cal_tcs_resp_valid),
+      .cal_tcs_resp          (cal_tcs_resp),
+      .cal_tcs_occupied      (cal_tcs_occupied),
+      .tns_tcs_cmd_valid     (tns_tcs_cmd_valid),
+      .tns_tcs_cmd           (tns_tcs_cmd),
+      .tcs_tns_cmd_ready     (tcs_tns_cmd_ready),
+      .tcs_tns_current_valid (tcs_tns_current_valid),
+      .tcs_tns_current       (tcs_tns_current),
+      .tcs_tns_next_valid    (tcs_tns_next_valid),
+      .tcs_tns_next_tcont    (tcs_tns_next_tcont),
+      .tcs_tns_select_pending(tcs_tns_select_pending),
+      .tcs_tns_backlogged    (tcs_tns_backlogged),
+      .tcs_tns_idle          (tcs_tns_idle),
+      .tcs_tns_phase_done    (tcs_tns_phase_done),
+      .tcs_seq_init_done     (tcs_seq_init_done)
+  );
+
+  ccd_tenant_sched u_tns (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .seq_wheel_port         (seq_wheel_port),
+      .seq_all_phase          (seq_all_phase),
+      .seq_all_phase_start    (seq_all_phase_start),
+      .seq_all_abort          (seq_all_abort),
+      .cfg_all_tenant         (cfg_all_tenant),
+      .cfg_all_profile        (cfg_all_profile),
+      .cfg_all_port           (cfg_all_port),
+      .cfg_all_hmax           (cfg_all_hmax),
+      .plc_tns_cap_valid      (plc_tns_cap_valid),
+      .plc_tns_capacity       (plc_tns_capacity),
+      .plc_tns_budget         (plc_tns_budget),
+      .sla_tns_pass_valid     (sla_tns_pass_valid),
+      .sla_tns_pass_port      (sla_tns_pass_port),
+      .sla_tns_pass_tenant    (sla_tns_pass_tenant),
+      .sla_tns_pass_guaranteed(sla_tns_pass_guaranteed),
+      .sla_tns_pass_surplus   (sla_tns_pass_surplus),
+      .tns_pck_alloc_valid    (tns_pck_alloc_valid),
+      .tns_pck_alloc          (tns_pck_alloc),
+      .tns_pck_query_valid    (tns_pck_query_valid),
+      .tns_pck_query_port     (tns_pck_query_port),
+      .tns_pck_query_tcont    (tns_pck_query_tcont),
+      .tns_pck_query_onu      (tns_pck_query_onu),
+      .pck_tns_query_tcont_has(pck_tns_query_tcont_has),
+      .pck_tns_query_onu_has  (pck_tns_query_onu_has),
+      .tns_tcs_cmd_valid      (tns_tcs_cmd_valid),
+      .tns_tcs_cmd            (tns_tcs_cmd),
+      .tcs_tns_cmd_ready      (tcs_tns_cmd_ready),
+      .tcs_tns_current_valid  (tcs_tns_current_valid),
+      .tcs_tns_current        (tcs_tns_current),
+      .tcs_tns_next_valid     (tcs_tns_next_valid),
+      .tcs_tns_next_tcont     (tcs_tns_next_tcont),
+      .tcs_tns_select_pending (tcs_tns_select_pending),
+      .tcs_tns_backlogged     (tcs_tns_backlogged),
+      .tcs_tns_idle           (tcs_tns_idle),
+      .tcs_tns_phase_done     (tcs_tns_phase_done),
+      .tns_sts_stat_valid     (tns_sts_stat_valid),
+      .tns_sts_stat           (tns_sts_stat),
+      .tns_seq_done           (tns_seq_done),
+      .tns_seq_init_done      (tns_seq_init_done)
+  );
+
+  // ==========================================================================
+  // Behavioural calendar: one request at a time, selections take longer
+  // ==========================================================================
+
+  model_tenant_calendar calendar          [PORTS][TENANTS];
+  int                   calendar_busy;
+  cal_resp_t            calendar_answer;
+  int                   calendar_tenant_of[PORTS][ TCONTS];
+
+  task automatic calendar_reset();
+    foreach (calendar[p, t]) calendar[p][t] = new();
+    calendar_busy = 0;
+  endtask
+
+  always @(posedge clk) begin
+    cal_tcs_resp_valid <= 1'b0;
+    if (!rst_n) begin
+      cal_tcs_req_ready <= 1'b0;
+      calendar_busy = 0;
+    end else begin
+      if (tcs_cal_req_valid && cal_tcs_req_ready) begin
+        cal_req_t request;
+        mtag_t    vtime_value;
+        int       chosen;
+        request = tcs_cal_req;
+        if (tcs_cal_req_may_raise != (request.op == CAL_SELECT)) begin
+          $display("ERROR: may-raise flag %0d on op %0d", tcs_cal_req_may_raise, request.op);
+          errors++;
+        end
+        calendar_answer = '0;
+        calendar_answer.op = request.op;
+        calendar_answer.port = request.port;
+        calendar_answer.tenant = request.tenant;
+        calendar_answer.tcont = request.tcont;
+        calendar_answer.vtime = request.vtime;
+        case (request.op)
+          CAL_INSERT: begin
+            calendar[request.port][request.tenant].insert(int'(request.tcont), request.key_start,
+                                                          request.key_finish, request.vtime);
+            calendar_busy = 1;
+          end
+          CAL_REMOVE: begin
+            if (!calendar[request.port][request.tenant].remove(int'(request.tcont))) begin
+              $display("ERROR: remove of T-CONT %0d not in calendar of tenant %0d", request.tcont,
+                       request.tenant);
+              errors++;
+            end
+            calendar_busy = 1;
+          end
+          CAL_REINSERT: begin
+            if (!calendar[request.port][request.tenant].remove(int'(request.tcont))) begin
+              $display("ERROR: reinsert of T-CONT %0d not in calendar", request.tcont);
+              errors++;
+            end
+            calendar[request.port][request.tenant].insert(int'(request.tcont), request.key_start,
+                                                          request.key_finish, request.vtime);
+            calendar_busy = 1;
+          end
+          default: begin
+            vtime_value = request.vtime;
+            calendar_answer.found =
+                calendar[request.port][request.tenant].select_entry(vtime_value, chosen);
+            calendar_answer.tcont = (chosen >= 0) ? TCONT_W'(chosen) : '0;
+            calendar_answer.vtime = vtime_value;
+            calendar_busy = $urandom_range(24, 2);
+          end
+        endcase
+      end else if (calendar_busy > 0) begin
+        calendar_busy--;
+        if (calendar_busy == 0) begin
+          cal_tcs_resp_valid <= 1'b1;
+          cal_tcs_resp <= calendar_answer;
+        end
+      end
+      cal_tcs_req_ready <= (calendar_busy == 0) && !(tcs_cal_req_valid && cal_tcs_req_ready) &&
+                           ($urandom_range(
+          3, 0
+      ) != 0);
+      for (int p = 0; p < PORTS; p++) begin
+        for (int t = 0; t < TENANTS; t++) begin
+          cal_tcs_occupied[p][t] <= calendar[p][t].occupied();
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Behavioural packer: allocation flags answered one cycle later
+  // ==========================================================================
+
+  bit              packer_tcont_has[PORTS][TCONTS];
+  bit              packer_onu_has  [PORTS][  ONUS];
+  model_dispatch_t seen            [PORTS][     $];
+
+  always @(posedge clk) begin
+    if (tns_pck_alloc_valid) begin
+      packer_tcont_has[tns_pck_alloc.port][tns_pck_alloc.tcont] = 1;
+      packer_onu_has[tns_pck_alloc.port][tns_pck_alloc.onu] = 1;
+      seen[tns_pck_alloc.port].push_back('{tenant: int'(tns_pck_alloc.tenant),
+                                         tcont: int'(tns_pck_alloc.tcont),
+                                         words: int'(tns_pck_alloc.words)});
+      if (tns_pck_alloc.guaranteed || tns_pck_alloc.words < WORD_W'(MIN_GRANT)) begin
+        $display("ERROR: dispatch with guaranteed set or under 16 words");
+        errors++;
+      end
+    end
+    pck_tns_query_tcont_has <= tns_pck_query_valid &&
+                               packer_tcont_has[tns_pck_query_port][tns_pck_query_tcont];
+    pck_tns_query_onu_has <= tns_pck_query_valid &&
+                             packer_onu_has[tns_pck_query_port][tns_pck_query_onu];
+  end
+
+  // ==========================================================================
+  // Phase done and statistics monitors
+  // ==========================================================================
+
+  int           done_count[PORTS];
+  tenant_stat_t stat_seen [PORTS] [$];
+
+  always @(posedge clk) begin
+    for (int p = 0; p < PORTS; p++) if (tns_seq_done[p]) done_count[p]++;
+    if (tns_sts_stat_valid) stat_seen[tns_sts_stat.port].push_back(tns_sts_stat);
+  end
+
+  // ==========================================================================
+  // Stimulus
+  // ==========================================================================
+
+  int        errors;
+  int        checks;
+  model_port model     [PORTS];
+  semaphore  pass_lock;
+
+  typedef struct {
+    int tenant;
+    int onu;
+    int profile;
+    int weight_na;
+    int weight_be;
+    int na;
+    int be;
+    bit guaranteed;
+    bit leave;
+  } tcont_plan_t;
+
+  tcont_plan_t plan[PORTS][ActiveTconts];
+
+  task automatic wait_done(int port, int previous);
+    while (done_count[port] == previous) @(negedge clk);
+  endtask
+
+  task automatic phase_start(int port, phase_e phase);
+    @(negedge clk);
+    seq_all_phase[port] = phase;
+    seq_all_phase_start[port] = 1'b1;
+    @(negedge clk);
+    seq_all_phase_start[port] = 1'b0;
+  endtask
+
+  // Transfers are counted at the clock edge; stimulus changes at the falling edge
+  int pass_taken;
+  always @(posedge clk) if (sla_tcs_op_valid && tcs_sla_op_ready) pass_taken++;
+
+  // One pass operation; the handshake is sampled at the clock edge
+  task automatic send_pass(int port, int tcont);
+    pass_op_t op;
+    tcont_plan_t entry;
+    int taken;
+    entry = plan[port][tcont];
+    op = '0;
+    op.port = PORT_W'(port);
+    op.tcont = TCONT_W'(tcont);
+    op.tenant = TENANT_W'(entry.tenant);
+    op.weight_na = WEIGHT_W'(entry.weight_na);
+    op.weight_be = WEIGHT_W'(entry.weight_be);
+    op.na = SURPLUS_W'(entry.na);
+    op.be = SURPLUS_W'(entry.be);
+    op.leave = entry.leave;
+    op.onu = ONU_W'(entry.onu);
+    op.profile = PROFILE_W'(entry.profile);
+    op.alloc_id = ALLOC_ID_W'(tcont + 100);
+    model[port].pass(tcont, entry.leave, entry.tenant, entry.na, entry.be, entry.weight_na,
+                     entry.weight_be, entry.onu, entry.profile);
+    @(negedge clk);
+    taken = pass_taken;
+    sla_tcs_op_valid = 1'b1;
+    sla_tcs_op = op;
+    sla_tns_pass_valid = !entry.leave;
+    sla_tns_pass_port = PORT_W'(port);
+    sla_tns_pass_tenant = TENANT_W'(entry.tenant);
+    sla_tns_pass_guaranteed = entry.guaranteed ? WORD_W'(40) : '0;
+    sla_tns_pass_surplus = SURPLUS_W'(entry.na + entry.be);
+    if (!entry.leave)
+      model[port].pass_info(entry.tenant, entry.guaranteed ? 40 : 0, entry.na + entry.be);
+    @(negedge clk);
+    sla_tns_pass_valid = 1'b0;
+    while (pass_taken == taken) @(negedge clk);
+    sla_tcs_op_valid = 1'b0;
+  endtask
+
+  task automatic run_frame(int port, int capacity, int budget);
+    int previous;
+    int expected_count;
+
+    // Boundary
+    if (verbose) $display("%0d: port %0d boundary", cycle, port);
+    previous = done_count[port];
+    model[port].boundary();
+    phase_start(port, PHASE_BOUNDARY);
+    wait_done(port, previous);
+
+    // Pass, one port at a time on the shared channel
+    if (verbose) $display("%0d: port %0d pass", cycle, port);
+    pass_lock.get(1);
+    if (verbose) $display("%0d: port %0d pass locked", cycle, port);
+    seq_all_phase[port] = PHASE_PASS;
+    for (int i = 0; i < TCONTS; i++) packer_tcont_has[port][i] = 0;
+    for (int n = 0; n < ONUS; n++) packer_onu_has[port][n] = 0;
+    for (int i = 0; i < ActiveTconts; i++) begin
+      send_pass(port, i);
+      if (plan[port][i].guaranteed && !plan[port][i].leave) begin
+        packer_tcont_has[port][i] = 1;
+        packer_onu_has[port][plan[port][i].onu] = 1;
+        model[port].tcont_has[i] = 1;
+        model[port].onu_has[plan[port][i].onu] = 1;
+      end
+    end
+    pass_lock.put(1);
+
+    // Capacity
+    @(negedge clk);
+    seq_all_phase[port] = PHASE_CAPACITY;
+    plc_tns_cap_valid[port] = 1'b1;
+    plc_tns_capacity[port] = CAP_W'(capacity);
+    plc_tns_budget[port] = RECORD_CNT_W'(budget);
+    @(negedge clk);
+    plc_tns_cap_valid[port] = 1'b0;
+
+    // Surplus
+    if (verbose) $display("%0d: port %0d surplus", cycle, port);
+    model[port].dispatches.delete();
+    model[port].surplus(capacity, budget);
+    seen[port].delete();
+    stat_seen[port].delete();
+    previous = done_count[port];
+    phase_start(port, PHASE_SURPLUS);
+    wait_done(port, previous);
+    seq_all_phase[port] = PHASE_IDLE;
+
+    // Dispatches in order
+    expected_count = model[port].dispatches.size();
+    if (seen[port].size() != expected_count) begin
+      $display("ERROR: port %0d: %0d dispatches, model %0d", port, seen[port].size(),
+               expected_count);
+      errors++;
+    end
+    for (int n = 0; n < expected_count && n < seen[port].size(); n++) begin
+      checks++;
+      if (seen[port][n] != model[port].dispatches[n]) begin
+        $display("ERROR: port %0d dispatch %0d: tenant %0d tcont %0d q %0d, model %0d %0d %0d",
+                 port, n, seen[port][n].tenant, seen[port][n].tcont, seen[port][n].words,
+                 model[port].dispatches[n].tenant, model[port].dispatches[n].tcont,
+                 model[port].dispatches[n].words);
+        errors++;
+        break;
+      end
+    end
+
+    // Statistics beats
+    if (stat_seen[port].size() != TENANTS) begin
+      $display("ERROR: port %0d: %0d statistics beats", port, stat_seen[port].size());
+      errors++;
+    end
+    foreach (stat_seen[port][n]) begin
+      int t;
+      int unmet;
+      t = int'(stat_seen[port][n].tenant);
+      unmet = model[port].demand_sum[t] - model[port].surplus_sum[t];
+      if (unmet < 0) unmet = 0;
+      checks++;
+      if (stat_seen[port][n].surplus_words != STAT_W'(model[port].surplus_sum[t]) ||
+          stat_seen[port][n].unmet_words != STAT_W'(unmet) ||
+          stat_seen[port][n].starved != (model[port].demand_sum[t] != 0 &&
+                                         model[port].surplus_sum[t] == 0)) begin
+        $display("ERROR: port %0d tenant %0d statistics %0d %0d %0d, model %0d %0d", port, t,
+                 stat_seen[port][n].surplus_words, stat_seen[port][n].unmet_words,
+                 stat_seen[port][n].starved, model[port].surplus_sum[t], unmet);
+        errors++;
+      end
+    end
+
+    // Virtual times and weights after the phase
+    checks++;
+    if (u_tns.vtime[port] != model[port].vtime) begin
+      $display("ERROR: port %0d V %h, model %h", port, u_tns.vtime[port], model[port].vtime);
+      errors++;
+    end
+    for (int t = 0; t < TENANTS; t++) begin
+      checks++;
+      if (u_tns.tenant_start[port][t] != model[port].start_tag[t] ||
+          u_tcs.vtime[port][t] != model[port].v[t] ||
+          int'(u_tcs.weight_sum[port][t]) != model[port].total_weight[t]) begin
+        $display("ERROR: port %0d tenant %0d S %h v %h W %0d, model %h %h %0d", port, t,
+                 u_tns.tenant_start[port][t], u_tcs.vtime[port][t], u_tcs.weight_sum[port][t],
+                 model[port].start_tag[t], model[port].v[t], model[port].total_weight[t]);
+        errors++;
+      end
+    end
+  endtask
+
+  // Scenario reach, summed over the ports of the model
+  int reach_aside;
+  int reach_sit_out;
+  int reach_min_win;
+  int reach_clamp;
+  int reach_tail_whole;
+  int reach_tail_end;
+  int reach_round_end;
+  int reach_token_stop;
+  int reach_tail_short;
+  int reach_select_wait;
+
+  always @(posedge clk) begin
+    for (int p = 0; p < PORTS; p++) begin
+      for (int t = 0; t < TENANTS; t++) begin
+        if (u_tns.state[p] == 3'd4 && tcs_tns_select_pending[p][t] && u_tns.take_pending[p] &&
+            u_tns.take_tenant[p] == TENANT_W'(t)) begin
+          reach_select_wait++;
+        end
+      end
+    end
+  end
+
+  function automatic void collect_reach();
+    for (int p = 0; p < PORTS; p++) begin
+      if (model[p] != null) begin
+        reach_aside += model[p].count_aside;
+        reach_sit_out += model[p].count_sit_out;
+        reach_min_win += model[p].count_min_win;
+        reach_clamp += model[p].count_clamp;
+        reach_tail_whole += model[p].count_tail_whole;
+        reach_tail_end += model[p].count_tail_end;
+        reach_round_end += model[p].count_round_end;
+        reach_token_stop += model[p].count_token_stop;
+        reach_tail_short += model[p].count_tail_short;
+      end
+    end
+  endfunction
+
+  function automatic void require(bit condition, string what);
+    checks++;
+    if (!condition) begin
+      $display("ERROR: scenario did not reach %s", what);
+      errors++;
+    end
+  endfunction
+
+  // ==========================================================================
+  // Configuration
+  // ==========================================================================
+
+  task automatic configure_port(int port, int tenants_used, int grain, int max_alloc);
+    for (int t = 0; t < TENANTS; t++) begin
+      cfg_all_tenant[port][t]   = '0;
+      model[port].tenant_cfg[t] = '{enable: 0, weight: 0, min_rate: 0, max_rate: 0};
+      if (t < tenants_used) begin
+        cfg_all_tenant[port][t].enable   = 1'b1;
+        cfg_all_tenant[port][t].weight   = WEIGHT_W'($urandom_range(63, 0));
+        cfg_all_tenant[port][t].max_rate = 16'hFFFF;
+      end
+    end
+    cfg_all_port[port] = '{
+        poll_budget: 4,
+        poll_interval: 16,
+        max_alloc: WORD_W'(max_alloc),
+        grain: WORD_W'(grain)
+    };
+    for (int j = 0; j < PROFILES; j++) cfg_all_profile[port][j].overhead = OVERHEAD_W'(8 * j + 4);
+    cfg_all_hmax[port] = OVERHEAD_W'(8 * (PROFILES - 1) + 4);
+    sync_model(port);
+  endtask
+
+  function automatic void sync_model(int port);
+    for (int t = 0; t < TENANTS; t++) begin
+      model[port].tenant_cfg[t] = '{
+          enable: cfg_all_tenant[port][t].enable,
+          weight: int'(cfg_all_tenant[port][t].weight),
+          min_rate: int'(cfg_all_tenant[port][t].min_rate),
+          max_rate: int'(cfg_all_tenant[port][t].max_rate)
+      };
+    end
+    model[port].grain = int'(cfg_all_port[port].grain);
+    model[port].max_alloc = int'(cfg_all_port[port].max_alloc);
+    for (int j = 0; j < PROFILES; j++)
+    model[port].overhead[j] = int'(cfg_all_profile[port][j].overhead);
+    model[port].hmax = int'(cfg_all_hmax[port]);
+  endfunction
+
+  function automatic void plan_random(int port, int tenants_used);
+    for (int i = 0; i < ActiveTconts; i++) begin
+      plan[port][i].tenant = $urandom_range(tenants_used - 1, 0);
+      plan[port][i].onu = $urandom_range(11, 0);
+      plan[port][i].profile = $urandom_range(PROFILES - 1, 0);
+      plan[port][i].weight_na = $urandom_range(63, 0);
+      plan[port][i].weight_be = $urandom_range(63, 0);
+      plan[port][i].guaranteed = ($urandom_range(3, 0) == 0);
+      plan[port][i].leave = ($urandom_range(15, 0) == 0);
+      randomize_demand(port, i);
+    end
+  endfunction
+
+  function automatic void randomize_demand(int port, int i);
+    case ($urandom_range(
+        5, 0
+    ))
+      0: begin
+        plan[port][i].na = 0;
+        plan[port][i].be = 0;
+      end
+      1: begin
+        plan[port][i].na = $urandom_range(40, 16);
+        plan[port][i].be = 0;
+      end
+      2: begin
+        plan[port][i].na = 0;
+        plan[port][i].be = $urandom_range(3000, 16);
+      end
+      default: begin
+        plan[port][i].na = $urandom_range(2000, 0);
+        plan[port][i].be = $urandom_range(2000, 16);
+      end
+    endcase
+  endfunction
+
+  task automatic reset_all();
+    collect_reach();
+    rst_n = 1'b0;
+    seq_all_phase = '0;
+    seq_all_phase_start = '0;
+    seq_all_abort = '0;
+    plc_tns_cap_valid = '0;
+    plc_tns_capacity = '0;
+    plc_tns_budget = '0;
+    sla_tns_pass_valid = 1'b0;
+    sla_tns_pass_port = '0;
+    sla_tns_pass_tenant = '0;
+    sla_tns_pass_guaranteed = '0;
+    sla_tns_pass_surplus = '0;
+    sla_tcs_op_valid = 1'b0;
+    sla_tcs_op = '0;
+    cfg_all_tenant = '0;
+    cfg_all_profile = '0;
+    cfg_all_port = '0;
+    cfg_all_hmax = '0;
+    calendar_reset();
+    for (int p = 0; p < PORTS; p++) begin
+      model[p] = new();
+      done_count[p] = 0;
+    end
+    repeat (4) @(posedge clk);
+    rst_n = 1'b1;
+    while (!(tcs_seq_init_done && tns_seq_init_done)) @(posedge clk);
+  endtask
+
+  // ==========================================================================
+  // Scenarios
+  // ==========================================================================
+
+  // Random service levels, several frames, one port
+  task automatic scenario_random(int frames);
+    reset_all();
+    configure_port(0, 8, 64, 256);
+    for (int frame = 0; frame < frames; frame++) begin
+      plan_random(0, 8);
+      run_frame(0, $urandom_range(20000, 2000), 200);
+    end
+  endtask
+
+  // Four ports at once share the dispatch pipeline
+  task automatic scenario_ports(int frames);
+    reset_all();
+    for (int p = 0; p < 4; p++) configure_port(p, 6 + p, 32 + 32 * p, 128 * (p + 1));
+    for (int frame = 0; frame < frames; frame++) begin
+      for (int p = 0; p < 4; p++) plan_random(p, 6 + p);
+      fork
+        run_frame(0, 9000, 200);
+        run_frame(1, 12000, 150);
+        run_frame(2, 6000, 100);
+        run_frame(3, 15000, 250);
+      join
+    end
+  endtask
+
+  // Minimum rate priority, max rate under 16 tokens and the clamp
+  task automatic scenario_rates(int frames);
+    reset_all();
+    configure_port(0, 6, 64, 512);
+    cfg_all_tenant[0][0].min_rate = 16'd3000;
+    cfg_all_tenant[0][1].min_rate = 16'd500;
+    cfg_all_tenant[0][1].weight   = 6'd0;
+    cfg_all_tenant[0][2].max_rate = 16'd70;
+    cfg_all_tenant[0][3].max_rate = 16'd1000;
+    cfg_all_tenant[0][3].weight   = 6'd63;
+    cfg_all_tenant[0][4].max_rate = 16'd66;
+    sync_model(0);
+    for (int frame = 0; frame < frames; frame++) begin
+      plan_random(0, 6);
+      for (int i = 0; i < ActiveTconts; i++) begin
+        plan[0][i].leave = 0;
+        if (plan[0][i].na + plan[0][i].be < 16) plan[0][i].be = 600;
+        if (plan[0][i].tenant == 4) begin
+          plan[0][i].na = 0;
+          plan[0][i].be = 70;
+        end
+      end
+      run_frame(0, 14000, 250);
+    end
+  endtask
+
+  // Budget reaching zero sets T-CONTs aside
+  task automatic scenario_budget(int frames);
+    reset_all();
+    configure_port(0, 5, 48, 96);
+    for (int frame = 0; frame < frames; frame++) begin
+      plan_random(0, 5);
+      run_frame(0, 30000, $urandom_range(6, 0));
+    end
+  endtask
+
+  // Residual demands just above 64k words
+  task automatic scenario_large(int frames);
+    reset_all();
+    configure_port(0, 4, 4096, 38880);
+    for (int frame = 0; frame < frames; frame++) begin
+      plan_random(0, 4);
+      for (int i = 0; i < ActiveTconts; i++) begin
+        if (i < 15) begin
+          plan[0][i].leave = 0;
+          plan[0][i].na = 65535;
+          plan[0][i].be = i + 2;
+        end
+      end
+      run_frame(0, 38880, 250);
+    end
+  endtask
+
+  // A weight-one tenant alone pushes V and v[t] past the tag wrap, and a
+  // second tenant wakes after it
+  task automatic scenario_wrap(int frames);
+    reset_all();
+    configure_port(0, 2, 4096, 38880);
+    cfg_all_tenant[0][0].weight = 6'd0;
+    cfg_all_tenant[0][1].weight = 6'd5;
+    sync_model(0);
+    for (int frame = 0; frame < frames; frame++) begin
+      for (int i = 0; i < ActiveTconts; i++) begin
+        plan[0][i] = '{
+            tenant: i % 2,
+            onu: i % 8,
+            profile: i % 4,
+            weight_na: 0,
+            weight_be: 0,
+            na: 0,
+            be: 0,
+            guaranteed: 0,
+            leave: 0
+        };
+      end
+      plan[0][0].be = 40000;
+      if (frame >= frames - 3) begin
+        plan[0][1].be = 20000;
+        plan[0][3].na = 5000;
+      end
+      run_frame(0, 38880, 250);
+    end
+    checks++;
+    if (!wrapped) begin
+      $display("ERROR: V did not wrap");
+      errors++;
+    end
+  endtask
+
+  // Every tenant backlogged; the surplus words follow the weights
+  task automatic scenario_fairness(int frames);
+    longint total      [TENANTS];
+    longint all_words;
+    int     weight_all;
+    reset_all();
+    configure_port(0, 4, 64, 1024);
+    cfg_all_tenant[0][0].weight = 6'd0;
+    cfg_all_tenant[0][1].weight = 6'd1;
+    cfg_all_tenant[0][2].weight = 6'd3;
+    cfg_all_tenant[0][3].weight = 6'd0;
+    sync_model(0);
+    foreach (total[t]) total[t] = 0;
+    for (int frame = 0; frame < frames; frame++) begin
+      for (int i = 0; i < ActiveTconts; i++) begin
+        plan[0][i] = '{
+            tenant: i % 4,
+            onu: i % 8,
+            profile: i % 4,
+            weight_na: i % 5,
+            weight_be: i % 3,
+            na: 4000,
+            be: 4000,
+            guaranteed: 0,
+            leave: 0
+        };
+        if (i % 4 == 3 && frame < frames - 4) begin
+          plan[0][i].na = 0;
+          plan[0][i].be = 0;
+        end
+      end
+      run_frame(0, 38000, 250);
+      if (frame < frames - 4) begin
+        for (int t = 0; t < 3; t++) total[t] += longint'(model[0].surplus_sum[t]);
+      end
+    end
+    all_words  = total[0] + total[1] + total[2];
+    weight_all = 1 + 2 + 4;
+    for (int t = 0; t < 3; t++) begin
+      real share;
+      real target;
+      share  = real'(total[t]) / real'(all_words);
+      target = real'(int'(cfg_all_tenant[0][t].weight) + 1) / real'(weight_all);
+      checks++;
+      if (share < target * 0.99 || share > target * 1.01) begin
+        $display("ERROR: tenant %0d share %f, weight share %f", t, share, target);
+        errors++;
+      end else begin
+        $display("tenant %0d share %f, weight share %f", t, share, target);
+      end
+    end
+
+  endtask
+
+  bit    wrapped;
+  mtag_t last_vtime;
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (u_tns.vtime[0] < last_vtime && last_vtime - u_tns.vtime[0] > 32'h8000_0000) wrapped = 1;
+      last_vtime = u_tns.vtime[0];
+    end else begin
+      last_vtime = '0;
+    end
+  end
+
+  bit verbose;
+
+  initial begin
+    string scenario;
+    verbose = $test$plusargs("verbose");
+    errors = 0;
+    checks = 0;
+    wrapped = 0;
+    pass_lock = new(1);
+    if (!$value$plusargs("scenario=%s", scenario)) scenario = "all";
+    $display("seed %0d scenario %s", $urandom(32'd20260), scenario);
+    if (scenario == "all" || scenario == "random") scenario_random(6);
+    if (scenario == "all" || scenario == "ports") scenario_ports(3);
+    if (scenario == "all" || scenario == "rates") scenario_rates(4);
+    if (scenario == "all" || scenario == "budget") scenario_budget(6);
+    if (scenario == "all" || scenario == "large") scenario_large(3);
+    if (scenario == "all" || scenario == "wrap") scenario_wrap(32);
+    if (scenario == "all" || scenario == "fairness") scenario_fairness(24);
+    collect_reach();
+    $display("reach: aside %0d sit-out %0d min-rate %0d clamp %0d tail-whole %0d tail-end %0d",
+             reach_aside, reach_sit_out, reach_min_win, reach_clamp, reach_tail_whole,
+             reach_tail_end);
+    $display("reach: round-end %0d token-stop %0d select-wait %0d", reach_round_end,
+             reach_token_stop, reach_select_wait);
+    if (scenario == "all" || scenario == "budget") require(reach_aside > 0, "a set-aside");
+    if (scenario == "all" || scenario == "rates") begin
+      require(reach_min_win > 0, "a minimum-rate win");
+      require(reach_clamp > 0, "the minimum-rate clamp");
+      require(reach_token_stop > 0, "a max rate under 16 tokens");
+      require(reach_tail_short > 0, "a tail cut short by the tokens");
+    end
+    if (scenario == "all") begin
+      require(reach_tail_whole > 0, "a tail taken whole");
+      require(reach_tail_end > 0, "a tail ending the round");
+      require(reach_select_wait > 0, "a take waiting for a selection");
+    end
+    $display("%0d checks, %0d errors", checks, errors);
+    if (errors == 0 && checks > 0) begin
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      $display("TEST FAILED");
+      $fatal(1);
+    end
+  end
+
+endmodule

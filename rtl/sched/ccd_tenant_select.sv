@@ -1,0 +1,252 @@
+// ============================================================================
+// ccd_tenant_select.sv  Dispatch winner over sixteen tenants
+// ============================================================================
+
+module ccd_tenant_select
+  import ccd_pkg::*;
+#(
+    parameter int unsigned WEIGHT_TOTAL_W = 11
+) (
+    input  logic                      clk,
+    input  logic                      rst_n,
+    input  logic                      tns_select_valid_s0,
+    input  logic [       TENANTS-1:0] tns_select_candidate_s0,
+    input  logic [       TENANTS-1:0] tns_select_eligible_s0,
+    input  logic [       TENANTS-1:0] tns_select_min_rate_s0,
+    input  tag_t [       TENANTS-1:0] tns_select_start_s0,
+    input  tag_t [       TENANTS-1:0] tns_select_finish_s0,
+    input  tag_t                      tns_select_vtime_s0,
+    input  logic [WEIGHT_TOTAL_W-1:0] tns_select_weight_total_s0,
+    output logic                      select_tns_valid_s3,
+    output logic                      select_tns_winner_valid_s3,
+    output logic [      TENANT_W-1:0] select_tns_winner_index_s3,
+    output logic                      select_tns_from_min_s3,
+    output tag_t                      select_tns_vtime_step_s3,
+    output logic [WEIGHT_TOTAL_W-1:0] select_tns_weight_total_s3
+);
+
+  // ==========================================================================
+  // Tree nodes
+  // ==========================================================================
+
+  localparam int unsigned LeafCount = TENANTS;
+
+  typedef struct packed {
+    logic                valid;
+    logic [TENANT_W-1:0] index;
+    tag_t                start;
+    tag_t                finish;
+  } node_t;
+
+  function automatic logic tag_lt(tag_t a, tag_t b);
+    return !tag_le(b, a);
+  endfunction
+
+  // Smallest finish tag, ties to the lower index (the left input)
+  function automatic node_t pick_finish(node_t left, node_t right);
+    if (!right.valid) return left;
+    if (!left.valid) return right;
+    return tag_lt(right.finish, left.finish) ? right : left;
+  endfunction
+
+  // Smallest start tag, then smallest finish tag, then lower index
+  function automatic node_t pick_start(node_t left, node_t right);
+    if (!right.valid) return left;
+    if (!left.valid) return right;
+    if (tag_lt(right.start, left.start)) return right;
+    if (right.start == left.start && tag_lt(right.finish, left.finish)) return right;
+    return left;
+  endfunction
+
+  node_t [LeafCount-1:0] leaf_s0;
+
+  always_comb begin
+    for (int tenant = 0; tenant < TENANTS; tenant++) begin
+      leaf_s0[tenant] = '{
+          valid: tns_select_candidate_s0[tenant],
+          index: TENANT_W'(tenant),
+          start: tns_select_start_s0[tenant],
+          finish: tns_select_finish_s0[tenant]
+      };
+    end
+  end
+
+  logic                       valid_s1;
+  tag_t                       vtime_s1;
+  node_t [     LeafCount-1:0] leaf_s1;
+  logic  [       TENANTS-1:0] eligible_s1;
+  logic  [       TENANTS-1:0] min_rate_s1;
+  logic  [WEIGHT_TOTAL_W-1:0] weight_total_s1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s1 <= 1'b0;
+    end else begin
+      valid_s1 <= tns_select_valid_s0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vtime_s1        <= '0;
+      leaf_s1         <= '0;
+      eligible_s1     <= '0;
+      min_rate_s1     <= '0;
+      weight_total_s1 <= '0;
+    end else if (tns_select_valid_s0) begin
+      vtime_s1        <= tns_select_vtime_s0;
+      leaf_s1         <= leaf_s0;
+      eligible_s1     <= tns_select_eligible_s0 & tns_select_candidate_s0;
+      min_rate_s1     <= tns_select_min_rate_s0 & tns_select_candidate_s0;
+      weight_total_s1 <= tns_select_weight_total_s0;
+    end
+  end
+
+  // ==========================================================================
+  // Stage 1: three comparator trees, sixteen to four
+  // ==========================================================================
+
+  localparam int unsigned QuarterCount = 4;
+
+  node_t [QuarterCount-1:0] min_rate_quarter_s1;
+  node_t [QuarterCount-1:0] eligible_quarter_s1;
+  node_t [QuarterCount-1:0] start_quarter_s1;
+
+  always_comb begin
+    node_t min_rate_leaf[LeafCount];
+    node_t eligible_leaf[LeafCount];
+    node_t half_a;
+    node_t half_b;
+    for (int leaf = 0; leaf < LeafCount; leaf++) begin
+      min_rate_leaf[leaf] = leaf_s1[leaf];
+      min_rate_leaf[leaf].valid = min_rate_s1[leaf];
+      eligible_leaf[leaf] = leaf_s1[leaf];
+      eligible_leaf[leaf].valid = eligible_s1[leaf];
+    end
+    for (int quarter = 0; quarter < QuarterCount; quarter++) begin
+      half_a = pick_finish(min_rate_leaf[4*quarter], min_rate_leaf[4*quarter+1]);
+      half_b = pick_finish(min_rate_leaf[4*quarter+2], min_rate_leaf[4*quarter+3]);
+      min_rate_quarter_s1[quarter] = pick_finish(half_a, half_b);
+      half_a = pick_finish(eligible_leaf[4*quarter], eligible_leaf[4*quarter+1]);
+      half_b = pick_finish(eligible_leaf[4*quarter+2], eligible_leaf[4*quarter+3]);
+      eligible_quarter_s1[quarter] = pick_finish(half_a, half_b);
+      half_a = pick_start(leaf_s1[4*quarter], leaf_s1[4*quarter+1]);
+      half_b = pick_start(leaf_s1[4*quarter+2], leaf_s1[4*quarter+3]);
+      start_quarter_s1[quarter] = pick_start(half_a, half_b);
+    end
+  end
+
+  logic                       valid_s2;
+  tag_t                       vtime_s2;
+  node_t [  QuarterCount-1:0] min_rate_quarter_s2;
+  node_t [  QuarterCount-1:0] eligible_quarter_s2;
+  node_t [  QuarterCount-1:0] start_quarter_s2;
+  logic  [WEIGHT_TOTAL_W-1:0] weight_total_s2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s2 <= 1'b0;
+    end else begin
+      valid_s2 <= valid_s1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vtime_s2            <= '0;
+      min_rate_quarter_s2 <= '0;
+      eligible_quarter_s2 <= '0;
+      start_quarter_s2    <= '0;
+      weight_total_s2     <= '0;
+    end else if (valid_s1) begin
+      vtime_s2            <= vtime_s1;
+      min_rate_quarter_s2 <= min_rate_quarter_s1;
+      eligible_quarter_s2 <= eligible_quarter_s1;
+      start_quarter_s2    <= start_quarter_s1;
+      weight_total_s2     <= weight_total_s1;
+    end
+  end
+
+  // ==========================================================================
+  // Stage 2: four to one and the winner
+  // ==========================================================================
+
+  node_t min_rate_best_s2;
+  node_t eligible_best_s2;
+  node_t start_best_s2;
+  logic winner_valid_s2;
+  logic [TENANT_W-1:0] winner_index_s2;
+  tag_t vtime_step_s2;
+
+  always_comb begin
+    min_rate_best_s2 = pick_finish(
+      pick_finish(
+        min_rate_quarter_s2[0], min_rate_quarter_s2[1]
+      ),
+      pick_finish(
+        min_rate_quarter_s2[2], min_rate_quarter_s2[3])
+    );
+    eligible_best_s2 = pick_finish(
+      pick_finish(
+        eligible_quarter_s2[0], eligible_quarter_s2[1]
+      ),
+      pick_finish(
+        eligible_quarter_s2[2], eligible_quarter_s2[3])
+    );
+    start_best_s2 = pick_start(
+      pick_start(
+        start_quarter_s2[0], start_quarter_s2[1]
+      ),
+      pick_start(
+        start_quarter_s2[2], start_quarter_s2[3])
+    );
+
+    // A candidate at or before V keeps V, otherwise V moves to the smallest start
+    vtime_step_s2 = eligible_best_s2.valid ? vtime_s2 : start_best_s2.start;
+    winner_valid_s2 = start_best_s2.valid;
+    if (min_rate_best_s2.valid) begin
+      winner_index_s2 = min_rate_best_s2.index;
+    end else if (eligible_best_s2.valid) begin
+      winner_index_s2 = eligible_best_s2.index;
+    end else begin
+      winner_index_s2 = start_best_s2.index;
+    end
+  end
+
+  // ==========================================================================
+  // Stage 3 registers
+  // ==========================================================================
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      select_tns_valid_s3 <= 1'b0;
+    end else begin
+      select_tns_valid_s3 <= valid_s2;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      select_tns_winner_valid_s3 <= 1'b0;
+      select_tns_winner_index_s3 <= '0;
+      select_tns_from_min_s3     <= 1'b0;
+      select_tns_vtime_step_s3   <= '0;
+      select_tns_weight_total_s3 <= '0;
+    end else if (valid_s2) begin
+      select_tns_winner_valid_s3 <= winner_valid_s2;
+      select_tns_winner_index_s3 <= winner_index_s2;
+      select_tns_from_min_s3     <= min_rate_best_s2.valid;
+      select_tns_vtime_step_s3   <= vtime_step_s2;
+      select_tns_weight_total_s3 <= weight_total_s2;
+    end
+  end
+
+  // ==========================================================================
+  // Unused
+  // ==========================================================================
+
+  logic unused_tags;
+  assign unused_tags = ^{min_rate_best_s2.start, min_rate_best_s2.finish, eligible_best_s2.start,
+                         eligible_best_s2.finish, start_best_s2.finish};
+
+endmodule

@@ -1,0 +1,116 @@
+// ============================================================================
+// ccd_tcont_sched_sva.sv  Checker for the T-CONT scheduler
+// ============================================================================
+
+module ccd_tcont_sched_sva
+  import ccd_pkg::*;
+  import ccd_sched_pkg::*;
+#(
+    parameter int unsigned OutstandingW = 6
+) (
+    input logic                                       clk,
+    input logic                                       rst_n,
+    input logic       [      PORT_W-1:0]              seq_wheel_port,
+    input logic                                       sla_tcs_op_valid,
+    input logic                                       tcs_sla_op_ready,
+    input pass_op_t                                   sla_tcs_op,
+    input logic                                       tcs_cal_req_valid,
+    input logic                                       cal_tcs_req_ready,
+    input cal_req_t                                   tcs_cal_req,
+    input logic                                       cal_tcs_resp_valid,
+    input cal_resp_t                                  cal_tcs_resp,
+    input logic                                       tns_tcs_cmd_valid,
+    input sched_cmd_t                                 tns_tcs_cmd,
+    input logic       [       PORTS-1:0]              tcs_tns_cmd_ready,
+    input logic       [       PORTS-1:0][TENANTS-1:0] tcs_tns_select_pending,
+    input logic       [       PORTS-1:0][TENANTS-1:0] tcs_tns_current_valid,
+    input logic                                       tcs_seq_init_done,
+    input logic                                       push_s7,
+    input logic                                       push_ready,
+    input logic       [OutstandingW-1:0]              outstanding           [PORTS]
+);
+
+  // ==========================================================================
+  // Handshakes
+  // ==========================================================================
+
+  pass_held_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sla_tcs_op_valid && !tcs_sla_op_ready |=> sla_tcs_op_valid && $stable(
+      sla_tcs_op
+  ));
+
+  pass_on_wheel_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sla_tcs_op_valid && tcs_sla_op_ready |-> sla_tcs_op.port == seq_wheel_port);
+
+  request_held_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tcs_cal_req_valid && !cal_tcs_req_ready |=> tcs_cal_req_valid && $stable(
+      tcs_cal_req
+  ));
+
+  request_known_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {tcs_cal_req_valid, tcs_sla_op_ready}
+  ));
+
+  // The queue is sized so that a request leaving stage 7 always finds room
+  queue_room_a :
+  assert property (@(posedge clk) disable iff (!rst_n) push_s7 |-> push_ready);
+
+  // ==========================================================================
+  // Commands and responses
+  // ==========================================================================
+
+  command_slot_free_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tns_tcs_cmd_valid && tns_tcs_cmd.op != SCHED_END_PHASE |->
+      tcs_tns_cmd_ready[tns_tcs_cmd.port]);
+
+  dispatch_has_round_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tns_tcs_cmd_valid && tns_tcs_cmd.op == SCHED_DISPATCH |->
+      tcs_tns_current_valid[tns_tcs_cmd.port][tns_tcs_cmd.tenant]);
+
+  select_answer_expected_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cal_tcs_resp_valid && cal_tcs_resp.op == CAL_SELECT |->
+      tcs_tns_select_pending[cal_tcs_resp.port][cal_tcs_resp.tenant]);
+
+  response_expected_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cal_tcs_resp_valid |-> outstanding[cal_tcs_resp.port] != '0);
+
+  init_done_stays_a :
+  assert property (@(posedge clk) disable iff (!rst_n) tcs_seq_init_done |=> tcs_seq_init_done);
+
+  // Unused
+  logic unused_fields;
+  assign unused_fields = ^{cal_tcs_resp, tns_tcs_cmd};
+
+
+endmodule
+
+bind ccd_tcont_sched ccd_tcont_sched_sva u_ccd_tcont_sched_sva (
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .seq_wheel_port        (seq_wheel_port),
+    .sla_tcs_op_valid      (sla_tcs_op_valid),
+    .tcs_sla_op_ready      (tcs_sla_op_ready),
+    .sla_tcs_op            (sla_tcs_op),
+    .tcs_cal_req_valid     (tcs_cal_req_valid),
+    .cal_tcs_req_ready     (cal_tcs_req_ready),
+    .tcs_cal_req           (tcs_cal_req),
+    .cal_tcs_resp_valid    (cal_tcs_resp_valid),
+    .cal_tcs_resp          (cal_tcs_resp),
+    .tns_tcs_cmd_valid     (tns_tcs_cmd_valid),
+    .tns_tcs_cmd           (tns_tcs_cmd),
+    .tcs_tns_cmd_ready     (tcs_tns_cmd_ready),
+    .tcs_tns_select_pending(tcs_tns_select_pending),
+    .tcs_tns_current_valid (tcs_tns_current_valid),
+    .tcs_seq_init_done     (tcs_seq_init_done),
+    .push_s7               (push_s7),
+    .push_ready            (push_ready),
+    .outstanding           (outstanding)
+);
