@@ -805,6 +805,10 @@ In step 10.5 of the pass, with ``NA`` and ``BE`` from 10.4:
    inserted.
 5. A T-CONT in no calendar after these steps gets ``f[i] = max(f[i], v[t])``.
 
+A T-CONT removed from the scheduler by 10.1 or 10.2 also gets
+``f[i] = max(f[i], v[t])`` with the tenant it is recorded under, so that no
+idle tag falls out of range while it is away.
+
 ``W[t]`` always equals the sum of ``wc[i]`` over the T-CONTs of ``t`` that
 are in a calendar, current or next.
 
