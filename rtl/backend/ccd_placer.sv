@@ -3,26 +3,6 @@
 // Hints, reserved regions, quiet windows and capacity
 // =============================================================================
 
-// One region builder serves the ports in turn. A job starts in the wheel cycle
-// of its port and runs a fixed number of cycles:
-//
-//   Job        Cycle  Work
-//   boundary   0      load placements, tenant enables, overheads and hints
-//              1      candidate regions and their costs
-//              2      ordering matrix
-//              3      ranks and count
-//              4      sorted list
-//              5      list written, gaps of the frame
-//              6-8    largest gap
-//              9      region totals written, done
-//   capacity   0      load the sums of the pass and the quiet request
-//              1      C0, B0 and the window test
-//              2      decision, list with the window inserted
-//              3      list written, capacity and budget out, done
-//
-// The boundary job loads the hints two cycles after the phase starts, so a
-// hint taken in the cycle of the sync is already stored.
-
 module ccd_placer
   import ccd_pkg::*;
 #(
@@ -50,14 +30,18 @@ module ccd_placer
     input  logic [PORT_W-1:0] s_axis_hint_tid,
 
     // Configuration, active generation
-    input placement_cfg_t [PORTS-1:0][PLACEMENTS-1:0]                 cfg_all_placement,
-    input profile_cfg_t   [PORTS-1:0][  PROFILES-1:0]                 cfg_all_profile,
-    input tenant_cfg_t    [PORTS-1:0][   TENANTS-1:0]                 cfg_all_tenant,
-    input logic           [PORTS-1:0][OVERHEAD_W-1:0]                 cfg_all_hmax,
-    input logic           [PORTS-1:0][PLACEMENTS-1:0]                 cfg_plc_tcont_enable,
-    input logic           [PORTS-1:0][PLACEMENTS-1:0][  TENANT_W-1:0] cfg_plc_tcont_tenant,
-    input logic           [PORTS-1:0][PLACEMENTS-1:0][ PROFILE_W-1:0] cfg_plc_tcont_profile,
-    input logic           [PORTS-1:0][PLACEMENTS-1:0][ALLOC_ID_W-1:0] cfg_plc_tcont_alloc_id,
+    input placement_cfg_t [PORTS-1:0][PLACEMENTS-1:0] cfg_all_placement,
+    input profile_cfg_t   [PORTS-1:0][  PROFILES-1:0] cfg_all_profile,
+    input tenant_cfg_t    [PORTS-1:0][   TENANTS-1:0] cfg_all_tenant,
+    input logic           [PORTS-1:0][OVERHEAD_W-1:0] cfg_all_hmax,
+
+    // T-CONT reads of the placements
+    output logic                       plc_cfg_tcont_req_valid,
+    output logic       [   PORT_W-1:0] plc_cfg_tcont_req_port,
+    output logic       [  TCONT_W-1:0] plc_cfg_tcont_req_index,
+    input  logic                       cfg_plc_tcont_rsp_valid,
+    input  tcont_cfg_t                 cfg_plc_tcont_rsp_entry,
+    input  logic       [PROFILE_W-1:0] cfg_plc_tcont_rsp_profile,
 
     // Packer sums after the pass
     input logic [PORTS-1:0][TCONT_W:0] pck_plc_alloc_count,
@@ -108,16 +92,24 @@ module ccd_placer
   localparam int CostWidth = CAP_W + 4;
   localparam int SignedCapWidth = CostWidth + 2;
   localparam int SignedBudgetWidth = TCONT_W + 3;
-  localparam int StepWidth = 4;
+  localparam int PlaceIndexWidth = $clog2(PLACEMENTS);
+  localparam int BoundaryStages = 9;
+  localparam int CapacityStepWidth = 2;
 
   localparam logic [WORD_W-1:0] FrameEnd = WORD_W'(FRAME_WORDS);
   localparam logic [OVERHEAD_W:0] SplitSlack = (OVERHEAD_W + 1)'(SPLIT_SLACK);
 
-  typedef enum logic [1:0] {
-    JOB_IDLE     = 2'd0,
-    JOB_BOUNDARY = 2'd1,
-    JOB_CAPACITY = 2'd2
-  } job_e;
+  typedef struct packed {
+    logic                  enable;
+    logic [TENANT_W-1:0]   tenant;
+    logic [PROFILE_W-1:0]  profile;
+    logic [ALLOC_ID_W-1:0] alloc_id;
+  } fetched_t;
+
+  typedef struct packed {
+    logic [PORT_W-1:0]          port;
+    logic [PlaceIndexWidth-1:0] place;
+  } fetch_tag_t;
 
   typedef struct packed {
     logic [WORD_W-1:0]        length;
@@ -177,36 +169,115 @@ module ccd_placer
   );
 
   // ===========================================================================
-  // Region builder
+  // T-CONT fetch
   // ===========================================================================
 
-  job_e                 job_kind;
-  logic [   PORT_W-1:0] job_port;
-  logic [StepWidth-1:0] job_step;
-  logic                 job_squashed;
-  logic [    PORTS-1:0] boundary_armed_s1;
-  logic [    PORTS-1:0] boundary_armed_s2;
-  logic [    PORTS-1:0] boundary_request;
-  logic [    PORTS-1:0] capacity_request;
-  logic                 job_start;
-  job_e                 job_start_kind;
-  logic                 boundary_last_step;
-  logic                 capacity_last_step;
+  // The boundary phase of a port reads the T-CONT entry of each enabled
+  // placement, one per turn in the wheel cycle of the port. The selection is
+  // made in the cycle before, so the request leaves from flops.
 
-  localparam logic [StepWidth-1:0] BoundaryLastStep = StepWidth'(8);
-  localparam logic [StepWidth-1:0] CapacityLastStep = StepWidth'(2);
+  logic       [          PORTS-1:0]                 boundary_armed_s1;
+  logic       [          PORTS-1:0]                 boundary_armed_s2;
+  logic       [          PORTS-1:0][PLACEMENTS-1:0] fetch_pending;
+  logic       [          PORTS-1:0]                 fetch_open;
+  fetched_t   [          PORTS-1:0][PLACEMENTS-1:0] fetched;
+  logic       [         PORT_W-1:0]                 select_port;
+  logic       [     PLACEMENTS-1:0]                 select_pending;
+  logic                                             select_valid;
+  logic       [PlaceIndexWidth-1:0]                 select_place;
+  logic       [                3:1]                 fetch_valid;
+  fetch_tag_t [                3:1]                 fetch_tag;
+  logic       [PlaceIndexWidth-1:0]                 request_place;
+  logic                                             fetch_write;
+  logic                                             fetch_complete;
 
-  assign job_start = (job_kind == JOB_IDLE)
-      && (boundary_request[seq_wheel_port] || capacity_request[seq_wheel_port]);
-  assign job_start_kind = boundary_request[seq_wheel_port] ? JOB_BOUNDARY : JOB_CAPACITY;
-  assign boundary_last_step = (job_kind == JOB_BOUNDARY) && (job_step == BoundaryLastStep);
-  assign capacity_last_step = (job_kind == JOB_CAPACITY) && (job_step == CapacityLastStep);
+  assign select_port    = seq_wheel_port + 1'b1;
+  assign select_pending = fetch_pending[select_port];
+  assign select_valid   = |select_pending;
 
-  // Requests
-  for (genvar port = 0; port < PORTS; port++) begin : g_request
-    logic taken;
+  // Lowest pending placement
+  always_comb begin
+    select_place = '0;
+    for (int place = PLACEMENTS - 1; place >= 0; place--) begin
+      if (select_pending[place]) begin
+        select_place = PlaceIndexWidth'(place);
+      end
+    end
+  end
 
-    assign taken = job_start && (seq_wheel_port == PORT_W'(port));
+  // Request
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      plc_cfg_tcont_req_valid <= 1'b0;
+    end else begin
+      plc_cfg_tcont_req_valid <= select_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (select_valid) begin
+      plc_cfg_tcont_req_port  <= select_port;
+      plc_cfg_tcont_req_index <= cfg_all_placement[select_port][select_place].tcont;
+      request_place           <= select_place;
+    end
+  end
+
+  // Requests in flight
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fetch_valid <= '0;
+    end else begin
+      fetch_valid <= {fetch_valid[2:1], plc_cfg_tcont_req_valid};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (plc_cfg_tcont_req_valid) begin
+      fetch_tag[1] <= '{port: plc_cfg_tcont_req_port, place: request_place};
+    end
+    if (fetch_valid[1]) begin
+      fetch_tag[2] <= fetch_tag[1];
+    end
+    if (fetch_valid[2]) begin
+      fetch_tag[3] <= fetch_tag[2];
+    end
+  end
+
+  assign fetch_write = fetch_valid[3] && cfg_plc_tcont_rsp_valid;
+
+  // Service levels belong to the pass
+  logic unused_entry_fields;
+
+  assign unused_entry_fields = ^{
+      cfg_plc_tcont_rsp_entry.weight_be,
+      cfg_plc_tcont_rsp_entry.weight_na,
+      cfg_plc_tcont_rsp_entry.reporting,
+      cfg_plc_tcont_rsp_entry.onu,
+      cfg_plc_tcont_rsp_entry.besteffort,
+      cfg_plc_tcont_rsp_entry.nonassured,
+      cfg_plc_tcont_rsp_entry.assured,
+      cfg_plc_tcont_rsp_entry.fixed
+  };
+
+  // A port has all its entries when nothing was left to select for it in the
+  // cycle before its wheel cycle. The last response came five cycles before
+  // that wheel cycle. The test is made a cycle early to keep the builder load
+  // enable off the wheel multiplexers.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fetch_complete <= 1'b0;
+    end else begin
+      fetch_complete <= fetch_open[select_port] && !select_valid
+          && !boundary_armed_s2[select_port] && !seq_all_abort[select_port];
+    end
+  end
+
+  for (genvar port = 0; port < PORTS; port++) begin : g_fetch
+    logic selected;
+    logic loaded;
+
+    assign selected = select_valid && (select_port == PORT_W'(port));
+    assign loaded   = boundary_load && (seq_wheel_port == PORT_W'(port));
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -221,13 +292,110 @@ module ccd_placer
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        boundary_request[port] <= 1'b0;
+        fetch_open[port]    <= 1'b0;
+        fetch_pending[port] <= '0;
       end else if (boundary_armed_s2[port]) begin
-        boundary_request[port] <= 1'b1;
-      end else if (taken && (job_start_kind == JOB_BOUNDARY)) begin
-        boundary_request[port] <= 1'b0;
+        fetch_open[port] <= 1'b1;
+        for (int place = 0; place < PLACEMENTS; place++) begin
+          fetch_pending[port][place] <= cfg_all_placement[port][place].enable;
+        end
+      end else if (seq_all_abort[port]) begin
+        fetch_open[port]    <= 1'b0;
+        fetch_pending[port] <= '0;
+      end else begin
+        if (selected) begin
+          fetch_pending[port][select_place] <= 1'b0;
+        end
+        if (loaded) begin
+          fetch_open[port] <= 1'b0;
+        end
       end
     end
+
+    for (genvar place = 0; place < PLACEMENTS; place++) begin : g_place
+      always_ff @(posedge clk) begin
+        if (fetch_write && (fetch_tag[3].port == PORT_W'(port))
+            && (fetch_tag[3].place == PlaceIndexWidth'(place))) begin
+          fetched[port][place] <= '{
+              enable: cfg_plc_tcont_rsp_entry.enable,
+              tenant: cfg_plc_tcont_rsp_entry.tenant,
+              profile: cfg_plc_tcont_rsp_profile,
+              alloc_id: cfg_plc_tcont_rsp_entry.alloc_id
+          };
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Region builder
+  // ===========================================================================
+
+  // A port loads the builder in its wheel cycle once its fetch is complete.
+  // The boundary job is a pipeline, and each step holds its own port:
+  //
+  //   Step  Work
+  //   0     load placements, fetched entries, overheads and hints
+  //   1     candidate regions and their costs
+  //   2     ordering matrix
+  //   3     ranks and count
+  //   4     sorted list
+  //   5     list and region cost written, gaps of the frame
+  //   6-8   largest gap
+  //   9     largest gap written, done
+  //
+  // The candidates of step 1 are still read in step 4, so a load waits until
+  // the previous one is three cycles old.
+
+  logic [BoundaryStages:1]             boundary_step;
+  logic [BoundaryStages:1][PORT_W-1:0] boundary_port;
+  logic [       PORTS-1:0]             capacity_request;
+
+  assign boundary_load = fetch_complete && !boundary_step[1] && !boundary_step[2];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      boundary_step <= '0;
+    end else begin
+      boundary_step <= {boundary_step[BoundaryStages-1:1], boundary_load};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (boundary_load) begin
+      boundary_port[1] <= seq_wheel_port;
+    end
+    for (int step = 1; step < BoundaryStages; step++) begin
+      if (boundary_step[step]) begin
+        boundary_port[step+1] <= boundary_port[step];
+      end
+    end
+  end
+
+  // Capacity steps, one port at a time
+  logic                         capacity_active;
+  logic [           PORT_W-1:0] capacity_port;
+  logic [CapacityStepWidth-1:0] capacity_count;
+  logic                         capacity_squashed;
+  logic                         capacity_load;
+  logic [                  2:1] capacity_step;
+  logic                         capacity_last_step;
+
+  localparam logic [CapacityStepWidth-1:0] CapacityLastCount = CapacityStepWidth'(2);
+
+  assign capacity_load = !capacity_active && capacity_request[seq_wheel_port];
+  assign capacity_last_step = capacity_active && (capacity_count == CapacityLastCount);
+
+  always_comb begin
+    for (int step = 1; step < 3; step++) begin
+      capacity_step[step] = capacity_active && (capacity_count == CapacityStepWidth'(step - 1));
+    end
+  end
+
+  for (genvar port = 0; port < PORTS; port++) begin : g_request
+    logic taken;
+
+    assign taken = capacity_load && (seq_wheel_port == PORT_W'(port));
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -236,53 +404,36 @@ module ccd_placer
         capacity_request[port] <= 1'b0;
       end else if (seq_all_phase_start[port] && (seq_all_phase[port] == PHASE_CAPACITY)) begin
         capacity_request[port] <= 1'b1;
-      end else if (taken && (job_start_kind == JOB_CAPACITY)) begin
+      end else if (taken) begin
         capacity_request[port] <= 1'b0;
       end
     end
   end
 
-  // Job control
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      job_kind     <= JOB_IDLE;
-      job_port     <= '0;
-      job_step     <= '0;
-      job_squashed <= 1'b0;
-    end else if (job_start) begin
-      job_kind     <= job_start_kind;
-      job_port     <= seq_wheel_port;
-      job_step     <= '0;
-      job_squashed <= seq_all_abort[seq_wheel_port];
-    end else if (job_kind != JOB_IDLE) begin
-      job_step <= job_step + 1'b1;
-      if (boundary_last_step || capacity_last_step) begin
-        job_kind <= JOB_IDLE;
+      capacity_active   <= 1'b0;
+      capacity_port     <= '0;
+      capacity_count    <= '0;
+      capacity_squashed <= 1'b0;
+    end else if (capacity_load) begin
+      capacity_active   <= 1'b1;
+      capacity_port     <= seq_wheel_port;
+      capacity_count    <= '0;
+      capacity_squashed <= seq_all_abort[seq_wheel_port];
+    end else if (capacity_active) begin
+      capacity_count <= capacity_count + 1'b1;
+      if (capacity_last_step) begin
+        capacity_active <= 1'b0;
       end
-      if (seq_all_abort[job_port] && (job_kind == JOB_CAPACITY)) begin
-        job_squashed <= 1'b1;
+      if (seq_all_abort[capacity_port]) begin
+        capacity_squashed <= 1'b1;
       end
-    end
-  end
-
-  logic [8:1] boundary_step;
-  logic       capacity_load;
-  logic [2:1] capacity_step;
-
-  assign boundary_load = job_start && (job_start_kind == JOB_BOUNDARY);
-  assign capacity_load = job_start && (job_start_kind == JOB_CAPACITY);
-
-  always_comb begin
-    for (int step = 1; step < 9; step++) begin
-      boundary_step[step] = (job_kind == JOB_BOUNDARY) && (job_step == StepWidth'(step - 1));
-    end
-    for (int step = 1; step < 3; step++) begin
-      capacity_step[step] = (job_kind == JOB_CAPACITY) && (job_step == StepWidth'(step - 1));
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Boundary cycle 0: load
+  // Step 0: load
   // ---------------------------------------------------------------------------
 
   placement_cfg_t [PLACEMENTS-1:0]                 raw_placement;
@@ -296,8 +447,11 @@ module ccd_placer
   logic           [           7:0]                 raw_frame_low;
   logic           [OVERHEAD_W-1:0]                 raw_hmax;
 
+  fetched_t       [PLACEMENTS-1:0]                 load_fetched;
+
   assign load_frame_low = seq_all_build[seq_wheel_port][7:0] + 1'b1;
   assign load_slot = load_frame_low[HintSlotWidth-1:0];
+  assign load_fetched = fetched[seq_wheel_port];
 
   always_ff @(posedge clk) begin
     if (boundary_load) begin
@@ -305,13 +459,13 @@ module ccd_placer
       raw_hmax <= cfg_all_hmax[seq_wheel_port];
       for (int place = 0; place < PLACEMENTS; place++) begin
         raw_placement[place] <= cfg_all_placement[seq_wheel_port][place];
-        raw_enabled[place] <= cfg_plc_tcont_enable[seq_wheel_port][place]
-            && cfg_all_tenant[seq_wheel_port][cfg_plc_tcont_tenant[seq_wheel_port][place]].enable;
+        raw_enabled[place] <= load_fetched[place].enable
+            && cfg_all_tenant[seq_wheel_port][load_fetched[place].tenant].enable;
         raw_overhead[place] <= cfg_all_profile[seq_wheel_port]
-            [cfg_plc_tcont_profile[seq_wheel_port][place]].overhead;
-        raw_profile[place] <= cfg_plc_tcont_profile[seq_wheel_port][place];
-        raw_tenant[place] <= cfg_plc_tcont_tenant[seq_wheel_port][place];
-        raw_alloc_id[place] <= cfg_plc_tcont_alloc_id[seq_wheel_port][place];
+            [load_fetched[place].profile].overhead;
+        raw_profile[place] <= load_fetched[place].profile;
+        raw_tenant[place] <= load_fetched[place].tenant;
+        raw_alloc_id[place] <= load_fetched[place].alloc_id;
         raw_hint_valid[place] <= hints_builder_valid[place];
         raw_hint_words[place] <= hints_builder_words[place];
       end
@@ -319,7 +473,7 @@ module ccd_placer
   end
 
   // ---------------------------------------------------------------------------
-  // Boundary cycle 1: candidate regions
+  // Step 1: candidate regions
   // ---------------------------------------------------------------------------
 
   logic    [PLACEMENTS-1:0]                candidate_valid;
@@ -355,7 +509,7 @@ module ccd_placer
   end
 
   // ---------------------------------------------------------------------------
-  // Boundary cycles 2 to 4: ordering by region start
+  // Steps 2 to 4: ordering by region start
   // ---------------------------------------------------------------------------
 
   // ahead_of[i][j]: candidate j sorts ahead of candidate i
@@ -406,7 +560,7 @@ module ccd_placer
   end
 
   // ---------------------------------------------------------------------------
-  // Boundary cycle 5: gaps; cycles 6 to 8: largest gap
+  // Step 5: gaps, steps 6 to 8: largest gap
   // ---------------------------------------------------------------------------
 
   gap_t [GapCount-1:0] gap;
@@ -460,10 +614,9 @@ module ccd_placer
   assign gap_best = larger_gap(gap_round4[0], gap_round4[1]);
 
   // Region cost sum, one adder level per cycle
-  logic [          7:0][CostWidth-1:0] cost_round1;
-  logic [          3:0][CostWidth-1:0] cost_round2;
-  logic [          1:0][CostWidth-1:0] cost_round3;
-  logic [CostWidth-1:0]                cost_total;
+  logic [7:0][CostWidth-1:0] cost_round1;
+  logic [3:0][CostWidth-1:0] cost_round2;
+  logic [1:0][CostWidth-1:0] cost_round3;
 
   always_ff @(posedge clk) begin
     if (boundary_step[2]) begin
@@ -480,9 +633,6 @@ module ccd_placer
       cost_round3[0] <= cost_round2[0] + cost_round2[1];
       cost_round3[1] <= cost_round2[2] + cost_round2[3];
     end
-    if (boundary_step[5]) begin
-      cost_total <= cost_round3[0] + cost_round3[1];
-    end
   end
 
   // ---------------------------------------------------------------------------
@@ -491,50 +641,51 @@ module ccd_placer
 
   logic    [           PORTS-1:0][CostWidth-1:0] region_cost;
   gap_t    [           PORTS-1:0]                region_gap;
-  logic                                          list_write;
-  region_t [     RegionSlots-1:0]                list_source;
-  logic    [RegionCountWidth-1:0]                list_count;
+  logic    [RegionCountWidth-1:0]                sorted_list_count;
   region_t [     RegionSlots-1:0]                inserted;
   logic    [     RegionSlots-1:0]                inserted_valid;
+  logic    [RegionCountWidth-1:0]                inserted_count;
   logic                                          quiet_place_c2;
   logic                                          capacity_report;
 
+  assign sorted_list_count = RegionCountWidth'($countones(sorted_valid));
+  assign inserted_count = RegionCountWidth'($countones(inserted_valid));
+
   // The sorted list at the boundary, or the list with a placed window
-  assign list_write = boundary_step[5] || (capacity_report && quiet_place_c2);
-  assign list_source = (job_kind == JOB_CAPACITY) ? inserted : sorted;
-  assign list_count = RegionCountWidth'($countones(
-      (job_kind == JOB_CAPACITY) ? inserted_valid : sorted_valid
-  ));
-
-
   for (genvar port = 0; port < PORTS; port++) begin : g_region_port
-    logic selected;
+    logic boundary_write;
+    logic capacity_write;
 
-    assign selected = (job_port == PORT_W'(port));
+    assign boundary_write = boundary_step[5] && (boundary_port[5] == PORT_W'(port));
+    assign capacity_write = capacity_report && quiet_place_c2 && (capacity_port == PORT_W'(port));
 
     always_ff @(posedge clk) begin
-      if (list_write && selected) begin
-        plc_all_region[port] <= list_source;
+      if (boundary_write) begin
+        plc_all_region[port] <= sorted;
+      end else if (capacity_write) begin
+        plc_all_region[port] <= inserted;
       end
     end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         plc_all_region_count[port] <= '0;
-      end else if (list_write && selected) begin
-        plc_all_region_count[port] <= list_count;
+      end else if (boundary_write) begin
+        plc_all_region_count[port] <= sorted_list_count;
+      end else if (capacity_write) begin
+        plc_all_region_count[port] <= inserted_count;
       end
     end
 
     always_ff @(posedge clk) begin
-      if (boundary_last_step && selected) begin
-        region_cost[port] <= cost_total;
-        region_gap[port]  <= gap_best;
+      if (boundary_write) begin
+        region_cost[port] <= cost_round3[0] + cost_round3[1];
+      end
+      if (boundary_step[BoundaryStages] && (boundary_port[BoundaryStages] == PORT_W'(port))) begin
+        region_gap[port] <= gap_best;
       end
     end
   end
-
-
 
   // ===========================================================================
   // Capacity step
@@ -609,7 +760,7 @@ module ccd_placer
   logic        [      RegionSlots-1:0] list_valid_c1;
 
   assign quiet_place_c1 = consider_c1 && quiet_fits_c1 && (capacity_c1 >= $signed(threshold_c1));
-  assign list_c1 = plc_all_region[job_port];
+  assign list_c1 = plc_all_region[capacity_port];
 
   always_comb begin
     quiet_region_c1 = '0;
@@ -648,20 +799,21 @@ module ccd_placer
   logic [RECORD_CNT_W-1:0] budget_result;
 
   assign capacity_result = capacity_c2[SignedCapWidth-1] ? '0 : CAP_W'(capacity_c2);
-  assign budget_result   = budget_c2[SignedBudgetWidth-1] ? '0 : RECORD_CNT_W'(budget_c2);
-  assign capacity_report = capacity_last_step && !job_squashed && !seq_all_abort[job_port];
+  assign budget_result = budget_c2[SignedBudgetWidth-1] ? '0 : RECORD_CNT_W'(budget_c2);
+  assign capacity_report = capacity_last_step && !capacity_squashed
+      && !seq_all_abort[capacity_port];
 
   for (genvar port = 0; port < PORTS; port++) begin : g_capacity_port
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         plc_tns_cap_valid[port] <= 1'b0;
       end else begin
-        plc_tns_cap_valid[port] <= capacity_report && (job_port == PORT_W'(port));
+        plc_tns_cap_valid[port] <= capacity_report && (capacity_port == PORT_W'(port));
       end
     end
 
     always_ff @(posedge clk) begin
-      if (capacity_report && (job_port == PORT_W'(port))) begin
+      if (capacity_report && (capacity_port == PORT_W'(port))) begin
         plc_tns_capacity[port] <= capacity_result;
         plc_tns_budget[port]   <= budget_result;
       end
@@ -674,8 +826,9 @@ module ccd_placer
       plc_seq_done <= '0;
     end else begin
       for (int port = 0; port < PORTS; port++) begin
-        plc_seq_done[port] <= (job_port == PORT_W'(port))
-            && ((boundary_last_step && !seq_all_abort[port]) || capacity_report);
+        plc_seq_done[port] <= (boundary_step[BoundaryStages]
+            && (boundary_port[BoundaryStages] == PORT_W'(port)) && !seq_all_abort[port])
+            || (capacity_report && (capacity_port == PORT_W'(port)));
       end
     end
   end
@@ -692,8 +845,8 @@ module ccd_placer
 
   always_ff @(posedge clk) begin
     if (capacity_report) begin
-      plc_evt_quiet_placed_port   <= job_port;
-      plc_evt_quiet_deferred_port <= job_port;
+      plc_evt_quiet_placed_port   <= capacity_port;
+      plc_evt_quiet_deferred_port <= capacity_port;
     end
   end
 
@@ -709,7 +862,7 @@ module ccd_placer
 
   // A request waits while the capacity step of its port reads or writes the
   // pending request.
-  assign capacity_busy = ((job_kind == JOB_CAPACITY) && (job_port == request_port))
+  assign capacity_busy = (capacity_active && (capacity_port == request_port))
       || (capacity_load && (seq_wheel_port == request_port));
   assign request_apply = request_held && (seq_wheel_port == request_port) && !capacity_busy;
 
@@ -753,7 +906,7 @@ module ccd_placer
     logic decided_here;
 
     assign apply_here   = request_apply && (request_port == PORT_W'(port));
-    assign decided_here = capacity_report && (job_port == PORT_W'(port));
+    assign decided_here = capacity_report && (capacity_port == PORT_W'(port));
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin

@@ -11,10 +11,16 @@ module ccd_placer_sva
 ) (
     input logic                                       clk,
     input logic                                       rst_n,
+    input logic    [PORT_W-1:0]                       seq_wheel_port,
     input logic                                       seq_all_init_done,
     input phase_e  [ PORTS-1:0]                       seq_all_phase,
     input logic    [ PORTS-1:0]                       seq_all_abort,
     input logic    [ PORTS-1:0]                       plc_seq_done,
+    input logic                                       plc_cfg_tcont_req_valid,
+    input logic    [PORT_W-1:0]                       plc_cfg_tcont_req_port,
+    input logic                                       cfg_plc_tcont_rsp_valid,
+    input logic                                       fetch_due,
+    input logic    [       3:1]                       boundary_step,
     input logic                                       s_axis_hint_tvalid,
     input logic                                       s_axis_hint_tready,
     input logic    [      63:0]                       s_axis_hint_tdata,
@@ -48,6 +54,29 @@ module ccd_placer_sva
 
   one_hint_event_a :
   assert property (@(posedge clk) disable iff (!rst_n) !(plc_evt_late && plc_evt_dropped));
+
+  // ---------------------------------------------------------------------------
+  // T-CONT fetch and region builder
+  // ---------------------------------------------------------------------------
+
+  fetch_in_own_wheel_cycle_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    plc_cfg_tcont_req_valid |-> (plc_cfg_tcont_req_port == seq_wheel_port));
+
+  fetch_in_boundary_phase_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    plc_cfg_tcont_req_valid |-> (seq_all_phase[plc_cfg_tcont_req_port] == PHASE_BOUNDARY));
+
+  fetch_answered_in_three_a :
+  assert property (@(posedge clk) disable iff (!rst_n) fetch_due |-> cfg_plc_tcont_rsp_valid);
+
+  fetch_no_stray_answer_a :
+  assert property (@(posedge clk) disable iff (!rst_n) cfg_plc_tcont_rsp_valid |-> fetch_due);
+
+  // The candidates of one load are read until step 4
+  builder_loads_apart_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    boundary_step[1] |-> !boundary_step[2] && !boundary_step[3]);
 
   // ---------------------------------------------------------------------------
   // Quiet-window requests
@@ -105,25 +134,31 @@ module ccd_placer_sva
 endmodule
 
 bind ccd_placer ccd_placer_sva u_ccd_placer_sva (
-    .clk                   (clk),
-    .rst_n                 (rst_n),
-    .seq_all_init_done     (seq_all_init_done),
-    .seq_all_phase         (seq_all_phase),
-    .seq_all_abort         (seq_all_abort),
-    .plc_seq_done          (plc_seq_done),
-    .s_axis_hint_tvalid    (s_axis_hint_tvalid),
-    .s_axis_hint_tready    (s_axis_hint_tready),
-    .s_axis_hint_tdata     (s_axis_hint_tdata),
-    .s_axis_hint_tid       (s_axis_hint_tid),
-    .reg_plc_quiet_valid   (reg_plc_quiet_valid),
-    .plc_reg_quiet_done    (plc_reg_quiet_done),
-    .plc_reg_quiet_result  (plc_reg_quiet_result),
-    .request_held          (request_held),
-    .plc_all_region        (plc_all_region),
-    .plc_all_region_count  (plc_all_region_count),
-    .plc_tns_cap_valid     (plc_tns_cap_valid),
-    .plc_evt_late          (plc_evt_late),
-    .plc_evt_dropped       (plc_evt_dropped),
-    .plc_evt_quiet_placed  (plc_evt_quiet_placed),
-    .plc_evt_quiet_deferred(plc_evt_quiet_deferred)
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .seq_wheel_port         (seq_wheel_port),
+    .seq_all_init_done      (seq_all_init_done),
+    .seq_all_phase          (seq_all_phase),
+    .seq_all_abort          (seq_all_abort),
+    .plc_seq_done           (plc_seq_done),
+    .plc_cfg_tcont_req_valid(plc_cfg_tcont_req_valid),
+    .plc_cfg_tcont_req_port (plc_cfg_tcont_req_port),
+    .cfg_plc_tcont_rsp_valid(cfg_plc_tcont_rsp_valid),
+    .fetch_due              (fetch_valid[3]),
+    .boundary_step          (boundary_step[3:1]),
+    .s_axis_hint_tvalid     (s_axis_hint_tvalid),
+    .s_axis_hint_tready     (s_axis_hint_tready),
+    .s_axis_hint_tdata      (s_axis_hint_tdata),
+    .s_axis_hint_tid        (s_axis_hint_tid),
+    .reg_plc_quiet_valid    (reg_plc_quiet_valid),
+    .plc_reg_quiet_done     (plc_reg_quiet_done),
+    .plc_reg_quiet_result   (plc_reg_quiet_result),
+    .request_held           (request_held),
+    .plc_all_region         (plc_all_region),
+    .plc_all_region_count   (plc_all_region_count),
+    .plc_tns_cap_valid      (plc_tns_cap_valid),
+    .plc_evt_late           (plc_evt_late),
+    .plc_evt_dropped        (plc_evt_dropped),
+    .plc_evt_quiet_placed   (plc_evt_quiet_placed),
+    .plc_evt_quiet_deferred (plc_evt_quiet_deferred)
 );
