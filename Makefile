@@ -97,7 +97,7 @@ lint.%: FORCE
 	  --top $(call build_top,$*) $(call build_options,$*)
 
 test:
-	@rm -f $(TESTS:%=build/test/%/result)
+	@rm -rf build/test/_build $(TESTS:%=build/test/%/result)
 	@$(MAKE) --no-print-directory -j$(JOBS) $(TESTS:%=build/test/%/result)
 	@dv/run_test.sh --summary $(TESTS)
 

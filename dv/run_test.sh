@@ -45,14 +45,24 @@ done
 rm -rf "$dir"
 mkdir -p "$dir"
 
+# Tests that share a top, a file list and build options share one build
+key=$(printf '%s\n' "$top" "$list" "${build_options[@]}" | sha1sum | cut -c1-12)
+shared=build/test/_build/$key
+mkdir -p "$shared"
+
 # Build and run
 verdict=PASS
-if ! verilator --binary --timing --assert --x-assign unique --x-initial unique \
-  --timescale 1ns/1ps -CFLAGS -O1 -f "$list" --top-module "$top" "${build_options[@]}" \
-  --Mdir "$dir" -o sim > "$dir/build.log" 2>&1; then
+if ! flock "$shared/lock" bash -c '
+  if [[ -e $1/done ]]; then [[ -x $1/sim ]]; exit; fi
+  touch "$1/done"
+  verilator --binary --timing --assert --x-assign unique --x-initial unique \
+    --timescale 1ns/1ps -CFLAGS -O1 -f "$2" --top-module "$3" "${@:4}" \
+    --Mdir "$1" -o sim > "$1/build.log" 2>&1' _ "$shared" "$list" "$top" "${build_options[@]}"; then
+  cp "$shared/build.log" "$dir/build.log" 2> /dev/null
   verdict="FAIL build (see $dir/build.log)"
 else
-  timeout 900 "$dir/sim" +verilator+rand+reset+2 +verilator+seed+1 "${plusargs[@]}" \
+  cp "$shared/build.log" "$dir/build.log"
+  timeout 900 "$shared/sim" +verilator+rand+reset+2 +verilator+seed+1 "${plusargs[@]}" \
     > "$dir/run.log" 2>&1
   code=$?
   if ((code != 0)); then
