@@ -287,6 +287,7 @@
     st.tc[i].weight_in = 0;
     st.tc[i].na = 0;
     st.tc[i].be = 0;
+    st.tc[i].f = tag_max(st.tc[i].f, st.tenant_vtime[st.tc[i].rec_tenant]);
   endfunction
 
   local function void sched_pass(int i, int na, int be);
