@@ -59,6 +59,9 @@ TEST.model           := ccd_model_tb       dv/unit/model/ccd_model_tb.f +frames=
 TEST.model_share     := ccd_model_tb       dv/unit/model/ccd_model_tb.f +share
 TEST.model_budget    := ccd_model_tb       dv/unit/model/ccd_model_tb.f +budget
 
+# Top-level tests: TEST entries run in CI, LONG_TEST entries in test-long
+include dv/tests.mk
+
 # -----------------------------------------------------------------------------
 # Known failures, run and reported but not failing CI
 # KNOWN_FAILURE.test-name := reason
@@ -70,6 +73,8 @@ TEST.model_budget    := ccd_model_tb       dv/unit/model/ccd_model_tb.f +budget
 
 BUILDS := $(sort $(patsubst BUILD.%,%,$(filter BUILD.%,$(.VARIABLES))))
 TESTS  := $(sort $(patsubst TEST.%,%,$(filter TEST.%,$(.VARIABLES))))
+LONG_TESTS := $(sort $(patsubst LONG_TEST.%,%,$(filter LONG_TEST.%,$(.VARIABLES))))
+$(foreach test,$(LONG_TESTS),$(eval TEST.$(test) := $(LONG_TEST.$(test))))
 
 build_top     = $(word 1,$(BUILD.$1))
 build_list    = $(word 2,$(BUILD.$1))
@@ -80,7 +85,7 @@ REQUIRED_TOOLS += verilator slang verible-verilog-format
 
 include tools/tools.mk
 
-.PHONY: all lint test elab tools format clean FORCE
+.PHONY: all lint test test-long elab tools format clean FORCE
 all: lint test elab
 
 tools:
@@ -100,6 +105,12 @@ test:
 	@rm -rf build/test/_build $(TESTS:%=build/test/%/result)
 	@$(MAKE) --no-print-directory -j$(JOBS) $(TESTS:%=build/test/%/result)
 	@dv/run_test.sh --summary $(TESTS)
+
+# Full-length runs, outside CI because of their simulation time
+test-long:
+	@rm -rf build/test/_build $(LONG_TESTS:%=build/test/%/result)
+	@$(MAKE) --no-print-directory -j$(JOBS) $(LONG_TESTS:%=build/test/%/result)
+	@dv/run_test.sh --summary $(LONG_TESTS)
 
 build/test/%/result: FORCE
 	@KNOWN_FAILURE="$(KNOWN_FAILURE.$*)" dv/run_test.sh $* $(TEST.$*)

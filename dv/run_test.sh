@@ -56,7 +56,7 @@ if ! flock "$shared/lock" bash -c '
   if [[ -e $1/done ]]; then [[ -x $1/sim ]]; exit; fi
   touch "$1/done"
   verilator --binary --timing --assert --x-assign unique --x-initial unique \
-    --timescale 1ns/1ps -CFLAGS -O1 -f "$2" --top-module "$3" "${@:4}" \
+    --timescale 1ns/1ps -CFLAGS -O1 -j 0 -f "$2" --top-module "$3" "${@:4}" \
     --Mdir "$1" -o sim > "$1/build.log" 2>&1' _ "$shared" "$list" "$top" "${build_options[@]}"; then
   cp "$shared/build.log" "$dir/build.log" 2> /dev/null
   verdict="FAIL build (see $dir/build.log)"
