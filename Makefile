@@ -19,6 +19,9 @@ BUILD.ram_1r1w       := ccd_ram_1r1w    rtl/ccd_common.f
 BUILD.ram_1r1w_grid  := ccd_ram_1r1w    rtl/ccd_common.f -GDEPTH=300 -GWIDTH=100
 BUILD.fifo           := ccd_fifo        rtl/ccd_common.f
 BUILD.axis_slice     := ccd_axis_slice  rtl/ccd_common.f
+BUILD.host_regs      := ccd_regs        rtl/ccd_host.f
+BUILD.host_cfg_bank  := ccd_cfg_bank    rtl/ccd_host.f
+BUILD.host_stats     := ccd_stats       rtl/ccd_host.f
 BUILD.report_ingest  := ccd_report_ingest rtl/ccd_pass.f
 BUILD.sla_engine     := ccd_sla_engine  rtl/ccd_pass.f
 BUILD.calendar       := ccd_calendar    rtl/ccd_calendar.f
@@ -55,6 +58,7 @@ TEST.calendar_soak   := ccd_calendar_tb    dv/unit/calendar/ccd_calendar_tb.f +o
 TEST.tag_inc         := ccd_tag_inc_tb      dv/unit/tcont_sched/ccd_tag_inc_tb.f
 TEST.tcont_sched     := ccd_tcont_sched_tb  dv/unit/tcont_sched/ccd_tcont_sched_tb.f
 TEST.tenant_sched    := ccd_tenant_sched_tb dv/unit/tenant_sched/ccd_tenant_sched_tb.f
+TEST.host            := ccd_host_tb        dv/unit/host/ccd_host_tb.f
 TEST.model           := ccd_model_tb       dv/unit/model/ccd_model_tb.f +frames=600
 TEST.model_share     := ccd_model_tb       dv/unit/model/ccd_model_tb.f +share
 TEST.model_budget    := ccd_model_tb       dv/unit/model/ccd_model_tb.f +budget
@@ -113,7 +117,7 @@ test-long:
 	@dv/run_test.sh --summary $(LONG_TESTS)
 
 build/test/%/result: FORCE
-	@KNOWN_FAILURE="$(KNOWN_FAILURE.$*)" dv/run_test.sh $* $(TEST.$*)
+	@SHARE_BUILD=1 KNOWN_FAILURE="$(KNOWN_FAILURE.$*)" dv/run_test.sh $* $(TEST.$*)
 
 elab: $(addprefix elab.,$(BUILDS))
 elab.%: FORCE
