@@ -46,8 +46,10 @@ rm -rf "$dir"
 mkdir -p "$dir"
 
 # Tests that share a top, a file list and build options share one build
+# (only under make, which clears them at the start of every run)
 key=$(printf '%s\n' "$top" "$list" "${build_options[@]}" | sha1sum | cut -c1-12)
 shared=build/test/_build/$key
+[[ -n ${SHARE_BUILD:-} ]] || shared=$dir/build
 mkdir -p "$shared"
 
 # Build and run

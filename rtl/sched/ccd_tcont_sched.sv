@@ -103,6 +103,7 @@ module ccd_tcont_sched
     logic [TENANT_W-1:0] tenant;
     logic [TCONT_W-1:0]  tcont;
     logic [WORD_W-1:0]   words;
+    logic                closing;
     pass_op_t            pass;
     round_t              round;
   } op_t;
@@ -153,12 +154,13 @@ module ccd_tcont_sched
 
   tag_t                                       vtime             [PORTS] [TENANTS];
   logic       [      WSUM_W-1:0]              weight_sum        [PORTS] [TENANTS];
-  tag_t                                       select_vtime      [PORTS] [TENANTS];
+  logic       [       PORTS-1:0][TENANTS-1:0] select_raise;
   round_t                                     round_state       [PORTS] [TENANTS];
   logic       [       PORTS-1:0][TENANTS-1:0] current_valid;
   logic       [       PORTS-1:0][TENANTS-1:0] next_valid;
   logic       [       PORTS-1:0][TENANTS-1:0] select_pending;
   logic       [     TCONT_W-1:0]              next_tcont        [PORTS] [TENANTS];
+  tag_t                                       next_finish       [PORTS] [TENANTS];
 
   // Per port control
   logic       [       PORTS-1:0]              cmd_pending;
@@ -186,13 +188,23 @@ module ccd_tcont_sched
   logic                                       take_deferred_s0;
   logic                                       take_phase_end_s0;
   sched_cmd_t                                 cmd_s0;
-  round_t                                     round_s0;
+  round_t                                     round_cmd_s0;
+  round_t                                     round_phase_s0;
   round_t                                     round_after_s0;
-  logic       [   SURPLUS_W-1:0]              na_cut_s0;
+  logic                                       from_phase_end_s0;
   logic       [       PORTS-1:0]              port_busy;
   logic       [       PORTS-1:0]              port_idle;
 
-  assign port_s0 = seq_wheel_port;
+  // The wheel steps by one every cycle, so a local copy is registered one
+  // cycle ahead to keep the input delay off the stage-0 decode.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_s0 <= '0;
+    end else begin
+      port_s0 <= seq_wheel_port + 1'b1;
+    end
+  end
+
   assign fifo_room_s0 = (cal_fifo_count <= CalCountW'(CalFifoDepth - CalFifoMargin));
   assign cmd_s0 = cmd_held[port_s0];
 
@@ -203,9 +215,6 @@ module ccd_tcont_sched
     take_pass_s0      = 1'b0;
     op_s0             = '0;
     op_s0.port        = port_s0;
-    round_s0          = '0;
-    round_after_s0    = '0;
-    na_cut_s0         = '0;
     if (!init_busy) begin
       if (deferred_valid[port_s0]) begin
         take_deferred_s0 = fifo_room_s0;
@@ -214,7 +223,10 @@ module ccd_tcont_sched
         take_phase_end_s0 = fifo_room_s0 && phase_end_ready(port_s0);
         op_s0.tenant      = phase_end_tenant[port_s0];
         unique case (phase_end_state[port_s0])
-          PHASE_END_CURRENT: op_s0.op = OP_ROUND_END;
+          PHASE_END_CURRENT: begin
+            op_s0.op      = OP_ROUND_END;
+            op_s0.closing = 1'b1;
+          end
           PHASE_END_NEXT:    op_s0.op = OP_RETURN;
           default:           op_s0.op = OP_DRAIN;
         endcase
@@ -237,24 +249,37 @@ module ccd_tcont_sched
       end
     end
 
-    // Charge of the current round
-    round_s0 = round_state[port_s0][op_s0.tenant];
-    round_after_s0 = round_s0;
-    if (op_s0.op == OP_DISPATCH || op_s0.op == OP_ROUND_END) begin
-      na_cut_s0 = (SURPLUS_W'(op_s0.words) < round_s0.na) ? SURPLUS_W'(op_s0.words) : round_s0.na;
-      round_after_s0.na = round_s0.na - na_cut_s0;
-      round_after_s0.be = round_s0.be - (SURPLUS_W'(op_s0.words) - na_cut_s0);
-      round_after_s0.served = round_s0.served + op_s0.words;
-      round_after_s0.round_left = round_s0.round_left - op_s0.words;
-    end
-    if (op_s0.op != OP_PASS && op_s0.op != OP_DRAIN) begin
-      op_s0.round = round_after_s0;
-    end
+    // Only a held command carries words and only a phase-end round end
+    // reads another tenant, so both rounds are read beside the arbitration.
+    op_s0.round = from_phase_end_s0 ? round_phase_s0 : round_after_s0;
     unique case (op_s0.op)
-      OP_DISPATCH, OP_ROUND_END: op_s0.tcont = round_s0.tcont;
+      OP_DISPATCH, OP_ROUND_END: op_s0.tcont = op_s0.round.tcont;
       OP_PROMOTE, OP_SET_ASIDE, OP_RETURN: op_s0.tcont = next_tcont[port_s0][op_s0.tenant];
       default: ;
     endcase
+  end
+
+  // Charge of the current round
+  assign round_cmd_s0   = round_state[port_s0][cmd_s0.tenant];
+  assign round_phase_s0 = round_state[port_s0][phase_end_tenant[port_s0]];
+  assign from_phase_end_s0 = !deferred_valid[port_s0] &&
+                             phase_end_state[port_s0] != PHASE_END_IDLE;
+
+  // Both outcomes of the split between na and be are formed beside the compare
+  logic                 na_covers_s0;
+  logic [SURPLUS_W-1:0] na_left_s0;
+  logic [SURPLUS_W-1:0] be_spill_s0;
+
+  assign na_covers_s0 = SURPLUS_W'(cmd_s0.words) < round_cmd_s0.na;
+  assign na_left_s0   = round_cmd_s0.na - SURPLUS_W'(cmd_s0.words);
+  assign be_spill_s0  = round_cmd_s0.be + round_cmd_s0.na - SURPLUS_W'(cmd_s0.words);
+
+  always_comb begin
+    round_after_s0            = round_cmd_s0;
+    round_after_s0.na         = na_covers_s0 ? na_left_s0 : '0;
+    round_after_s0.be         = na_covers_s0 ? round_cmd_s0.be : be_spill_s0;
+    round_after_s0.served     = round_cmd_s0.served + cmd_s0.words;
+    round_after_s0.round_left = round_cmd_s0.round_left - cmd_s0.words;
   end
 
   assign valid_s0 = take_deferred_s0 || take_phase_end_s0 || take_cmd_s0 || take_pass_s0;
@@ -283,10 +308,13 @@ module ccd_tcont_sched
   tag_t                         vtime_new_s6;
   tag_t                         start_keep_s7;
   tag_t                         inc_length_s6;
-  tag_t                         inc_length_s7;
+  tag_t                         finish_late_s7;
+  tag_t                         finish_due_s7;
+  logic                         start_due_s7;
   tag_t                         vtime_new_s7;
   tag_t                         f_round_s7;
   logic      [     ROUND_W-1:0] length_s      [Stages];
+  logic      [     TCONT_W-1:0] drain_tcont_s7;
   logic      [WEIGHT_VAL_W-1:0] weight_new_s  [Stages];
   decision_t                    decision_s2;
 
@@ -491,6 +519,8 @@ module ccd_tcont_sched
         decision_s2.entry.alloc_id = pass_s2.alloc_id;
         if (pass_s2.leave) begin
           decision_s2.entry.scheduled = 1'b0;
+          decision_s2.mode            = REBASE_IDLE;
+          rebase_vtime_s2             = vtime[op_s[2].port][entry_s2.tenant];
           if (entry_s2.scheduled) begin
             decision_s2.first_valid  = 1'b1;
             decision_s2.first_op     = CAL_REMOVE;
@@ -710,19 +740,28 @@ module ccd_tcont_sched
     end
   end
 
+  // Both finish tags of a kept round are formed here, so stage 7 only picks
+  // one. The start is due (s <= v) exactly when max() picks v[t].
+  logic start_due_s6;
+  assign start_due_s6 = tag_le(f_round_s6, vtime_new_s6);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      decision_s7   <= '0;
-      start_keep_s7 <= '0;
-      inc_length_s7 <= '0;
-      vtime_new_s7  <= '0;
-      f_round_s7    <= '0;
+      decision_s7    <= '0;
+      start_keep_s7  <= '0;
+      start_due_s7   <= 1'b0;
+      finish_late_s7 <= '0;
+      finish_due_s7  <= '0;
+      vtime_new_s7   <= '0;
+      f_round_s7     <= '0;
     end else if (valid_s[6]) begin
-      decision_s7   <= decision_s6;
-      start_keep_s7 <= tag_max(f_round_s6, vtime_new_s6);
-      inc_length_s7 <= inc_length_s6;
-      vtime_new_s7  <= vtime_new_s6;
-      f_round_s7    <= f_round_s6;
+      decision_s7    <= decision_s6;
+      start_keep_s7  <= start_due_s6 ? vtime_new_s6 : f_round_s6;
+      start_due_s7   <= start_due_s6;
+      finish_late_s7 <= f_round_s6 + inc_length_s6;
+      finish_due_s7  <= vtime_new_s6 + inc_length_s6;
+      vtime_new_s7   <= vtime_new_s6;
+      f_round_s7     <= f_round_s6;
     end
   end
 
@@ -751,12 +790,33 @@ module ccd_tcont_sched
     end
   end
 
-  logic [TCONT_W-1:0] drain_tcont_s7;
   assign drain_tcont_s7 = drain_tcont_s[7];
+
+  // Round end: continue as current or go back to the calendar
+  logic                round_end_s7;
+  logic                next_valid_s7;
+  logic                select_pending_s7;
+  tag_t                next_finish_s7;
+  logic                before_next_s7;
+  logic                continue_s7;
+  logic                lookahead_s7;
+  logic [TENANT_W-1:0] tenant_s7;
+
+  assign tenant_s7         = op_s[7].tenant;
+  assign round_end_s7      = valid_s[7] && op_s[7].op == OP_ROUND_END;
+  assign next_valid_s7     = next_valid[op_s[7].port][tenant_s7];
+  assign select_pending_s7 = select_pending[op_s[7].port][tenant_s7];
+  assign next_finish_s7    = next_finish[op_s[7].port][tenant_s7];
+  assign before_next_s7    = !tag_le(next_finish_s7, finish_due_s7);
+  assign continue_s7       = round_end_s7 && decision_s7.keep && !op_s[7].closing &&
+                             start_due_s7 && (!next_valid_s7 || before_next_s7);
+  assign lookahead_s7      = continue_s7 && !next_valid_s7 && !select_pending_s7;
 
   // Final entry and requests
   cal_req_t first_req_s7;
   cal_req_t second_req_s7;
+  logic     first_push_s7;
+  logic     may_raise_s7;
   tag_t     vtime_s7;
 
   assign vtime_s7 = vtime[op_s[7].port][decision_s7.first_tenant];
@@ -767,15 +827,23 @@ module ccd_tcont_sched
     if (op_s[7].op == OP_ROUND_END) begin
       if (decision_s7.keep) begin
         write_entry_s7.start  = start_keep_s7;
-        write_entry_s7.finish = start_keep_s7 + inc_length_s7;
+        write_entry_s7.finish = start_due_s7 ? finish_due_s7 : finish_late_s7;
       end else begin
         write_entry_s7.finish = f_round_s7;
       end
     end
 
+    // A continued round needs no insertion, and its slot carries the
+    // look-ahead selection when the tenant has no next T-CONT.
+    first_push_s7 = decision_s7.first_valid;
+    if (continue_s7) first_push_s7 = lookahead_s7;
+
+    // Only a selection made for a tenant without a current T-CONT may raise v[t]
+    may_raise_s7 = (op_s[7].op == OP_SELECT) || (op_s[7].op == OP_SET_ASIDE);
+
     first_req_s7            = '0;
     second_req_s7           = '0;
-    first_req_s7.op         = decision_s7.first_op;
+    first_req_s7.op         = continue_s7 ? CAL_SELECT : decision_s7.first_op;
     first_req_s7.port       = op_s[7].port;
     first_req_s7.tenant     = decision_s7.first_tenant;
     first_req_s7.tcont      = (op_s[7].op == OP_DRAIN) ? drain_tcont_s7 : op_s[7].tcont;
@@ -802,9 +870,21 @@ module ccd_tcont_sched
   // Calendar request queue
   // ==========================================================================
 
-  logic     push_s7;
-  cal_req_t push_req_s7;
-  logic     push_ready;
+  typedef struct packed {
+    logic     may_raise;
+    cal_req_t request;
+  } queued_req_t;
+
+  logic        push_s7;
+  cal_req_t    push_req_s7;
+  logic        push_ready;
+  queued_req_t push_entry_s7;
+  queued_req_t queue_head;
+
+  assign push_entry_s7 = '{
+          may_raise: may_raise_s7 && op_s[7].op != OP_DEFERRED,
+          request: push_req_s7
+      };
 
   always_comb begin
     push_s7     = 1'b0;
@@ -814,28 +894,51 @@ module ccd_tcont_sched
         push_s7     = 1'b1;
         push_req_s7 = deferred_req[op_s[7].port];
       end else begin
-        push_s7 = decision_s7.first_valid;
+        push_s7 = first_push_s7;
       end
     end
   end
 
   ccd_fifo #(
-      .WIDTH($bits(cal_req_t)),
+      .WIDTH($bits(queued_req_t)),
       .DEPTH(CalFifoDepth)
   ) u_cal_fifo (
       .clk                  (clk),
       .rst_n                (rst_n),
       .upstream_fifo_valid  (push_s7),
-      .upstream_fifo_data   (push_req_s7),
+      .upstream_fifo_data   (push_entry_s7),
       .fifo_upstream_ready  (push_ready),
       .fifo_downstream_valid(tcs_cal_req_valid),
-      .fifo_downstream_data (tcs_cal_req),
+      .fifo_downstream_data (queue_head),
       .downstream_fifo_ready(cal_tcs_req_ready),
       .fifo_count           (cal_fifo_count)
   );
 
-  // Every selection may raise v[t] to the wait base when the ready calendar is empty
-  assign tcs_cal_req_may_raise = (tcs_cal_req.op == CAL_SELECT);
+  assign tcs_cal_req           = queue_head.request;
+  assign tcs_cal_req_may_raise = queue_head.may_raise;
+
+  // ==========================================================================
+  // Calendar answers, registered before use
+  // ==========================================================================
+
+  logic      resp_valid_r;
+  cal_resp_t resp_r;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      resp_valid_r <= 1'b0;
+    end else begin
+      resp_valid_r <= cal_tcs_resp_valid;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      resp_r <= '0;
+    end else if (cal_tcs_resp_valid) begin
+      resp_r <= cal_tcs_resp;
+    end
+  end
 
   // ==========================================================================
   // Per port state updates
@@ -856,7 +959,7 @@ module ccd_tcont_sched
     assign own_s5 = valid_s[5] && op_s[5].port == PORT_W'(port);
     assign own_s7 = valid_s[7] && op_s[7].port == PORT_W'(port);
     assign pushed = own_s7 && push_s7;
-    assign responded = cal_tcs_resp_valid && cal_tcs_resp.port == PORT_W'(port);
+    assign responded = resp_valid_r && resp_r.port == PORT_W'(port);
 
     // Held command, one per port turn
     always_ff @(posedge clk or negedge rst_n) begin
@@ -955,30 +1058,35 @@ module ccd_tcont_sched
       logic own_tenant_s0;
       logic charge_here;
       logic select_here;
+      logic lookahead_here;
       logic [WSUM_W-1:0] weight_add;
       logic [WSUM_W-1:0] weight_sub;
 
       assign own_tenant_s0 = own_s0 && op_s0.tenant == TENANT_W'(tenant);
       assign charge_here = own_s5 && charge_done_s5 && op_s[5].tenant == TENANT_W'(tenant);
-      assign select_here = responded && cal_tcs_resp.op == CAL_SELECT &&
-                           cal_tcs_resp.tenant == TENANT_W'(tenant);
+      assign select_here = responded && resp_r.op == CAL_SELECT &&
+                           resp_r.tenant == TENANT_W'(tenant);
+      assign lookahead_here = own_s7 && lookahead_s7 && tenant_s7 == TENANT_W'(tenant);
 
-      // Tenant virtual time: charges and the selection's move to the wait base
+      // Tenant virtual time: charges and the raise of a selection. A raising
+      // selection is made only without a current T-CONT, so no charge of the
+      // tenant can land while it is out and the answer replaces v[t].
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           vtime[port][tenant] <= '0;
-        end else if (charge_here || select_here) begin
-          vtime[port][tenant] <= vtime[port][tenant] + (charge_here ? inc_charge_s5 : '0) +
-                                 (select_here ? cal_tcs_resp.vtime - select_vtime[port][tenant] : '0);
+        end else if (charge_here) begin
+          vtime[port][tenant] <= vtime[port][tenant] + inc_charge_s5;
+        end else if (select_here && select_raise[port][tenant]) begin
+          vtime[port][tenant] <= resp_r.vtime;
         end
       end
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          select_vtime[port][tenant] <= '0;
+          select_raise[port][tenant] <= 1'b0;
         end else if (pushed && first_req_s7.op == CAL_SELECT &&
                      first_req_s7.tenant == TENANT_W'(tenant)) begin
-          select_vtime[port][tenant] <= first_req_s7.vtime;
+          select_raise[port][tenant] <= may_raise_s7;
         end
       end
 
@@ -1002,8 +1110,9 @@ module ccd_tcont_sched
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           select_pending[port][tenant] <= 1'b0;
-        end else if (own_tenant_s0 && (op_s0.op == OP_PROMOTE || op_s0.op == OP_SET_ASIDE ||
-                                       op_s0.op == OP_SELECT)) begin
+        end else if ((own_tenant_s0 && (op_s0.op == OP_PROMOTE || op_s0.op == OP_SET_ASIDE ||
+                                        op_s0.op == OP_SELECT)) ||
+                     (lookahead_here)) begin
           select_pending[port][tenant] <= 1'b1;
         end else if (select_here) begin
           select_pending[port][tenant] <= 1'b0;
@@ -1015,7 +1124,7 @@ module ccd_tcont_sched
         if (!rst_n) begin
           next_valid[port][tenant] <= 1'b0;
         end else if (select_here) begin
-          next_valid[port][tenant] <= cal_tcs_resp.found;
+          next_valid[port][tenant] <= resp_r.found;
         end else if (own_tenant_s0 && (op_s0.op == OP_PROMOTE || op_s0.op == OP_SET_ASIDE ||
                                        op_s0.op == OP_RETURN)) begin
           next_valid[port][tenant] <= 1'b0;
@@ -1024,27 +1133,33 @@ module ccd_tcont_sched
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          next_tcont[port][tenant] <= '0;
-        end else if (select_here && cal_tcs_resp.found) begin
-          next_tcont[port][tenant] <= cal_tcs_resp.tcont;
+          next_tcont[port][tenant]  <= '0;
+          next_finish[port][tenant] <= '0;
+        end else if (select_here && resp_r.found) begin
+          next_tcont[port][tenant]  <= resp_r.tcont;
+          next_finish[port][tenant] <= resp_r.key_finish;
         end
       end
 
       // Current T-CONT and its round
       logic promote_here;
       logic charge_round_here;
+      logic round_end_here;
+      logic continue_here;
 
       assign promote_here = own_s2 && op_s[2].op == OP_PROMOTE &&
                             op_s[2].tenant == TENANT_W'(tenant);
-      assign charge_round_here = own_tenant_s0 && (op_s0.op == OP_DISPATCH ||
-                                                   op_s0.op == OP_ROUND_END);
+      assign charge_round_here = own_tenant_s0 && take_cmd_s0 &&
+                                 (op_s0.op == OP_DISPATCH || op_s0.op == OP_ROUND_END);
+      assign round_end_here = own_s7 && round_end_s7 && tenant_s7 == TENANT_W'(tenant);
+      assign continue_here = round_end_here && continue_s7;
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           current_valid[port][tenant] <= 1'b0;
         end else if (promote_here) begin
           current_valid[port][tenant] <= 1'b1;
-        end else if (own_tenant_s0 && op_s0.op == OP_ROUND_END) begin
+        end else if (round_end_here && !continue_s7) begin
           current_valid[port][tenant] <= 1'b0;
         end
       end
@@ -1066,6 +1181,10 @@ module ccd_tcont_sched
               weight_na: entry_s2.weight_na,
               weight_be: entry_s2.weight_be
           };
+        end else if (continue_here) begin
+          round_state[port][tenant].round_left   <= length_s[7];
+          round_state[port][tenant].served       <= '0;
+          round_state[port][tenant].round_weight <= weight_new_s[7];
         end else if (charge_round_here) begin
           round_state[port][tenant] <= round_after_s0;
         end
@@ -1124,7 +1243,7 @@ module ccd_tcont_sched
   logic unused_inputs;
   assign unused_inputs = ^{sla_tcs_op.old_tenant, sla_tcs_op.tenant_changed,
                            sla_tcs_op.weight_changed, push_ready, served_done_s5,
-                           cal_tcs_resp.key_start, cal_tcs_resp.key_finish, cmd_s0.words,
+                           resp_r.key_start, cmd_s0.words,
                                                       cmd_s0.port, pass_s2.port, pass_s2.tcont, pass_s2.old_tenant,
                            pass_s2.tenant_changed, pass_s2.weight_changed, decision_s7.mode};
 

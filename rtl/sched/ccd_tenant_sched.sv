@@ -23,7 +23,7 @@ module ccd_tenant_sched
     input  logic          [   PORT_W-1:0]                                sla_tns_pass_port,
     input  logic          [ TENANT_W-1:0]                                sla_tns_pass_tenant,
     input  logic          [   WORD_W-1:0]                                sla_tns_pass_guaranteed,
-    input  logic          [SURPLUS_W-1:0]                                sla_tns_pass_surplus,
+    input  logic          [  SURPLUS_W:0]                                sla_tns_pass_surplus,
     output logic                                                         tns_pck_alloc_valid,
     output alloc_req_t                                                   tns_pck_alloc,
     output logic                                                         tns_pck_query_valid,
@@ -112,20 +112,37 @@ module ccd_tenant_sched
   // Stage 0: candidates and finish tags of the wheel port
   // ==========================================================================
 
-  logic [ PORT_W-1:0] port_s0;
-  logic               valid_s0;
-  tag_t [TENANTS-1:0] start_s0;
-  tag_t [TENANTS-1:0] finish_s0;
-  logic [TENANTS-1:0] candidate_s0;
-  logic [TENANTS-1:0] eligible_s0;
-  logic [TENANTS-1:0] min_rate_s0;
-  logic [    WcW-1:0] weight_total_s0;
+  logic [ PORT_W-1:0]                   port_s0;
+  logic [ PORT_W-1:0]                   port_s1;
+  logic [ PORT_W-1:0]                   port_s2;
+  logic [ PORT_W-1:0]                   port_s3;
+  logic                                 valid_s0;
+  tag_t [TENANTS-1:0]                   start_s0;
+  tag_t [TENANTS-1:0]                   increment_s0;
+  logic [TENANTS-1:0]                   candidate_s0;
+  logic [TENANTS-1:0]                   eligible_s0;
+  logic [TENANTS-1:0]                   min_rate_s0;
+  logic [TENANTS-1:0][WEIGHT_VAL_W-1:0] weight_s0;
 
-  assign port_s0  = seq_wheel_port;
+  // The wheel steps by one every cycle, so a local copy is registered one
+  // cycle ahead and then carried down the pipeline with the turn.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_s0 <= '0;
+      port_s1 <= PORT_W'(PORTS - 1);
+      port_s2 <= PORT_W'(PORTS - 2);
+      port_s3 <= PORT_W'(PORTS - 3);
+    end else begin
+      port_s0 <= seq_wheel_port + 1'b1;
+      port_s1 <= port_s0;
+      port_s2 <= port_s1;
+      port_s3 <= port_s2;
+    end
+  end
+
   assign valid_s0 = (state[port_s0] == TNS_SURPLUS) && !take_pending[port_s0];
 
   always_comb begin
-    weight_total_s0 = '0;
     for (int tenant = 0; tenant < TENANTS; tenant++) begin
       candidate_s0[tenant] = cfg_all_tenant[port_s0][tenant].enable &&
                              tcs_tns_backlogged[port_s0][tenant] &&
@@ -134,10 +151,8 @@ module ccd_tenant_sched
       eligible_s0[tenant] = tag_le(tenant_start[port_s0][tenant], vtime[port_s0]);
       min_rate_s0[tenant] = (min_left[port_s0][tenant] != '0);
       start_s0[tenant] = tenant_start[port_s0][tenant];
-      finish_s0[tenant] = tenant_start[port_s0][tenant] + grain_inc[port_s0][tenant];
-      if (candidate_s0[tenant]) begin
-        weight_total_s0 = weight_total_s0 + WcW'(cfg_all_tenant[port_s0][tenant].weight) + 1'b1;
-      end
+      increment_s0[tenant] = grain_inc[port_s0][tenant];
+      weight_s0[tenant] = WEIGHT_VAL_W'(cfg_all_tenant[port_s0][tenant].weight) + 1'b1;
     end
   end
 
@@ -162,9 +177,9 @@ module ccd_tenant_sched
       .tns_select_eligible_s0    (eligible_s0),
       .tns_select_min_rate_s0    (min_rate_s0),
       .tns_select_start_s0       (start_s0),
-      .tns_select_finish_s0      (finish_s0),
+      .tns_select_increment_s0   (increment_s0),
       .tns_select_vtime_s0       (vtime[port_s0]),
-      .tns_select_weight_total_s0(weight_total_s0),
+      .tns_select_weight_s0      (weight_s0),
       .select_tns_valid_s3       (selected_s3),
       .select_tns_winner_valid_s3(winner_valid_s3),
       .select_tns_winner_index_s3(winner_index_s3),
@@ -176,10 +191,6 @@ module ccd_tenant_sched
   // ==========================================================================
   // Stage 3: port turn decision
   // ==========================================================================
-
-  logic [PORT_W-1:0] port_s3;
-
-  assign port_s3 = seq_wheel_port - PORT_W'(3);
 
   // Stage 3 to 4 payload
   typedef struct packed {
@@ -215,6 +226,7 @@ module ccd_tenant_sched
   logic                         phase_over_s3;
   turn_t                        turn_s3;
   logic                         sit_out_s3;
+  logic                         continued_s3;
   logic                         take_s3;
 
   assign state_s3 = state[port_s3];
@@ -253,6 +265,7 @@ module ccd_tenant_sched
     turn_s3.select_pending = tcs_tns_select_pending[port_s3][tenant_s3];
     turn_s3.budget_zero = (budget[port_s3] == '0);
     sit_out_s3 = 1'b0;
+    continued_s3 = 1'b0;
 
     unique case (state_s3)
       TNS_BOUNDARY: begin
@@ -271,6 +284,8 @@ module ccd_tenant_sched
         if (take_s3) begin
           if (!tcs_tns_idle[port_s3]) begin
             turn_s3.turn = TURN_NONE;
+          end else if (tcs_tns_current_valid[port_s3][tenant_s3]) begin
+            continued_s3 = 1'b1;
           end else if (tcs_tns_next_valid[port_s3][tenant_s3]) begin
             turn_s3.turn = TURN_TAKE_NEXT;
           end else if (tcs_tns_backlogged[port_s3][tenant_s3]) begin
@@ -370,10 +385,17 @@ module ccd_tenant_sched
     logic                new_alloc;
     logic [CAP_W-1:0]    overhead;
     sched_op_e           take_op;
+    logic [WORD_W-1:0]   tenant_words;
+    logic [WORD_W-1:0]   total_words;
   } charge_t;
 
   charge_t charge_s5;
   logic    valid_s5;
+  logic    reserve_s5;
+
+  // A T-CONT without an allocation reserves one when it becomes current
+  assign reserve_s5 = valid_s5 && charge_s5.turn == TURN_TAKE_NEXT &&
+                      charge_s5.take_op == SCHED_PROMOTE && charge_s5.new_alloc;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -400,7 +422,10 @@ module ccd_tenant_sched
           end_round: end_round_s4,
           new_alloc: !pck_tns_query_tcont_has,
           overhead: onu_has_s4 ? '0 : turn_s4.overhead,
-          take_op: take_op_s4
+          take_op: take_op_s4,
+          tenant_words: (turn_s4.turn == TURN_BOUNDARY) ? cfg_all_port[turn_s4.port].grain : words_s4,
+          total_words: (turn_s4.turn == TURN_BOUNDARY) ? cfg_all_port[turn_s4.port].max_alloc :
+                       words_s4
       };
     end
   end
@@ -423,12 +448,8 @@ module ccd_tenant_sched
   assign tenant_weight_s4 = WSUM_W'(turn_s4.weight);
   assign total_weight_s4 = (turn_s4.turn == TURN_BOUNDARY) ? WSUM_W'(turn_s4.weight) :
                            WSUM_W'(turn_s4.weight_total);
-  assign tenant_words_s5 = (charge_s5.turn == TURN_BOUNDARY) ?
-                           INC_WORD_W'(cfg_all_port[charge_s5.port].grain) :
-                           INC_WORD_W'(charge_s5.words);
-  assign total_words_s5 = (charge_s5.turn == TURN_BOUNDARY) ?
-                          INC_WORD_W'(cfg_all_port[charge_s5.port].max_alloc) :
-                          INC_WORD_W'(charge_s5.words);
+  assign tenant_words_s5 = INC_WORD_W'(charge_s5.tenant_words);
+  assign total_words_s5  = INC_WORD_W'(charge_s5.total_words);
 
   ccd_tag_inc u_tenant_inc (
       .clk                 (clk),
@@ -638,10 +659,8 @@ module ccd_tenant_sched
         budget[port]   <= plc_tns_budget[port];
       end else if (own_s5 && charge_s5.dispatch) begin
         capacity[port] <= capacity[port] - CAP_W'(charge_s5.words) - charge_s5.overhead;
-        // The budget is checked only when a T-CONT is taken, so a current T-CONT
-        // taken while the budget was above zero can still open an allocation
-        // after it reached zero. The count stops at zero.
-        if (charge_s5.new_alloc && budget[port] != '0) budget[port] <= budget[port] - 1'b1;
+      end else if (own_s5 && reserve_s5) begin
+        budget[port] <= budget[port] - 1'b1;
       end
     end
 
@@ -678,7 +697,7 @@ module ccd_tenant_sched
             TNS_SURPLUS: begin
               if (take_s3 && !abort_request[port]) begin
                 if (turn_s3.turn == TURN_NONE) begin
-                  take_pending[port] <= !sit_out_s3;
+                  take_pending[port] <= !sit_out_s3 && !continued_s3;
                   take_tenant[port]  <= tenant_s3;
                 end
               end else if (selected_s3 && phase_over_s3) begin

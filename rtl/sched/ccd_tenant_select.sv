@@ -7,16 +7,16 @@ module ccd_tenant_select
 #(
     parameter int unsigned WEIGHT_TOTAL_W = 11
 ) (
-    input  logic                      clk,
-    input  logic                      rst_n,
-    input  logic                      tns_select_valid_s0,
-    input  logic [       TENANTS-1:0] tns_select_candidate_s0,
-    input  logic [       TENANTS-1:0] tns_select_eligible_s0,
-    input  logic [       TENANTS-1:0] tns_select_min_rate_s0,
-    input  tag_t [       TENANTS-1:0] tns_select_start_s0,
-    input  tag_t [       TENANTS-1:0] tns_select_finish_s0,
-    input  tag_t                      tns_select_vtime_s0,
-    input  logic [WEIGHT_TOTAL_W-1:0] tns_select_weight_total_s0,
+    input  logic                                         clk,
+    input  logic                                         rst_n,
+    input  logic                                         tns_select_valid_s0,
+    input  logic [       TENANTS-1:0]                    tns_select_candidate_s0,
+    input  logic [       TENANTS-1:0]                    tns_select_eligible_s0,
+    input  logic [       TENANTS-1:0]                    tns_select_min_rate_s0,
+    input  tag_t [       TENANTS-1:0]                    tns_select_start_s0,
+    input  tag_t [       TENANTS-1:0]                    tns_select_increment_s0,
+    input  tag_t                                         tns_select_vtime_s0,
+    input  logic [       TENANTS-1:0][WEIGHT_VAL_W-1:0] tns_select_weight_s0,
     output logic                      select_tns_valid_s3,
     output logic                      select_tns_winner_valid_s3,
     output logic [      TENANT_W-1:0] select_tns_winner_index_s3,
@@ -49,6 +49,13 @@ module ccd_tenant_select
     return tag_lt(right.finish, left.finish) ? right : left;
   endfunction
 
+  // Smallest start tag alone
+  function automatic node_t pick_start_value(node_t left, node_t right);
+    if (!right.valid) return left;
+    if (!left.valid) return right;
+    return tag_lt(right.start, left.start) ? right : left;
+  endfunction
+
   // Smallest start tag, then smallest finish tag, then lower index
   function automatic node_t pick_start(node_t left, node_t right);
     if (!right.valid) return left;
@@ -58,7 +65,19 @@ module ccd_tenant_select
     return left;
   endfunction
 
+  function automatic logic pick_start_right(logic left_valid, tag_t left_start,
+                                            tag_t left_increment, logic right_valid,
+                                            tag_t right_start, tag_t right_increment);
+    if (!right_valid) return 1'b0;
+    if (!left_valid) return 1'b1;
+    if (tag_lt(right_start, left_start)) return 1'b1;
+    return right_start == left_start && tag_lt(right_increment, left_increment);
+  endfunction
+
+  localparam int unsigned PairCount = LeafCount / 2;
+
   node_t [LeafCount-1:0] leaf_s0;
+  logic  [PairCount-1:0] pair_right_s0;
 
   always_comb begin
     for (int tenant = 0; tenant < TENANTS; tenant++) begin
@@ -66,17 +85,34 @@ module ccd_tenant_select
           valid: tns_select_candidate_s0[tenant],
           index: TENANT_W'(tenant),
           start: tns_select_start_s0[tenant],
-          finish: tns_select_finish_s0[tenant]
+          finish: tns_select_start_s0[tenant] + tns_select_increment_s0[tenant]
       };
     end
   end
 
-  logic                       valid_s1;
-  tag_t                       vtime_s1;
-  node_t [     LeafCount-1:0] leaf_s1;
-  logic  [       TENANTS-1:0] eligible_s1;
-  logic  [       TENANTS-1:0] min_rate_s1;
-  logic  [WEIGHT_TOTAL_W-1:0] weight_total_s1;
+  // First level of the start tree, decided on the leaves. With equal starts
+  // the finish order is the order of the increments, so the sum is not waited for.
+  always_comb begin
+    for (int pair = 0; pair < PairCount; pair++) begin
+      pair_right_s0[pair] = pick_start_right(
+          tns_select_candidate_s0[2*pair],
+          tns_select_start_s0[2*pair],
+          tns_select_increment_s0[2*pair],
+          tns_select_candidate_s0[2*pair+1],
+          tns_select_start_s0[2*pair+1],
+          tns_select_increment_s0[2*pair+1]
+      );
+    end
+  end
+
+
+  logic                                      valid_s1;
+  tag_t                                      vtime_s1;
+  node_t [     LeafCount-1:0]                leaf_s1;
+  logic  [     PairCount-1:0]                pair_right_s1;
+  logic  [       TENANTS-1:0]                eligible_s1;
+  logic  [       TENANTS-1:0]                min_rate_s1;
+  logic  [       TENANTS-1:0][WEIGHT_VAL_W-1:0] weight_s1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -88,17 +124,21 @@ module ccd_tenant_select
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      vtime_s1        <= '0;
-      leaf_s1         <= '0;
-      eligible_s1     <= '0;
-      min_rate_s1     <= '0;
-      weight_total_s1 <= '0;
+      vtime_s1      <= '0;
+      leaf_s1       <= '0;
+      pair_right_s1 <= '0;
+      eligible_s1   <= '0;
+      min_rate_s1   <= '0;
+      weight_s1     <= '0;
     end else if (tns_select_valid_s0) begin
-      vtime_s1        <= tns_select_vtime_s0;
-      leaf_s1         <= leaf_s0;
-      eligible_s1     <= tns_select_eligible_s0 & tns_select_candidate_s0;
-      min_rate_s1     <= tns_select_min_rate_s0 & tns_select_candidate_s0;
-      weight_total_s1 <= tns_select_weight_total_s0;
+      vtime_s1      <= tns_select_vtime_s0;
+      leaf_s1       <= leaf_s0;
+      pair_right_s1 <= pair_right_s0;
+      eligible_s1   <= tns_select_eligible_s0 & tns_select_candidate_s0;
+      min_rate_s1   <= tns_select_min_rate_s0 & tns_select_candidate_s0;
+      for (int tenant = 0; tenant < TENANTS; tenant++) begin
+        weight_s1[tenant] <= tns_select_candidate_s0[tenant] ? tns_select_weight_s0[tenant] : '0;
+      end
     end
   end
 
@@ -130,10 +170,25 @@ module ccd_tenant_select
       half_a = pick_finish(eligible_leaf[4*quarter], eligible_leaf[4*quarter+1]);
       half_b = pick_finish(eligible_leaf[4*quarter+2], eligible_leaf[4*quarter+3]);
       eligible_quarter_s1[quarter] = pick_finish(half_a, half_b);
-      half_a = pick_start(leaf_s1[4*quarter], leaf_s1[4*quarter+1]);
-      half_b = pick_start(leaf_s1[4*quarter+2], leaf_s1[4*quarter+3]);
+      half_a = pair_right_s1[2*quarter] ? leaf_s1[4*quarter+1] : leaf_s1[4*quarter];
+      half_b = pair_right_s1[2*quarter+1] ? leaf_s1[4*quarter+3] : leaf_s1[4*quarter+2];
       start_quarter_s1[quarter] = pick_start(half_a, half_b);
     end
+  end
+
+  // Candidate weight total, an adder tree
+  logic [WEIGHT_TOTAL_W-1:0] weight_total_s1;
+
+  always_comb begin
+    logic [WEIGHT_TOTAL_W-1:0] level[2*TENANTS];
+    for (int tenant = 0; tenant < TENANTS; tenant++) begin
+      level[TENANTS+tenant] = WEIGHT_TOTAL_W'(weight_s1[tenant]);
+    end
+    for (int node = TENANTS - 1; node > 0; node--) begin
+      level[node] = level[2*node] + level[2*node+1];
+    end
+    level[0] = '0;
+    weight_total_s1 = level[1];
   end
 
   logic                       valid_s2;
@@ -177,6 +232,8 @@ module ccd_tenant_select
   logic winner_valid_s2;
   logic [TENANT_W-1:0] winner_index_s2;
   tag_t vtime_step_s2;
+  node_t start_min_s2;
+  logic eligible_any_s2;
 
   always_comb begin
     min_rate_best_s2 = pick_finish(
@@ -201,8 +258,18 @@ module ccd_tenant_select
         start_quarter_s2[2], start_quarter_s2[3])
     );
 
-    // A candidate at or before V keeps V, otherwise V moves to the smallest start
-    vtime_step_s2 = eligible_best_s2.valid ? vtime_s2 : start_best_s2.start;
+    // A candidate at or before V keeps V, otherwise V moves to the smallest
+    // start. Ties do not change the start value, so V uses a tree without them.
+    start_min_s2 = pick_start_value(
+      pick_start_value(
+        start_quarter_s2[0], start_quarter_s2[1]
+      ),
+      pick_start_value(
+        start_quarter_s2[2], start_quarter_s2[3])
+    );
+    eligible_any_s2 = eligible_quarter_s2[0].valid || eligible_quarter_s2[1].valid ||
+                      eligible_quarter_s2[2].valid || eligible_quarter_s2[3].valid;
+    vtime_step_s2 = eligible_any_s2 ? vtime_s2 : start_min_s2.start;
     winner_valid_s2 = start_best_s2.valid;
     if (min_rate_best_s2.valid) begin
       winner_index_s2 = min_rate_best_s2.index;
@@ -247,6 +314,8 @@ module ccd_tenant_select
 
   logic unused_tags;
   assign unused_tags = ^{min_rate_best_s2.start, min_rate_best_s2.finish, eligible_best_s2.start,
-                         eligible_best_s2.finish, start_best_s2.finish};
+                         eligible_best_s2.finish, start_best_s2.finish, start_best_s2.start,
+                         start_min_s2.index, start_min_s2.finish, start_min_s2.valid,
+                         eligible_best_s2.valid};
 
 endmodule

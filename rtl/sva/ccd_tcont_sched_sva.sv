@@ -17,6 +17,7 @@ module ccd_tcont_sched_sva
     input logic                                       tcs_cal_req_valid,
     input logic                                       cal_tcs_req_ready,
     input cal_req_t                                   tcs_cal_req,
+    input logic                                       tcs_cal_req_may_raise,
     input logic                                       cal_tcs_resp_valid,
     input cal_resp_t                                  cal_tcs_resp,
     input logic                                       tns_tcs_cmd_valid,
@@ -27,7 +28,9 @@ module ccd_tcont_sched_sva
     input logic                                       tcs_seq_init_done,
     input logic                                       push_s7,
     input logic                                       push_ready,
-    input logic       [OutstandingW-1:0]              outstanding           [PORTS]
+    input logic       [OutstandingW-1:0]              outstanding           [PORTS],
+    input logic       [      PORT_W-1:0]              port_s0,
+    input logic       [       PORTS-1:0][TENANTS-1:0] select_raise
 );
 
   // ==========================================================================
@@ -49,6 +52,10 @@ module ccd_tcont_sched_sva
     tcs_cal_req_valid && !cal_tcs_req_ready |=> tcs_cal_req_valid && $stable(
       tcs_cal_req
   ));
+
+  raise_on_select_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tcs_cal_req_valid && tcs_cal_req_may_raise |-> tcs_cal_req.op == CAL_SELECT);
 
   request_known_a :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
@@ -82,6 +89,16 @@ module ccd_tcont_sched_sva
   assert property (@(posedge clk) disable iff (!rst_n)
     cal_tcs_resp_valid |-> outstanding[cal_tcs_resp.port] != '0);
 
+  // A raising answer replaces v[t], which is safe only with no round running
+  raise_without_current_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cal_tcs_resp_valid && cal_tcs_resp.op == CAL_SELECT &&
+      select_raise[cal_tcs_resp.port][cal_tcs_resp.tenant] |->
+      !tcs_tns_current_valid[cal_tcs_resp.port][cal_tcs_resp.tenant]);
+
+  local_wheel_a :
+  assert property (@(posedge clk) disable iff (!rst_n) port_s0 == seq_wheel_port);
+
   init_done_stays_a :
   assert property (@(posedge clk) disable iff (!rst_n) tcs_seq_init_done |=> tcs_seq_init_done);
 
@@ -102,6 +119,7 @@ bind ccd_tcont_sched ccd_tcont_sched_sva u_ccd_tcont_sched_sva (
     .tcs_cal_req_valid     (tcs_cal_req_valid),
     .cal_tcs_req_ready     (cal_tcs_req_ready),
     .tcs_cal_req           (tcs_cal_req),
+    .tcs_cal_req_may_raise (tcs_cal_req_may_raise),
     .cal_tcs_resp_valid    (cal_tcs_resp_valid),
     .cal_tcs_resp          (cal_tcs_resp),
     .tns_tcs_cmd_valid     (tns_tcs_cmd_valid),
@@ -112,5 +130,7 @@ bind ccd_tcont_sched ccd_tcont_sched_sva u_ccd_tcont_sched_sva (
     .tcs_seq_init_done     (tcs_seq_init_done),
     .push_s7               (push_s7),
     .push_ready            (push_ready),
-    .outstanding           (outstanding)
+    .outstanding           (outstanding),
+    .port_s0               (port_s0),
+    .select_raise          (select_raise)
 );

@@ -19,7 +19,9 @@ module ccd_tenant_sched_sva
     input logic                      tns_sts_stat_valid,
     input tenant_stat_t              tns_sts_stat,
     input logic         [ CAP_W-1:0] capacity           [PORTS],
-    input logic         [ CAP_W-1:0] charge_overhead_s5
+    input logic         [ CAP_W-1:0] charge_overhead_s5,
+    input logic         [PORT_W-1:0] port_s0,
+    input logic         [PORT_W-1:0] port_s3
 );
 
   localparam logic [PORT_W-1:0] QueryOffset = PORT_W'(3);
@@ -57,6 +59,13 @@ module ccd_tenant_sched_sva
   // ==========================================================================
   // Port wheel slots
   // ==========================================================================
+
+  // The local wheel copies must track the wheel
+  local_wheel_a :
+  assert property (@(posedge clk) disable iff (!rst_n) port_s0 == seq_wheel_port);
+
+  turn_wheel_a :
+  assert property (@(posedge clk) disable iff (!rst_n) port_s3 == seq_wheel_port - QueryOffset);
 
   query_on_slot_a :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -101,5 +110,7 @@ bind ccd_tenant_sched ccd_tenant_sched_sva u_ccd_tenant_sched_sva (
     .tns_sts_stat_valid (tns_sts_stat_valid),
     .tns_sts_stat       (tns_sts_stat),
     .capacity           (capacity),
-    .charge_overhead_s5 (charge_s5.overhead)
+    .charge_overhead_s5 (charge_s5.overhead),
+    .port_s0            (port_s0),
+    .port_s3            (port_s3)
 );

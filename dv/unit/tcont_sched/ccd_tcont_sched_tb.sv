@@ -105,7 +105,7 @@ module ccd_tcont_sched_tb;
   int                   checks;
   int                   request_index;
 
-  function automatic void compare_request(cal_req_t request);
+  function automatic void compare_request(cal_req_t request, bit may_raise);
     model_cal_req_t expected;
     bit keyed;
     if (model.requests.size() == 0) begin
@@ -121,12 +121,13 @@ module ccd_tcont_sched_tb;
         int'(request.port) != Port ||
         (expected.op != MODEL_SELECT && int'(request.tcont) != expected.tcont) ||
         (keyed && (request.key_start != expected.start || request.key_finish != expected.finish)) ||
-        ((keyed || expected.op == MODEL_SELECT) && request.vtime != expected.vtime)) begin
+        ((keyed || expected.op == MODEL_SELECT) && request.vtime != expected.vtime) ||
+        may_raise != expected.may_raise) begin
       $display(
-          "ERROR: request %0d: op %0d t %0d i %0d s %h f %h v %h, model op %0d t %0d i %0d s %h f %h v %h",
+          "ERROR: request %0d: op %0d t %0d i %0d s %h f %h v %h r %0d, model op %0d t %0d i %0d s %h f %h v %h r %0d",
           request_index, request.op, request.tenant, request.tcont, request.key_start,
-          request.key_finish, request.vtime, expected.op, expected.tenant, expected.tcont,
-          expected.start, expected.finish, expected.vtime);
+          request.key_finish, request.vtime, may_raise, expected.op, expected.tenant,
+          expected.tcont, expected.start, expected.finish, expected.vtime, expected.may_raise);
       errors++;
     end
     request_index++;
@@ -143,11 +144,7 @@ module ccd_tcont_sched_tb;
         mtag_t    vtime_value;
         int       chosen;
         request = tcs_cal_req;
-        if (tcs_cal_req_may_raise != (request.op == CAL_SELECT)) begin
-          $display("ERROR: may-raise flag %0d on op %0d", tcs_cal_req_may_raise, request.op);
-          errors++;
-        end
-        compare_request(request);
+        compare_request(request, tcs_cal_req_may_raise);
         calendar_answer = '0;
         calendar_answer.op = request.op;
         calendar_answer.port = request.port;
@@ -167,8 +164,13 @@ module ccd_tcont_sched_tb;
           end
           default: begin
             vtime_value = request.vtime;
-            calendar_answer.found = calendar[request.tenant].select_entry(vtime_value, chosen);
+            calendar_answer.found = calendar[request.tenant].select_entry(
+                vtime_value, tcs_cal_req_may_raise, chosen);
             calendar_answer.tcont = (chosen >= 0) ? TCONT_W'(chosen) : '0;
+            if (chosen >= 0) begin
+              calendar_answer.key_start  = calendar[request.tenant].start[chosen];
+              calendar_answer.key_finish = calendar[request.tenant].finish[chosen];
+            end
             calendar_answer.vtime = vtime_value;
             calendar_busy = $urandom_range(30, 2);
           end
@@ -288,10 +290,7 @@ module ccd_tcont_sched_tb;
     i = model.next[t];
     model.next[t] = -1;
     model.current[t] = i;
-    model.round_left[t] = model.length(i);
-    model.round_weight[t] = model.wc(i);
-    model.served[t] = 0;
-    model.next[t] = model.select_next(t);
+    model.start_round(t);
   endfunction
 
   function automatic void model_dispatch(int t, int q, bit end_round);
@@ -304,11 +303,11 @@ module ccd_tcont_sched_tb;
     model.served[t] += q;
     model.round_left[t] -= q;
     model.v[t] = model.v[t] + model_inc(q, model.total_weight[t]);
-    if (end_round) model.end_round(t);
+    if (end_round) model.end_round(t, 0);
   endfunction
 
   function automatic void model_end_phase();
-    for (int t = 0; t < TENANTS; t++) if (model.current[t] >= 0) model.end_round(t);
+    for (int t = 0; t < TENANTS; t++) if (model.current[t] >= 0) model.end_round(t, 1);
     for (int t = 0; t < TENANTS; t++) begin
       if (model.next[t] >= 0) begin
         model.insert(model.next[t], t);
@@ -469,6 +468,16 @@ module ccd_tcont_sched_tb;
       wait_quiet();
       check_state("end of phase");
     end
+
+    // Round-end rule and the look-ahead selection
+    checks++;
+    if (model.count_continue == 0 || model.count_lookahead_hold == 0) begin
+      $display("ERROR: no continued round (%0d) or held look-ahead selection (%0d)",
+               model.count_continue, model.count_lookahead_hold);
+      errors++;
+    end
+    $display("continued rounds %0d, look-ahead selections that could not raise v %0d",
+             model.count_continue, model.count_lookahead_hold);
 
     $display("%0d checks, %0d errors, %0d calendar requests", checks, errors, request_index);
     if (errors == 0 && checks > 0 && request_index > 100) begin

@@ -82,7 +82,7 @@ package ccd_sched_model_pkg;
     function void place(int tcont);
       mtag_t x;
       x = key[tcont];
-      if (mlt(x, cb)) bucket[bucket_of(cb)].push_back(tcont);
+      if (mlt(x, cb)) bucket[bucket_of(cb)].push_front(tcont);
       else if (beyond(x)) overflow.push_back(tcont);
       else bucket[bucket_of(x)].push_back(tcont);
     endfunction
@@ -154,6 +154,7 @@ package ccd_sched_model_pkg;
   class model_tenant_calendar;
     model_calendar ready;
     model_calendar waiting;
+    mtag_t         start [int];
     mtag_t         finish[int];
 
     function new();
@@ -166,6 +167,7 @@ package ccd_sched_model_pkg;
     endfunction
 
     function void insert(int tcont, mtag_t s, mtag_t f, mtag_t v);
+      start[tcont]  = s;
       finish[tcont] = f;
       if (mle(s, v)) ready.insert(tcont, f);
       else waiting.insert(tcont, s);
@@ -176,24 +178,18 @@ package ccd_sched_model_pkg;
       return waiting.remove(tcont);
     endfunction
 
-    function bit select_entry(ref mtag_t v, output int tcont);
-      int moving[$];
-      int b;
+    // Moves due wait entries one at a time; v is raised only when allowed
+    function bit select_entry(ref mtag_t v, input bit may_raise, output int tcont);
+      int first;
       tcont = -1;
       forever begin
-        while (waiting.find_first() && mle(
-            waiting.cb, v
-        )) begin
-          b = waiting.bucket_of(waiting.cb);
-          moving = waiting.bucket[b];
-          waiting.bucket[b].delete();
-          foreach (moving[n]) begin
-            waiting.key.delete(moving[n]);
-            ready.insert(moving[n], finish[moving[n]]);
-          end
+        while (waiting.find_first() && mle(waiting.key[waiting.head()], v)) begin
+          first = waiting.head();
+          void'(waiting.remove(first));
+          ready.insert(first, finish[first]);
         end
-        if (ready.empty() && !waiting.empty()) begin
-          v = mmax(v, waiting.cb);
+        if (may_raise && ready.empty() && waiting.find_first()) begin
+          v = mmax(v, waiting.key[waiting.head()]);
         end else begin
           break;
         end
@@ -230,6 +226,7 @@ package ccd_sched_model_pkg;
     mtag_t         start;
     mtag_t         finish;
     mtag_t         vtime;
+    bit            may_raise;
   } model_cal_req_t;
 
   typedef struct {
@@ -281,6 +278,7 @@ package ccd_sched_model_pkg;
 
     // Allocations of the frame
     bit                   tcont_has        [ ModelTconts];
+    bit                   reserved         [ ModelTconts];
     bit                   onu_has          [         256];
     int                   capacity;
     int                   budget;
@@ -299,6 +297,9 @@ package ccd_sched_model_pkg;
     int                   count_round_end;
     int                   count_token_stop;
     int                   count_tail_short;
+    int                   count_continue;
+    int                   count_lookahead_hold;
+    int                   count_new_alloc;
 
     function new();
       foreach (cal[t]) begin
@@ -328,13 +329,13 @@ package ccd_sched_model_pkg;
 
     function void insert(int i, int t);
       requests.push_back('{op: MODEL_INSERT, tenant: t, tcont: i, start: s[i], finish: f[i],
-                         vtime: v[t]});
+                         vtime: v[t], may_raise: 0});
       cal[t].insert(i, s[i], f[i], v[t]);
     endfunction
 
     function void remove(int i, int t);
       requests.push_back('{op: MODEL_REMOVE, tenant: t, tcont: i, start: 0, finish: 0,
-                         vtime: 0});
+                         vtime: 0, may_raise: 0});
       void'(cal[t].remove(i));
     endfunction
 
@@ -355,6 +356,7 @@ package ccd_sched_model_pkg;
           remove(i, recorded);
           scheduled[i] = 0;
         end
+        f[i] = mmax(f[i], v[recorded]);
         return;
       end
       if (recorded != t) begin
@@ -388,7 +390,7 @@ package ccd_sched_model_pkg;
             void'(cal[t].remove(i));
             f[i] = s[i] + model_inc(length(i), wc(i));
             requests.push_back('{op: MODEL_REINSERT, tenant: t, tcont: i, start: s[i],
-                               finish: f[i], vtime: v[t]});
+                               finish: f[i], vtime: v[t], may_raise: 0});
             cal[t].insert(i, s[i], f[i], v[t]);
           end
           total_weight[t] += wc(i);
@@ -429,6 +431,7 @@ package ccd_sched_model_pkg;
         surplus_sum[t] = 0;
       end
       foreach (tcont_has[i]) tcont_has[i] = 0;
+      foreach (reserved[i]) reserved[i] = 0;
       foreach (onu_has[n]) onu_has[n] = 0;
     endfunction
 
@@ -437,13 +440,26 @@ package ccd_sched_model_pkg;
       demand_sum[t] += surplus;
     endfunction
 
+    // Only a tenant without a current T-CONT may raise v[t]
     function int select_next(int t);
       int tcont;
+      bit may_raise;
+      may_raise = current[t] < 0;
       selects++;
+      if (!may_raise && cal[t].ready.empty() && !cal[t].waiting.empty()) count_lookahead_hold++;
       requests.push_back('{op: MODEL_SELECT, tenant: t, tcont: 0, start: 0, finish: 0,
-                         vtime: v[t]});
-      if (cal[t].select_entry(v[t], tcont)) return tcont;
+                         vtime: v[t], may_raise: may_raise});
+      if (cal[t].select_entry(v[t], may_raise, tcont)) return tcont;
       return -1;
+    endfunction
+
+    function void start_round(int t);
+      int i;
+      i = current[t];
+      round_left[t] = length(i);
+      round_weight[t] = wc(i);
+      served[t] = 0;
+      if (next[t] < 0) next[t] = select_next(t);
     endfunction
 
     // Takes a T-CONT for tenant t; returns 0 when none can be made current
@@ -457,35 +473,41 @@ package ccd_sched_model_pkg;
           candidate = select_next(t);
           if (candidate < 0) return 0;
         end
-        if (budget == 0 && !tcont_has[candidate]) begin
-          aside[t].push_back(candidate);
-          count_aside++;
-          total_weight[t] -= wc(candidate);
-        end else begin
+        if (tcont_has[candidate] || reserved[candidate]) break;
+        if (budget > 0) begin
+          budget--;
+          reserved[candidate] = 1;
           break;
         end
+        aside[t].push_back(candidate);
+        count_aside++;
+        total_weight[t] -= wc(candidate);
       end
       current[t] = candidate;
-      round_left[t] = length(candidate);
-      round_weight[t] = wc(candidate);
-      served[t] = 0;
-      next[t] = select_next(t);
+      start_round(t);
       return 1;
     endfunction
 
-    function void end_round(int t);
+    // A round end at the end of the phase never continues
+    function void end_round(int t, bit closing);
       int i;
       i = current[t];
       f[i] = s[i] + model_inc(served[t], round_weight[t]);
-      if (na[i] + be[i] >= 16) begin
-        s[i] = mmax(f[i], v[t]);
-        f[i] = s[i] + model_inc(length(i), wc(i));
-        insert(i, t);
-        total_weight[t] += wc(i) - round_weight[t];
-      end else begin
+      if (na[i] + be[i] < 16) begin
         scheduled[i] = 0;
         total_weight[t] -= round_weight[t];
+        current[t] = -1;
+        return;
       end
+      s[i] = mmax(f[i], v[t]);
+      f[i] = s[i] + model_inc(length(i), wc(i));
+      total_weight[t] += wc(i) - round_weight[t];
+      if (!closing && mle(s[i], v[t]) && (next[t] < 0 || mlt(f[i], f[next[t]]))) begin
+        count_continue++;
+        start_round(t);
+        return;
+      end
+      insert(i, t);
       current[t] = -1;
     endfunction
 
@@ -559,7 +581,7 @@ package ccd_sched_model_pkg;
         end
         if (!tcont_has[i]) begin
           tcont_has[i] = 1;
-          if (budget > 0) budget--;
+          count_new_alloc++;
         end
         if (!onu_has[onu_of[i]]) begin
           onu_has[onu_of[i]] = 1;
@@ -591,14 +613,14 @@ package ccd_sched_model_pkg;
         vtime = vtime + model_inc(q, weight_sum);
         if (round_left[winner] == 0 || round_over) begin
           count_round_end++;
-          end_round(winner);
-          if (!take(winner)) sit_out[winner] = 1;
+          end_round(winner, 0);
+          if (current[winner] < 0 && !take(winner)) sit_out[winner] = 1;
         end
       end
 
       // End of the phase
       for (int t = 0; t < ModelTenants; t++) begin
-        if (current[t] >= 0) end_round(t);
+        if (current[t] >= 0) end_round(t, 1);
         if (next[t] >= 0) begin
           insert(next[t], t);
           next[t] = -1;

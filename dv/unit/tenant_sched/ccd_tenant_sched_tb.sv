@@ -67,7 +67,7 @@ module ccd_tenant_sched_tb;
   logic          [   PORT_W-1:0]                                sla_tns_pass_port;
   logic          [ TENANT_W-1:0]                                sla_tns_pass_tenant;
   logic          [   WORD_W-1:0]                                sla_tns_pass_guaranteed;
-  logic          [SURPLUS_W-1:0]                                sla_tns_pass_surplus;
+  logic          [  SURPLUS_W:0]                                sla_tns_pass_surplus;
   logic                                                         tns_pck_alloc_valid;
   alloc_req_t                                                   tns_pck_alloc;
   logic                                                         tns_pck_query_valid;
@@ -201,8 +201,16 @@ module ccd_tenant_sched_tb;
         mtag_t    vtime_value;
         int       chosen;
         request = tcs_cal_req;
-        if (tcs_cal_req_may_raise != (request.op == CAL_SELECT)) begin
-          $display("ERROR: may-raise flag %0d on op %0d", tcs_cal_req_may_raise, request.op);
+        // A selection may raise v[t] only for a tenant without a current T-CONT
+        if (tcs_cal_req_may_raise && (request.op != CAL_SELECT ||
+                                      tcs_tns_current_valid[request.port][request.tenant])) begin
+          $display("ERROR: may-raise flag on op %0d, current %0d", request.op,
+                   tcs_tns_current_valid[request.port][request.tenant]);
+          errors++;
+        end
+        if (request.op == CAL_SELECT && !tcs_cal_req_may_raise &&
+            !tcs_tns_current_valid[request.port][request.tenant]) begin
+          $display("ERROR: selection without a current T-CONT may not raise v[t]");
           errors++;
         end
         calendar_answer = '0;
@@ -236,9 +244,13 @@ module ccd_tenant_sched_tb;
           end
           default: begin
             vtime_value = request.vtime;
-            calendar_answer.found =
-                calendar[request.port][request.tenant].select_entry(vtime_value, chosen);
+            calendar_answer.found = calendar[request.port][request.tenant].select_entry(
+                vtime_value, tcs_cal_req_may_raise, chosen);
             calendar_answer.tcont = (chosen >= 0) ? TCONT_W'(chosen) : '0;
+            if (chosen >= 0) begin
+              calendar_answer.key_start  = calendar[request.port][request.tenant].start[chosen];
+              calendar_answer.key_finish = calendar[request.port][request.tenant].finish[chosen];
+            end
             calendar_answer.vtime = vtime_value;
             calendar_busy = $urandom_range(24, 2);
           end
@@ -322,6 +334,10 @@ module ccd_tenant_sched_tb;
   } tcont_plan_t;
 
   tcont_plan_t plan[PORTS][ActiveTconts];
+  bit          had_allocation[PORTS][TCONTS];
+  longint      tcont_words[PORTS][TCONTS];
+  int          last_dispatches;
+  int          reach_budget_full;
 
   task automatic wait_done(int port, int previous);
     while (done_count[port] == previous) @(negedge clk);
@@ -367,7 +383,7 @@ module ccd_tenant_sched_tb;
     sla_tns_pass_port = PORT_W'(port);
     sla_tns_pass_tenant = TENANT_W'(entry.tenant);
     sla_tns_pass_guaranteed = entry.guaranteed ? WORD_W'(40) : '0;
-    sla_tns_pass_surplus = SURPLUS_W'(entry.na + entry.be);
+    sla_tns_pass_surplus = (SURPLUS_W + 1)'(entry.na + entry.be);
     if (!entry.leave)
       model[port].pass_info(entry.tenant, entry.guaranteed ? 40 : 0, entry.na + entry.be);
     @(negedge clk);
@@ -404,6 +420,7 @@ module ccd_tenant_sched_tb;
       end
     end
     pass_lock.put(1);
+    for (int i = 0; i < TCONTS; i++) had_allocation[port][i] = packer_tcont_has[port][i];
 
     // Capacity
     @(negedge clk);
@@ -443,6 +460,25 @@ module ccd_tenant_sched_tb;
         break;
       end
     end
+
+    // New allocations never exceed the budget
+    begin
+      bit opened[int];
+      foreach (seen[port][n]) begin
+        if (!had_allocation[port][seen[port][n].tcont]) opened[seen[port][n].tcont] = 1;
+      end
+      checks++;
+      if (opened.num() > budget) begin
+        $display("ERROR: port %0d: %0d new allocations with a budget of %0d", port, opened.num(),
+                 budget);
+        errors++;
+      end
+      if (opened.num() == budget && budget > 0) reach_budget_full++;
+    end
+
+    // Words per T-CONT and surplus turns, for the share and rate scenarios
+    foreach (seen[port][n]) tcont_words[port][seen[port][n].tcont] += longint'(seen[port][n].words);
+    last_dispatches = seen[port].size();
 
     // Statistics beats
     if (stat_seen[port].size() != TENANTS) begin
@@ -497,6 +533,11 @@ module ccd_tenant_sched_tb;
   int reach_token_stop;
   int reach_tail_short;
   int reach_select_wait;
+  int reach_continue;
+  int reach_lookahead_hold;
+  longint surplus_cycles;
+
+  always @(posedge clk) if (u_tns.state[0] == 3'd4) surplus_cycles++;
 
   always @(posedge clk) begin
     for (int p = 0; p < PORTS; p++) begin
@@ -521,6 +562,8 @@ module ccd_tenant_sched_tb;
         reach_round_end += model[p].count_round_end;
         reach_token_stop += model[p].count_token_stop;
         reach_tail_short += model[p].count_tail_short;
+        reach_continue += model[p].count_continue;
+        reach_lookahead_hold += model[p].count_lookahead_hold;
       end
     end
   endfunction
@@ -812,6 +855,85 @@ module ccd_tenant_sched_tb;
 
   endtask
 
+  // A weight-64 and a weight-1 T-CONT of one tenant share about 64:1
+  task automatic scenario_share(int frames);
+    real ratio;
+    reset_all();
+    configure_port(0, 1, 64, 64);
+    foreach (tcont_words[0][i]) tcont_words[0][i] = 0;
+    for (int frame = 0; frame < frames; frame++) begin
+      for (int i = 0; i < ActiveTconts; i++) begin
+        plan[0][i] = '{
+            tenant: 0,
+            onu: i % 8,
+            profile: 0,
+            weight_na: 0,
+            weight_be: 0,
+            na: 0,
+            be: 0,
+            guaranteed: 0,
+            leave: 0
+        };
+      end
+      plan[0][0].weight_be = 63;
+      plan[0][0].be = 60000;
+      plan[0][1].weight_be = 0;
+      plan[0][1].be = 60000;
+      if (frame == 0) foreach (tcont_words[0][i]) tcont_words[0][i] = 0;
+      run_frame(0, 38880, 250);
+    end
+    ratio = real'(tcont_words[0][0]) / real'(tcont_words[0][1] > 0 ? tcont_words[0][1] : 1);
+    $display("share: weight 64 got %0d words, weight 1 got %0d, ratio %f", tcont_words[0][0],
+             tcont_words[0][1], ratio);
+    checks++;
+    if (ratio < 57.6 || ratio > 70.4) begin
+      $display("ERROR: weight 64 to weight 1 share %f, not within 10%% of 64", ratio);
+      errors++;
+    end
+  endtask
+
+  // Sixteen tenants take T-CONTs while the budget runs out
+  task automatic scenario_budget_cap(int frames);
+    reset_all();
+    configure_port(0, 16, 64, 64);
+    for (int frame = 0; frame < frames; frame++) begin
+      plan_random(0, 16);
+      for (int i = 0; i < ActiveTconts; i++) begin
+        plan[0][i].leave = 0;
+        plan[0][i].tenant = i % 16;
+        if (plan[0][i].na + plan[0][i].be < 200) plan[0][i].be = 2000;
+      end
+      run_frame(0, 38000, $urandom_range(20, 1));
+    end
+  endtask
+
+  // Turns per dispatch on a full frame
+  task automatic scenario_rate(int max_alloc);
+    longint cycles_before;
+    real turns;
+    reset_all();
+    configure_port(0, 8, 64, max_alloc);
+    for (int i = 0; i < ActiveTconts; i++) begin
+      plan[0][i] = '{
+          tenant: i % 8,
+          onu: i % 12,
+          profile: i % 4,
+          weight_na: i % 7,
+          weight_be: i % 5,
+          na: 3000,
+          be: 3000,
+          guaranteed: 0,
+          leave: 0
+      };
+    end
+    cycles_before = surplus_cycles;
+    run_frame(0, 38880, 250);
+    turns = real'(surplus_cycles - cycles_before) / real'(PORTS) /
+            real'(last_dispatches > 0 ? last_dispatches : 1);
+    $display("rate: max_alloc %0d, %0d dispatches in %0d surplus cycles, %f turns per dispatch",
+             max_alloc, last_dispatches, surplus_cycles - cycles_before, turns);
+  endtask
+
   bit    wrapped;
   mtag_t last_vtime;
   always @(posedge clk) begin
@@ -841,13 +963,28 @@ module ccd_tenant_sched_tb;
     if (scenario == "all" || scenario == "large") scenario_large(3);
     if (scenario == "all" || scenario == "wrap") scenario_wrap(32);
     if (scenario == "all" || scenario == "fairness") scenario_fairness(24);
+    if (scenario == "all" || scenario == "share") scenario_share(6);
+    if (scenario == "all" || scenario == "budget_cap") scenario_budget_cap(6);
+    if (scenario == "all" || scenario == "rate") begin
+      scenario_rate(1024);
+      scenario_rate(64);
+    end
     collect_reach();
     $display("reach: aside %0d sit-out %0d min-rate %0d clamp %0d tail-whole %0d tail-end %0d",
              reach_aside, reach_sit_out, reach_min_win, reach_clamp, reach_tail_whole,
              reach_tail_end);
     $display("reach: round-end %0d token-stop %0d select-wait %0d", reach_round_end,
              reach_token_stop, reach_select_wait);
+    $display("reach: continued %0d look-ahead hold %0d budget full %0d", reach_continue,
+             reach_lookahead_hold, reach_budget_full);
     if (scenario == "all" || scenario == "budget") require(reach_aside > 0, "a set-aside");
+    if (scenario == "all" || scenario == "share") begin
+      require(reach_continue > 0, "a round continued as current");
+      require(reach_lookahead_hold > 0, "a look-ahead selection held off the wait calendar");
+    end
+    if (scenario == "all" || scenario == "budget_cap") begin
+      require(reach_budget_full > 0, "a frame that used its whole budget");
+    end
     if (scenario == "all" || scenario == "rates") begin
       require(reach_min_win > 0, "a minimum-rate win");
       require(reach_clamp > 0, "the minimum-rate clamp");
