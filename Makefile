@@ -11,6 +11,7 @@ JOBS  ?= $(shell nproc)
 # BUILD.name := top file-list [-Gparameter=value ...]
 # -----------------------------------------------------------------------------
 
+BUILD.top            := ccd_top         rtl/ccd_top.f
 BUILD.reset_sync     := ccd_reset_sync  rtl/ccd_common.f
 BUILD.ram_sp         := ccd_ram_sp      rtl/ccd_common.f
 BUILD.ram_sp_rows    := ccd_ram_sp      rtl/ccd_common.f -GDEPTH=600 -GWIDTH=40
