@@ -58,7 +58,12 @@ SURPLUS     dispatch loop                                 tns
 PACKING     bursts and records                            pck
 ==========  ============================================  ======================
 
-A sync starts the boundary phase at once when the port is idle. A sync that
+A sync starts the boundary phase at once when the port is idle. The
+configuration bank first decides the flip, which takes 10 to 17 cycles, or up
+to about 50 while a commit's admission check is still running. The report
+ingest, the placer and the tenant scheduler read the active tables in their
+boundary work, so the top level gives them the boundary start only when the
+bank reports its decision. A sync that
 finds the port in another phase is an overrun. The sequencer pulses
 ``seq_all_abort[p]``, and every unit brings its per-port work to a
 consistent stop before it gives its boundary done for the new build. The
@@ -111,8 +116,12 @@ before the sync, as the specification requires.
 -----------------
 
 The configuration bank exports the active generation of the small tables as
-registers, and answers T-CONT reads for the pass with a fixed latency of
-three cycles.
+registers, and answers T-CONT reads with a fixed latency of three cycles. The
+pass reads every T-CONT in its pass phase, and the placer reads the T-CONT of
+each enabled placement in its boundary phase. ``ccd_cfg_read_share`` merges
+the two requesters onto the bank's one read port and returns each answer to
+the unit that asked. Both issue only in their port's wheel cycle and in
+different phases, so they never meet.
 
 ==============================  ===========  ===========================================
 Signal                          From         Meaning
@@ -132,6 +141,8 @@ Signal                          From         Meaning
 ==============================  ===========  ===========================================
 
 Placement lookups from the hint path use ``cfg_all_placement`` directly.
+The placer's read requests are ``plc_cfg_tcont_req_*`` and its answers
+``cfg_plc_tcont_rsp_*``.
 
 3.3 Pass and scheduler
 ----------------------
@@ -219,9 +230,9 @@ port.
 ==========================  =======  ========  =================================
 Table                       Entries  Bits      Owner
 ==========================  =======  ========  =================================
-T-CONT configuration        2,048    104       cfg (both generations)
+T-CONT configuration        1,024    208       cfg (both generations)
 ONU configuration           512      2         cfg
-ingest state                1,024    about 230 ing
+ingest state                1,024    350       ing
 SLA state                   1,024    about 110 sla
 tag table                   1,024    about 110 tcs
 calendar nodes              1,024    about 90  cal

@@ -1,0 +1,203 @@
+.. ==========================================================================
+.. design_review.rst  Faults found in the plan and their fixes
+.. ==========================================================================
+
+==============================
+Changchun-DBA Design Review
+==============================
+
+1. Method
+=========
+
+The architecture plan was reviewed against the requirements before design
+work started. Each fault below was shown with a concrete failing case worked
+step by step through the plan, and the plan was fixed. A second reading of
+the plan added the cases of section 3. The test column names the make target
+and the test that covers the case. The README lists every test that does not
+pass yet.
+
+2. First review
+===============
+
+The table lists the faults of the first review.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 9 35 30 20
+
+   * - ID
+     - Severity
+     - Failing case
+     - Fix
+     - Test or run
+   * - DR-1
+     - critical
+     - Demand aged to zero after four frames of history. A weight-1 tenant's
+       T-CONT was granted about once in 50 frames and can only report inside
+       a grant, so most of its backlogged T-CONTs were never served again. A
+       T-CONT that reported zero once was locked out the same way.
+     - Demand is the report less an accumulator of every grant since the
+       report, so it never ages to zero. A T-CONT that got no grant for the
+       poll interval is polled with the minimum grant, reserved in admission.
+     - ``make test``: ``top_all_granted``, ``top_stale_report``
+   * - DR-2
+     - critical
+     - One port-wide quantum under the 256-allocation cap left the frame half
+       full at a small quantum, and missed the 1% fairness window at a large
+       one.
+     - Two grains. The tenant dispatch grain sets fairness, and a per-tenant
+       round of up to ``max_alloc`` sets allocation size. At the cap only
+       T-CONTs that need a new allocation are set aside.
+     - ``make test``: ``top_full_load``
+   * - DR-3
+     - critical
+     - A residual under 16 words at a tenant's head gave a dispatch below the
+       minimum grant that charged nothing, so the same tenant won forever. A
+       tenant with 7 max-rate tokens did the same.
+     - A round takes a tail under 16 words. Nothing under 16 words enters the
+       scheduler. A tenant under 16 tokens is not a candidate. Every dispatch
+       grants 16 words or more, or ends a round.
+     - ``make test``: ``tenant_sched`` (residuals of 64k+1 to 64k+15
+       words, a max rate leaving under 16 tokens), progress assertion in the
+       tenant scheduler's checker
+   * - DR-4
+     - critical
+     - A split reserve of one overhead per region was too small. A 31-word
+       allocation H+30 words before a region cannot be split, so H+30 words
+       sat idle, and 17 regions pushed bursts past the frame end. Admission
+       left the reserve out.
+     - The largest overhead plus 31 words is reserved per region in the
+       capacity, in the quiet-window decision and in admission. An assertion
+       checks that no burst passes word 38,879.
+     - ``make test``: ``packer`` (the H+30 case, 16 regions with a quiet
+       window), ``host`` (admission at exactly full)
+   * - DR-5
+     - major
+     - The fixed words of a placed fronthaul T-CONT were both a region and a
+       guaranteed grant, so the T-CONT was granted twice.
+     - A T-CONT served by a region gets nothing else in that frame.
+     - ``make test``: ``top_fronthaul``
+   * - DR-6
+     - major
+     - Placements, a quiet window and splits were outside the 256 cap, so a
+       map could hold 290 allocations.
+     - The budget deducts guaranteed allocations, polls, two per region and
+       two for a placed quiet window. Admission checks the same count.
+     - map checker (every test), ``packer``, ``top_quiet_window``
+   * - DR-7
+     - major
+     - With a commit every frame, writes made after a commit but before its
+       sync were swept into it.
+     - A commit closes the port's shadow until the flip or rejection and the
+       copy-forward are done. Writes meanwhile are refused ``BUSY``.
+     - ``make test``: ``host``, ``top_reconfig``
+   * - DR-8
+     - major
+     - Copy-forward cleared the dirty bit of a moved T-CONT before the pass saw
+       it, so the T-CONT stayed in its old tenant's calendar and was granted
+       against its old ONU's report.
+     - The pass compares the active entry with the tenant, ONU and weights
+       recorded in the T-CONT's own state.
+     - ``make test``: ``top_reconfig``, ``top_move_report``
+   * - DR-9
+     - major
+     - A weight raised from 1 to 64 moved a finish tag behind the current
+       bucket, and find-first reached it 63 buckets later.
+     - A key before the calendar base is filed in the base bucket with its
+       exact key. "Behind" and "beyond the horizon" are separate wrap-safe
+       tests.
+     - ``make test``: ``calendar``, ``tcont_sched``,
+       ``top_weight_raise``
+   * - DR-10
+     - major
+     - Only idle T-CONT tags were clamped. An idle tenant's tag fell half the
+       range behind virtual time and then looked ahead of it.
+     - Every idle tenant's start tag is clamped to the port virtual time at
+       each boundary.
+     - ``make test``: ``tenant_sched`` (a tenant waking after a tag wrap)
+   * - DR-11
+     - major
+     - The dispatch count left out round ends and rate cuts, so the surplus
+       phase came too close to the deadline.
+     - Recounted to 1,744 dispatches at one per turn, with a grain of at least
+       32 words and the calendar selection kept off the dispatch loop by the
+       one-ahead next T-CONT.
+     - ``make test``: ``top_full_load`` (last record cycle of each port)
+   * - DR-12
+     - minor
+     - One TREADY on the grant stream stops every port, not one.
+     - The specification states that a stall stops every packer and that a
+       sync arriving during it is an overrun.
+     - ``make test``: ``top_backpressure_overrun``
+   * - DR-13
+     - minor
+     - Grants under 16 words came from a tenant with few tokens and from a
+       small assured bucket.
+     - A tenant under 16 tokens is not a candidate, and an assured grant under
+       16 words waits in its bucket.
+     - map checker (every test)
+
+3. Second review
+================
+
+The table lists the cases of the second reading. Each held for the plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 9 35 30 20
+
+   * - ID
+     - Severity
+     - Failing case
+     - Fix
+     - Test or run
+   * - DR-14
+     - critical
+     - A T-CONT reporting 10 words without a fixed component waited for an
+       assured grant of 16, got no surplus, and was never polled because a
+       poll needed zero demand, so its ONU could never report again. A
+       non-reporting T-CONT locked up the same way with a zero estimate.
+     - A poll is due for any T-CONT that the pass gives no grant and no
+       surplus, once its grant age reaches the poll interval, reporting or
+       not. A fully used grant raises the estimate of a non-reporting T-CONT.
+     - ``make test``: ``top_stale_report``, ``top_small_demand``
+   * - DR-15
+     - major
+     - A tenant at its maximum rate kept the port virtual time at its start
+       tag, so no other tenant was eligible and the surplus phase ended with
+       the frame mostly unused.
+     - The virtual-time floor is taken over candidates only, and a tenant
+       below 16 tokens is not a candidate. A rate-limited tenant is clamped
+       to virtual time at the next boundary.
+     - ``make test``: ``tenant_sched``
+   * - DR-16
+     - major
+     - With the budget spent, a best-effort T-CONT without an allocation at
+       the head of a tenant's calendar made the tenant sit out in every frame,
+       although another of its T-CONTs already held an allocation.
+     - A T-CONT taken without an allocation when the budget is zero is set
+       aside for the rest of the phase, and the tenant takes its next one.
+     - ``make test``: ``tenant_sched``
+   * - DR-17
+     - major
+     - Minimum-rate dispatches bypass tag order but are charged to the start
+       tag, so a small-weight tenant's tag ran ahead until the wrap-safe
+       comparison inverted after some 460 frames.
+     - After a minimum-rate dispatch the start tag is limited to virtual time
+       plus one ``max_alloc`` at the tenant's weight.
+     - ``make test``: ``tenant_sched``
+   * - DR-18
+     - major
+     - The T-CONT level served by finish tag alone, so one weight-64 T-CONT
+       among 64 weight-1 T-CONTs took some 63 rounds in a row.
+     - Each tenant has a wait calendar by start tag and a ready calendar by
+       finish tag, with its own virtual time, and entries move to ready as the
+       tenant virtual time passes their bucket.
+     - ``make test``: ``calendar``, ``tcont_sched``
+   * - DR-19
+     - major
+     - A quiet window on a port with 256 guaranteed allocations made a map of
+       258 records, because admission left the window out of its count.
+     - Admission keeps two allocations for a quiet window and the allocation
+       it may split, and a placed window takes two from the budget.
+     - ``make test``: ``host``, ``top_quiet_window``
