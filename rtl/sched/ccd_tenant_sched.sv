@@ -6,47 +6,47 @@ module ccd_tenant_sched
   import ccd_pkg::*;
   import ccd_sched_pkg::*;
 (
-    input  logic                                                         clk,
-    input  logic                                                         rst_n,
-    input  logic          [   PORT_W-1:0]                                seq_wheel_port,
-    input  phase_e        [    PORTS-1:0]                                seq_all_phase,
-    input  logic          [    PORTS-1:0]                                seq_all_phase_start,
-    input  logic          [    PORTS-1:0]                                seq_all_abort,
-    input  tenant_cfg_t   [    PORTS-1:0][     TENANTS-1:0]              cfg_all_tenant,
-    input  profile_cfg_t  [    PORTS-1:0][    PROFILES-1:0]              cfg_all_profile,
-    input  port_cfg_t     [    PORTS-1:0]                                cfg_all_port,
-    input  logic          [    PORTS-1:0][  OVERHEAD_W-1:0]              cfg_all_hmax,
-    input  logic          [    PORTS-1:0]                                plc_tns_cap_valid,
-    input  logic          [    PORTS-1:0][       CAP_W-1:0]              plc_tns_capacity,
-    input  logic          [    PORTS-1:0][RECORD_CNT_W-1:0]              plc_tns_budget,
-    input  logic                                                         sla_tns_pass_valid,
-    input  logic          [   PORT_W-1:0]                                sla_tns_pass_port,
-    input  logic          [ TENANT_W-1:0]                                sla_tns_pass_tenant,
-    input  logic          [   WORD_W-1:0]                                sla_tns_pass_guaranteed,
-    input  logic          [  SURPLUS_W:0]                                sla_tns_pass_surplus,
-    output logic                                                         tns_pck_alloc_valid,
-    output alloc_req_t                                                   tns_pck_alloc,
-    output logic                                                         tns_pck_query_valid,
-    output logic          [   PORT_W-1:0]                                tns_pck_query_port,
-    output logic          [  TCONT_W-1:0]                                tns_pck_query_tcont,
-    output logic          [    ONU_W-1:0]                                tns_pck_query_onu,
-    input  logic                                                         pck_tns_query_tcont_has,
-    input  logic                                                         pck_tns_query_onu_has,
-    output logic                                                         tns_tcs_cmd_valid,
-    output sched_cmd_t                                                   tns_tcs_cmd,
-    input  logic          [    PORTS-1:0]                                tcs_tns_cmd_ready,
-    input  logic          [    PORTS-1:0][     TENANTS-1:0]              tcs_tns_current_valid,
-    input  current_info_t [    PORTS-1:0][     TENANTS-1:0]              tcs_tns_current,
-    input  logic          [    PORTS-1:0][     TENANTS-1:0]              tcs_tns_next_valid,
-    input  logic          [    PORTS-1:0][     TENANTS-1:0][TCONT_W-1:0] tcs_tns_next_tcont,
-    input  logic          [    PORTS-1:0][     TENANTS-1:0]              tcs_tns_select_pending,
-    input  logic          [    PORTS-1:0][     TENANTS-1:0]              tcs_tns_backlogged,
-    input  logic          [    PORTS-1:0]                                tcs_tns_idle,
-    input  logic          [    PORTS-1:0]                                tcs_tns_phase_done,
-    output logic                                                         tns_sts_stat_valid,
-    output tenant_stat_t                                                 tns_sts_stat,
-    output logic          [    PORTS-1:0]                                tns_seq_done,
-    output logic                                                         tns_seq_init_done
+    input  logic                                                        clk,
+    input  logic                                                        rst_n,
+    input  logic          [  PORT_W-1:0]                                seq_wheel_port,
+    input  phase_e        [   PORTS-1:0]                                seq_all_phase,
+    input  logic          [   PORTS-1:0]                                seq_all_phase_start,
+    input  logic          [   PORTS-1:0]                                seq_all_abort,
+    input  tenant_cfg_t   [   PORTS-1:0][     TENANTS-1:0]              cfg_all_tenant,
+    input  profile_cfg_t  [   PORTS-1:0][    PROFILES-1:0]              cfg_all_profile,
+    input  port_cfg_t     [   PORTS-1:0]                                cfg_all_port,
+    input  logic          [   PORTS-1:0][  OVERHEAD_W-1:0]              cfg_all_hmax,
+    input  logic          [   PORTS-1:0]                                plc_tns_cap_valid,
+    input  logic          [   PORTS-1:0][       CAP_W-1:0]              plc_tns_capacity,
+    input  logic          [   PORTS-1:0][RECORD_CNT_W-1:0]              plc_tns_budget,
+    input  logic                                                        sla_tns_pass_valid,
+    input  logic          [  PORT_W-1:0]                                sla_tns_pass_port,
+    input  logic          [TENANT_W-1:0]                                sla_tns_pass_tenant,
+    input  logic          [  WORD_W-1:0]                                sla_tns_pass_guaranteed,
+    input  logic          [ SURPLUS_W:0]                                sla_tns_pass_surplus,
+    output logic                                                        tns_pck_alloc_valid,
+    output alloc_req_t                                                  tns_pck_alloc,
+    output logic                                                        tns_pck_query_valid,
+    output logic          [  PORT_W-1:0]                                tns_pck_query_port,
+    output logic          [ TCONT_W-1:0]                                tns_pck_query_tcont,
+    output logic          [   ONU_W-1:0]                                tns_pck_query_onu,
+    input  logic                                                        pck_tns_query_tcont_has,
+    input  logic                                                        pck_tns_query_onu_has,
+    output logic                                                        tns_tcs_cmd_valid,
+    output sched_cmd_t                                                  tns_tcs_cmd,
+    input  logic          [   PORTS-1:0]                                tcs_tns_cmd_ready,
+    input  logic          [   PORTS-1:0][     TENANTS-1:0]              tcs_tns_current_valid,
+    input  current_info_t [   PORTS-1:0][     TENANTS-1:0]              tcs_tns_current,
+    input  logic          [   PORTS-1:0][     TENANTS-1:0]              tcs_tns_next_valid,
+    input  logic          [   PORTS-1:0][     TENANTS-1:0][TCONT_W-1:0] tcs_tns_next_tcont,
+    input  logic          [   PORTS-1:0][     TENANTS-1:0]              tcs_tns_select_pending,
+    input  logic          [   PORTS-1:0][     TENANTS-1:0]              tcs_tns_backlogged,
+    input  logic          [   PORTS-1:0]                                tcs_tns_idle,
+    input  logic          [   PORTS-1:0]                                tcs_tns_phase_done,
+    output logic                                                        tns_sts_stat_valid,
+    output tenant_stat_t                                                tns_sts_stat,
+    output logic          [   PORTS-1:0]                                tns_seq_done,
+    output logic                                                        tns_seq_init_done
 );
 
   // ==========================================================================
@@ -340,33 +340,54 @@ module ccd_tenant_sched
   // Stage 4: grant size
   // ==========================================================================
 
-  logic      [ WORD_W-1:0] limit_s4;
-  logic      [ WORD_W-1:0] first_cut_s4;
-  logic      [ROUND_W-1:0] rest_s4;
-  logic                    tail_s4;
-  logic                    cover_s4;
-  logic      [ WORD_W-1:0] words_s4;
-  logic                    end_round_s4;
-  logic                    dispatch_s4;
-  logic                    onu_has_s4;
-  sched_op_e               take_op_s4;
+  // Grant for either answer of the ONU query, chosen when the answer arrives
+  typedef struct packed {
+    logic [WORD_W-1:0] words;
+    logic              end_round;
+  } grant_t;
+
+  grant_t    grant_full_s4;
+  grant_t    grant_less_s4;
+  grant_t    grant_s4;
+  logic      dispatch_s4;
+  logic      onu_has_s4;
+  sched_op_e take_op_s4;
 
   assign onu_has_s4 = pck_tns_query_onu_has;
 
+  function automatic grant_t grant_size(logic [ROUND_W-1:0] grain_or_round,
+                                        logic [ROUND_W-1:0] round_left, logic [WORD_W-1:0] limit,
+                                        logic covered);
+    logic   [ WORD_W-1:0] first_cut;
+    logic   [ROUND_W-1:0] rest;
+    logic                 tail;
+    grant_t               grant;
+    first_cut = (WORD_W'(grain_or_round) < limit) ? WORD_W'(grain_or_round) : limit;
+    rest = round_left - ROUND_W'(first_cut);
+    tail = (rest != '0) && (rest < ROUND_W'(MIN_GRANT));
+    grant.words = (tail && covered) ? WORD_W'(round_left) : first_cut;
+    grant.end_round = (rest == '0) || tail;
+    return grant;
+  endfunction
+
   always_comb begin
-    limit_s4 = onu_has_s4 ? turn_s4.tokens_full : turn_s4.tokens_less;
-    first_cut_s4 = (WORD_W'(turn_s4.grain_or_round) < limit_s4) ? WORD_W'(turn_s4.grain_or_round) :
-                   limit_s4;
-    rest_s4 = turn_s4.current.round_left - ROUND_W'(first_cut_s4);
-    tail_s4 = (rest_s4 != '0) && (rest_s4 < ROUND_W'(MIN_GRANT));
-    cover_s4 = turn_s4.tokens_cover &&
-               (onu_has_s4 ? turn_s4.capacity_cover_full : turn_s4.capacity_cover_less);
-    words_s4 = (tail_s4 && cover_s4) ? WORD_W'(turn_s4.current.round_left) : first_cut_s4;
-    end_round_s4 = (rest_s4 == '0) || tail_s4;
+    grant_full_s4 = grant_size(
+      turn_s4.grain_or_round,
+      turn_s4.current.round_left,
+      turn_s4.tokens_full,
+      turn_s4.tokens_cover && turn_s4.capacity_cover_full
+    );
+    grant_less_s4 = grant_size(
+      turn_s4.grain_or_round,
+      turn_s4.current.round_left,
+      turn_s4.tokens_less,
+      turn_s4.tokens_cover && turn_s4.capacity_cover_less
+    );
+    grant_s4 = onu_has_s4 ? grant_full_s4 : grant_less_s4;
 
     // A round end waits while the next selection may still move v[t]
     dispatch_s4 = valid_s4 && turn_s4.turn == TURN_DISPATCH &&
-                  !(end_round_s4 && turn_s4.select_pending);
+                  !(grant_s4.end_round && turn_s4.select_pending);
     take_op_s4 = (turn_s4.budget_zero && !pck_tns_query_tcont_has) ? SCHED_SET_ASIDE :
                  SCHED_PROMOTE;
   end
@@ -418,14 +439,25 @@ module ccd_tenant_sched
           vtime_step: turn_s4.vtime_step,
           from_min: turn_s4.from_min,
           current: turn_s4.current,
-          words: words_s4,
-          end_round: end_round_s4,
+          words: grant_s4.words,
+          end_round: grant_s4.end_round,
           new_alloc: !pck_tns_query_tcont_has,
           overhead: onu_has_s4 ? '0 : turn_s4.overhead,
           take_op: take_op_s4,
-          tenant_words: (turn_s4.turn == TURN_BOUNDARY) ? cfg_all_port[turn_s4.port].grain : words_s4,
-          total_words: (turn_s4.turn == TURN_BOUNDARY) ? cfg_all_port[turn_s4.port].max_alloc :
-                       words_s4
+          tenant_words:
+          (
+          turn_s4.turn == TURN_BOUNDARY
+          ) ?
+          cfg_all_port[turn_s4.port].grain
+          :
+          grant_s4.words,
+          total_words:
+          (
+          turn_s4.turn == TURN_BOUNDARY
+          ) ?
+          cfg_all_port[turn_s4.port].max_alloc
+          :
+          grant_s4.words
       };
     end
   end
@@ -449,7 +481,7 @@ module ccd_tenant_sched
   assign total_weight_s4 = (turn_s4.turn == TURN_BOUNDARY) ? WSUM_W'(turn_s4.weight) :
                            WSUM_W'(turn_s4.weight_total);
   assign tenant_words_s5 = INC_WORD_W'(charge_s5.tenant_words);
-  assign total_words_s5  = INC_WORD_W'(charge_s5.total_words);
+  assign total_words_s5 = INC_WORD_W'(charge_s5.total_words);
 
   ccd_tag_inc u_tenant_inc (
       .clk                 (clk),
@@ -547,6 +579,10 @@ module ccd_tenant_sched
   // Stages 6 and 7: tags
   // ==========================================================================
 
+  // The start tag is read at stage 5 rather than stage 7. Nothing writes the
+  // tags of a port between its turn at stage 3 and its own stage-7 write,
+  // because boundary clamps happen only in the port's stage-3 slot and the
+  // previous turn of the port wrote eight cycles earlier.
   typedef struct packed {
     turn_e               turn;
     logic [PORT_W-1:0]   port;
@@ -556,20 +592,32 @@ module ccd_tenant_sched
     logic                from_min;
     tag_t                vtime_step;
     tag_t                clamp;
+    tag_t                start;
   } tag_stage_t;
 
-  tag_stage_t tag_s6;
-  tag_stage_t tag_s7;
-  logic       valid_s6;
-  logic       valid_s7;
+  // Stage 7 keeps only the operands of the final adds
+  typedef struct packed {
+    logic dispatch;
+    logic from_min;
+    tag_t vtime_step;
+    tag_t clamp;
+    tag_t start;
+    tag_t clamp_gap;
+  } tag_write_t;
+
+  tag_stage_t                          tag_s6;
+  tag_write_t                          tag_s7;
+  logic                                valid_s6;
+  logic       [PORTS-1:0][TENANTS-1:0] start_write_s7;
+  logic       [PORTS-1:0][TENANTS-1:0] inc_write_s7;
+  logic       [PORTS-1:0]              vtime_write_s7;
+  logic       [PORTS-1:0]              boundary_done_s7;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_s6 <= 1'b0;
-      valid_s7 <= 1'b0;
     end else begin
       valid_s6 <= valid_s5;
-      valid_s7 <= valid_s6;
     end
   end
 
@@ -585,27 +633,63 @@ module ccd_tenant_sched
           write_vtime: charge_s5.write_vtime,
           from_min: charge_s5.from_min,
           vtime_step: charge_s5.vtime_step,
-          clamp: charge_s5.vtime_step + max_alloc_inc[charge_s5.port][charge_s5.tenant]
+          clamp: charge_s5.vtime_step + max_alloc_inc[charge_s5.port][charge_s5.tenant],
+          start: tenant_start[charge_s5.port][charge_s5.tenant]
       };
     end
   end
 
+  // Clamp distance, so stage 7 compares with one add beside the charge
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tag_s7 <= '0;
     end else if (valid_s6) begin
-      tag_s7 <= tag_s6;
+      tag_s7 <= '{
+          dispatch: tag_s6.dispatch,
+          from_min: tag_s6.from_min,
+          vtime_step: tag_s6.vtime_step,
+          clamp: tag_s6.clamp,
+          start: tag_s6.start,
+          clamp_gap: tag_s6.clamp - tag_s6.start
+      };
     end
   end
 
+  // Write enables decoded a cycle early
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_write_s7   <= '0;
+      inc_write_s7     <= '0;
+      vtime_write_s7   <= '0;
+      boundary_done_s7 <= '0;
+    end else begin
+      for (int port = 0; port < PORTS; port++) begin
+        logic own_s6;
+        own_s6 = valid_s6 && tag_s6.port == PORT_W'(port);
+        vtime_write_s7[port] <= own_s6 && tag_s6.write_vtime;
+        boundary_done_s7[port] <= own_s6 && tag_s6.turn == TURN_BOUNDARY &&
+                                  tag_s6.tenant == TENANT_W'(TENANTS - 1);
+        for (int tenant = 0; tenant < TENANTS; tenant++) begin
+          start_write_s7[port][tenant] <= own_s6 && tag_s6.tenant == TENANT_W'(tenant) &&
+                                          tag_s6.dispatch;
+          inc_write_s7[port][tenant] <= own_s6 && tag_s6.tenant == TENANT_W'(tenant) &&
+                                        tag_s6.turn == TURN_BOUNDARY;
+        end
+      end
+    end
+  end
+
+  // Charge and clamp side by side. The clamp wins when the charged tag lies
+  // after it, that is when clamp - (start + inc) is negative.
   tag_t start_charged_s7;
+  tag_t clamp_over_s7;
   tag_t start_new_s7;
   tag_t vtime_new_s7;
 
-  assign start_charged_s7 = tenant_start[tag_s7.port][tag_s7.tenant] + tenant_inc_s7;
-  assign start_new_s7 = tag_s7.from_min ? tag_min(
-      start_charged_s7, tag_s7.clamp
-  ) : start_charged_s7;
+  assign start_charged_s7 = tag_s7.start + tenant_inc_s7;
+  assign clamp_over_s7 = tag_s7.clamp_gap - tenant_inc_s7;
+  assign start_new_s7 = (tag_s7.from_min && clamp_over_s7[TAG_W-1]) ? tag_s7.clamp :
+                        start_charged_s7;
   assign vtime_new_s7 = tag_s7.vtime_step + (tag_s7.dispatch ? total_inc_s7 : '0);
 
   // ==========================================================================
@@ -615,12 +699,10 @@ module ccd_tenant_sched
   for (genvar port = 0; port < PORTS; port++) begin : g_port
     logic own_s3;
     logic own_s5;
-    logic own_s7;
     logic pass_here;
 
     assign own_s3 = (port_s3 == PORT_W'(port));
     assign own_s5 = valid_s5 && charge_s5.port == PORT_W'(port);
-    assign own_s7 = valid_s7 && tag_s7.port == PORT_W'(port);
     assign pass_here = sla_tns_pass_valid && sla_tns_pass_port == PORT_W'(port);
 
     // Phase requests
@@ -748,8 +830,7 @@ module ccd_tenant_sched
       if (!rst_n) begin
         tns_seq_done[port] <= 1'b0;
       end else begin
-        tns_seq_done[port] <= (own_s7 && tag_s7.turn == TURN_BOUNDARY &&
-                               tag_s7.tenant == TENANT_W'(TENANTS - 1)) ||
+        tns_seq_done[port] <= boundary_done_s7[port] ||
                               (own_s5 && charge_s5.turn == TURN_STATS &&
                                charge_s5.tenant == TENANT_W'(TENANTS - 1) && !aborted[port]);
       end
@@ -759,14 +840,13 @@ module ccd_tenant_sched
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         vtime[port] <= '0;
-      end else if (own_s7 && tag_s7.write_vtime) begin
+      end else if (vtime_write_s7[port]) begin
         vtime[port] <= vtime_new_s7;
       end
     end
 
     for (genvar tenant = 0; tenant < TENANTS; tenant++) begin : g_tenant
       logic              own_tenant_s5;
-      logic              own_tenant_s7;
       logic              boundary_first;
       logic              surplus_first;
       logic              low_tokens;
@@ -776,7 +856,6 @@ module ccd_tenant_sched
 
 
       assign own_tenant_s5 = own_s5 && charge_s5.tenant == TENANT_W'(tenant);
-      assign own_tenant_s7 = own_s7 && tag_s7.tenant == TENANT_W'(tenant);
       assign boundary_first = own_s3 && state[port] == TNS_BOUNDARY && step_index[port] == '0;
       assign surplus_first = own_s3 && state[port] == TNS_SURPLUS_START;
       assign low_tokens = tokens[port][tenant] < WORD_W'(MIN_GRANT);
@@ -794,7 +873,7 @@ module ccd_tenant_sched
           end else if (!tcs_tns_backlogged[port][tenant] || low_tokens) begin
             tenant_start[port][tenant] <= tag_max(tenant_start[port][tenant], vtime[port]);
           end
-        end else if (own_tenant_s7 && tag_s7.dispatch) begin
+        end else if (start_write_s7[port][tenant]) begin
           tenant_start[port][tenant] <= start_new_s7;
         end
       end
@@ -812,7 +891,7 @@ module ccd_tenant_sched
         if (!rst_n) begin
           grain_inc[port][tenant]     <= '0;
           max_alloc_inc[port][tenant] <= '0;
-        end else if (own_tenant_s7 && tag_s7.turn == TURN_BOUNDARY) begin
+        end else if (inc_write_s7[port][tenant]) begin
           grain_inc[port][tenant]     <= tenant_inc_s7;
           max_alloc_inc[port][tenant] <= total_inc_s7;
         end
