@@ -3,21 +3,50 @@
 # Top-level tests of ccd_top, one line each for the test list
 # =============================================================================
 
-TEST.top_guaranteed           := ccd_tb_top dv/tb/ccd_tb.f +test=guaranteed +seed=1
-TEST.top_guaranteed_ready     := ccd_tb_top dv/tb/ccd_tb.f +test=guaranteed +seed=2 +ready=70 +frames=40
-TEST.top_occupancy_bound      := ccd_tb_top dv/tb/ccd_tb.f +test=occupancy_bound +seed=1
-TEST.top_stale_report         := ccd_tb_top dv/tb/ccd_tb.f +test=stale_report +seed=1
-TEST.top_backpressure_overrun := ccd_tb_top dv/tb/ccd_tb.f +test=backpressure_overrun +seed=1
-TEST.top_reset_traffic        := ccd_tb_top dv/tb/ccd_tb.f +test=reset_traffic +seed=1
-TEST.top_malformed            := ccd_tb_top dv/tb/ccd_tb.f +test=malformed +seed=1
-TEST.top_full_load            := ccd_tb_top dv/tb/ccd_tb.f +test=full_load +seed=1
-TEST.top_all_granted          := ccd_tb_top dv/tb/ccd_tb.f +test=all_granted +seed=1
-TEST.top_reconfig             := ccd_tb_top dv/tb/ccd_tb.f +test=reconfig +seed=1
-TEST.top_reconfig_ready       := ccd_tb_top dv/tb/ccd_tb.f +test=reconfig +seed=3 +ready=60 +frames=40
-TEST.top_fronthaul            := ccd_tb_top dv/tb/ccd_tb.f +test=fronthaul +seed=1
-TEST.top_quiet_window         := ccd_tb_top dv/tb/ccd_tb.f +test=quiet_window +seed=1
-TEST.top_calendar_wrap        := ccd_tb_top dv/tb/ccd_tb.f +test=calendar_wrap +seed=1
-TEST.top_tenant_delete        := ccd_tb_top dv/tb/ccd_tb.f +test=tenant_delete +seed=1
-TEST.top_move_report          := ccd_tb_top dv/tb/ccd_tb.f +test=move_report +seed=1
-TEST.top_merge_frame_end      := ccd_tb_top dv/tb/ccd_tb.f +test=merge_frame_end +seed=1
-TEST.top_weight_raise         := ccd_tb_top dv/tb/ccd_tb.f +test=weight_raise +seed=1
+# -----------------------------------------------------------------------------
+# Short runs for CI
+# A test fails when its run is too short to reach the events it checks
+# -----------------------------------------------------------------------------
+
+TEST.top_guaranteed           := ccd_tb_top dv/tb/ccd_tb.f +test=guaranteed +seed=1 +frames=8
+TEST.top_guaranteed_ready     := ccd_tb_top dv/tb/ccd_tb.f +test=guaranteed +seed=2 +ready=70 +frames=8
+TEST.top_occupancy_bound      := ccd_tb_top dv/tb/ccd_tb.f +test=occupancy_bound +seed=1 +frames=8
+TEST.top_stale_report         := ccd_tb_top dv/tb/ccd_tb.f +test=stale_report +seed=1 +frames=8
+TEST.top_backpressure_overrun := ccd_tb_top dv/tb/ccd_tb.f +test=backpressure_overrun +seed=1 +frames=11
+TEST.top_reset_traffic        := ccd_tb_top dv/tb/ccd_tb.f +test=reset_traffic +seed=1 +frames=6
+TEST.top_malformed            := ccd_tb_top dv/tb/ccd_tb.f +test=malformed +seed=1 +frames=8
+TEST.top_full_load            := ccd_tb_top dv/tb/ccd_tb.f +test=full_load +seed=1 +frames=4
+TEST.top_all_granted          := ccd_tb_top dv/tb/ccd_tb.f +test=all_granted +seed=1 +frames=8
+TEST.top_reconfig             := ccd_tb_top dv/tb/ccd_tb.f +test=reconfig +seed=1 +frames=6
+TEST.top_reconfig_ready       := ccd_tb_top dv/tb/ccd_tb.f +test=reconfig +seed=3 +ready=60 +frames=6
+TEST.top_fronthaul            := ccd_tb_top dv/tb/ccd_tb.f +test=fronthaul +seed=1 +frames=8
+TEST.top_quiet_window         := ccd_tb_top dv/tb/ccd_tb.f +test=quiet_window +seed=1 +frames=6
+TEST.top_calendar_wrap        := ccd_tb_top dv/tb/ccd_tb.f +test=calendar_wrap +seed=1 +frames=10
+TEST.top_tenant_delete        := ccd_tb_top dv/tb/ccd_tb.f +test=tenant_delete +seed=1 +frames=6
+TEST.top_move_report          := ccd_tb_top dv/tb/ccd_tb.f +test=move_report +seed=1 +frames=10
+TEST.top_merge_frame_end      := ccd_tb_top dv/tb/ccd_tb.f +test=merge_frame_end +seed=1 +frames=8
+TEST.top_weight_raise         := ccd_tb_top dv/tb/ccd_tb.f +test=weight_raise +seed=1 +frames=6
+TEST.top_small_demand         := ccd_tb_top dv/tb/ccd_tb.f +test=small_demand +seed=1 +frames=16
+
+# -----------------------------------------------------------------------------
+# Full-length runs, outside CI
+# -----------------------------------------------------------------------------
+
+LONG_TEST.top_guaranteed_long           := ccd_tb_top dv/tb/ccd_tb.f +test=guaranteed +seed=1 +frames=200
+LONG_TEST.top_guaranteed_ready_long     := ccd_tb_top dv/tb/ccd_tb.f +test=guaranteed +seed=2 +ready=70 +frames=40
+LONG_TEST.top_occupancy_bound_long      := ccd_tb_top dv/tb/ccd_tb.f +test=occupancy_bound +seed=1 +frames=100
+LONG_TEST.top_stale_report_long         := ccd_tb_top dv/tb/ccd_tb.f +test=stale_report +seed=1 +frames=60
+LONG_TEST.top_backpressure_overrun_long := ccd_tb_top dv/tb/ccd_tb.f +test=backpressure_overrun +seed=1 +frames=20
+LONG_TEST.top_reset_traffic_long        := ccd_tb_top dv/tb/ccd_tb.f +test=reset_traffic +seed=1 +frames=10
+LONG_TEST.top_malformed_long            := ccd_tb_top dv/tb/ccd_tb.f +test=malformed +seed=1 +frames=16
+LONG_TEST.top_full_load_long            := ccd_tb_top dv/tb/ccd_tb.f +test=full_load +seed=1 +frames=64
+LONG_TEST.top_all_granted_long          := ccd_tb_top dv/tb/ccd_tb.f +test=all_granted +seed=1 +frames=128
+LONG_TEST.top_reconfig_long             := ccd_tb_top dv/tb/ccd_tb.f +test=reconfig +seed=1 +frames=200
+LONG_TEST.top_reconfig_ready_long       := ccd_tb_top dv/tb/ccd_tb.f +test=reconfig +seed=3 +ready=60 +frames=40
+LONG_TEST.top_fronthaul_long            := ccd_tb_top dv/tb/ccd_tb.f +test=fronthaul +seed=1 +frames=40
+LONG_TEST.top_quiet_window_long         := ccd_tb_top dv/tb/ccd_tb.f +test=quiet_window +seed=1 +frames=24
+LONG_TEST.top_calendar_wrap_long        := ccd_tb_top dv/tb/ccd_tb.f +test=calendar_wrap +seed=1 +frames=120
+LONG_TEST.top_tenant_delete_long        := ccd_tb_top dv/tb/ccd_tb.f +test=tenant_delete +seed=1 +frames=30
+LONG_TEST.top_move_report_long          := ccd_tb_top dv/tb/ccd_tb.f +test=move_report +seed=1 +frames=24
+LONG_TEST.top_merge_frame_end_long      := ccd_tb_top dv/tb/ccd_tb.f +test=merge_frame_end +seed=1 +frames=24
+LONG_TEST.top_weight_raise_long         := ccd_tb_top dv/tb/ccd_tb.f +test=weight_raise +seed=1 +frames=30

@@ -78,6 +78,72 @@ package ccd_tb_plan_pkg;
       return c;
     endfunction
 
+    // Every T-CONT enabled, reporting and sharing its tenant's surplus equally.
+    // Each tenant holds T-CONTs in proportion to its weight, so every T-CONT
+    // is owed about the same words per frame whatever its tenant. A plan with
+    // few T-CONTs in a heavy tenant would leave the T-CONTs of light tenants
+    // less than one round over a run, and with nothing owed they may rightly
+    // never be served. The round is set by the caller to fit the run.
+    static function ccd_port_cfg fair(int max_alloc);
+      ccd_port_cfg c;
+      int          weights[TENANTS];
+      int          members[TENANTS];
+      int          weight_sum, given, next;
+      weights = '{1, 64, 2, 32, 3, 16, 5, 8, 7, 12, 20, 40, 48, 56, 63, 4};
+      c = full();
+      c.port.max_alloc = 16'(max_alloc);
+      weight_sum = 0;
+      foreach (weights[t]) weight_sum += weights[t];
+
+      // T-CONTs per tenant, at least one each, the rest to the heaviest
+      given = 0;
+      foreach (members[t]) begin
+        members[t] = (TCONTS * weights[t]) / weight_sum;
+        if (members[t] < 1) members[t] = 1;
+        given += members[t];
+      end
+      members[1] += TCONTS - given;
+
+      next = 0;
+      foreach (members[t]) begin
+        for (int n = 0; n < members[t]; n++) begin
+          c.tcont[next].tenant    = 4'(t);
+          c.tcont[next].weight_na = 6'd31;
+          c.tcont[next].weight_be = 6'd31;
+          next++;
+        end
+      end
+      return c;
+    endfunction
+
+    // Words per frame owed to the T-CONT with the smallest share of the surplus
+    static function real least_share(ccd_port_cfg c);
+      real capacity, least;
+      int  weight_sum, members[TENANTS], assured;
+      weight_sum = 0;
+      assured    = 0;
+      foreach (members[t]) members[t] = 0;
+      foreach (c.tcont[i]) begin
+        if (!c.serves(i)) continue;
+        members[c.tcont[i].tenant]++;
+        assured += c.tcont[i].fixed + c.tcont[i].assured;
+      end
+      foreach (c.tenant[t]) if (c.tenant[t].enable && members[t] > 0)
+        weight_sum += int'(c.tenant[t].weight) + 1;
+
+      // Every record of the budget is charged a burst overhead, which is pessimistic
+      capacity = real'(FRAME_WORDS - assured - MAX_RECORDS * c.hmax());
+      least = capacity;
+      foreach (members[t]) begin
+        real share;
+        if (!c.tenant[t].enable || members[t] == 0) continue;
+        share = capacity * real'(int'(c.tenant[t].weight) + 1) / real'(weight_sum) /
+            real'(members[t]);
+        if (share < least) least = share;
+      end
+      return least;
+    endfunction
+
     // Queues of the framer for a plan
     static function void populate(int p, ccd_port_cfg c, bit backlog_all);
       for (int i = 0; i < TCONTS; i++) begin

@@ -12,6 +12,8 @@ module ccd_tb_tests;
 
   localparam int FRAME_CYCLES = FRAME_WORDS;
   localparam int INIT_CYCLES = 1200;
+  localparam int SHARE_FRAMES = 64;
+  localparam int WRAP_FRAMES = 64;
 
   ccd_host host;
   int      frames_arg;
@@ -19,6 +21,8 @@ module ccd_tb_tests;
   longint  release_cycle;
   longint  init_low_ar_cycle;
   longint  forced_cycle;
+  int      commits_accepted[PORTS];
+  int      commits_rejected[PORTS];
 
   // ==========================================================================
   // Plumbing
@@ -36,8 +40,12 @@ module ccd_tb_tests;
     host.reg_write(12'(addr), data);
   endtask
 
-  function automatic int frames(int wanted);
-    return (frames_arg > 0) ? frames_arg : wanted;
+  // A run too short to reach the events of its test fails
+  function automatic int frames(int wanted, int least);
+    int n;
+    n = (frames_arg > 0) ? frames_arg : wanted;
+    if (n < least) fail($sformatf("%0d frames are too few for this test, which needs %0d", n, least));
+    return n;
   endfunction
 
   function automatic int count(int p);
@@ -228,7 +236,7 @@ module ccd_tb_tests;
 
   task automatic test_guaranteed(output int min_maps);
     int n;
-    n = frames(200);
+    n = frames(200, 6);
     watchdog(longint'(n + 40) * FRAME_CYCLES);
     bring_up();
     for (int p = 0; p < PORTS; p++) begin
@@ -251,7 +259,7 @@ module ccd_tb_tests;
 
   task automatic test_occupancy_bound(output int min_maps);
     int n;
-    n = frames(100);
+    n = frames(100, 6);
     watchdog(longint'(n + 40) * FRAME_CYCLES);
     bring_up();
     for (int p = 0; p < PORTS; p++) begin
@@ -284,7 +292,7 @@ module ccd_tb_tests;
     int stamp, total, granted_frames, first, poll_frame, interval, n;
     logic [31:0] row[4];
 
-    n = frames(60);
+    n = frames(60, 8);
     watchdog(longint'(n + 40) * FRAME_CYCLES);
     bring_up();
     c                     = ccd_plan::common();
@@ -395,7 +403,7 @@ module ccd_tb_tests;
     int n, stall_end;
     logic [31:0] row  [4];
     logic [31:0] data;
-    n = frames(20);
+    n = frames(20, 11);
     watchdog(longint'(n + 50) * FRAME_CYCLES);
     for (int p = 0; p < PORTS; p++) ccd_tb_top.sync_phase[p] = 100 + 400 * p;
     bring_up();
@@ -447,7 +455,7 @@ module ccd_tb_tests;
     logic   [31:0] data;
     longint        limit;
     int            n;
-    n = frames(10);
+    n = frames(10, 6);
     watchdog(longint'(2 * n + 60) * FRAME_CYCLES);
     bring_up();
     for (int p = 0; p < PORTS; p++) begin
@@ -461,10 +469,17 @@ module ccd_tb_tests;
     check_guaranteed = 1'b1;
     wait_all_frames(4, '1);
 
-    // Reset while a map, a report and a register read are in flight
+    // Reset while a map, a report and a register read are in flight. The
+    // population's reports are usually taken before the map starts, so a
+    // report of T-CONT 16 is offered while the map streams.
     limit = cycle_now + 2 * FRAME_CYCLES;
-    while (!(ccd_tb_top.m_axis_grant_tvalid && ccd_tb_top.s_axis_report_tvalid) && cycle_now < limit)
+    while (!(ccd_tb_top.m_axis_grant_tvalid && ccd_tb_top.s_axis_report_tvalid) && cycle_now < limit) begin
+      if (ccd_tb_top.m_axis_grant_tvalid && ccd_tb_top.u_framer.pending() == 0)
+        void'(ccd_tb_top.u_framer.post(
+            0, ccd_tb_top.u_framer.occupancy(count(0), 16, population.queue[0][16])
+        ));
       @(posedge ccd_tb_top.clk);
+    end
     if (cycle_now >= limit) fail("no moment with a map and a report in flight");
     fork
       rd(rc("REG_STATUS"), data);
@@ -537,7 +552,7 @@ module ccd_tb_tests;
     logic [31:0] row  [4];
     logic [31:0] data;
     int          n;
-    n = frames(16);
+    n = frames(16, 8);
     watchdog(longint'(n + 40) * FRAME_CYCLES);
     bring_up();
     for (int p = 0; p < 2; p++) begin
@@ -622,11 +637,11 @@ module ccd_tb_tests;
   // full_load and all_granted
   // ==========================================================================
 
-  task automatic full_load_start();
+  task automatic full_load_start(input ccd_port_cfg plan);
     bring_up();
     for (int p = 0; p < PORTS; p++) begin
       ccd_port_cfg c;
-      c = ccd_plan::full();
+      c = plan.copy();
       ccd_plan::populate(p, c, 1'b1);
       configure(p, c);
     end
@@ -640,9 +655,9 @@ module ccd_tb_tests;
     longint        build_max;
     real           share_error;
     logic   [31:0] data;
-    n = frames(64);
+    n = frames(64, 4);
     watchdog(longint'(n + 60) * FRAME_CYCLES);
-    full_load_start();
+    full_load_start(ccd_plan::full());
     gps          = new(PORTS);
     check_lag    = 1'b1;
     from         = count(0) + 2;
@@ -690,12 +705,25 @@ module ccd_tb_tests;
     end
 
     $display("FIGURE build_cycles %0d %0d", build_max, DEADLINE);
-    $display("FIGURE share_error_pct %0.3f 1.000", share_error);
     $display("FIGURE utilization_pct %0.3f 99.000", ccd_tb_top.u_checker.utilization_min);
     if (ccd_tb_top.u_checker.measured_maps < PORTS * n)
       fail("fewer saturated maps measured than planned");
     if (build_max > DEADLINE || build_max < 0) fail("build time target missed");
-    if (share_error > 1.0) fail("weighted share target missed");
+
+    // The 1% share target holds over 64 saturated frames. A shorter run is
+    // still held to the fluid lag bound in every frame, but its share error
+    // is only printed, because one round is a large part of a light tenant's
+    // share over a few frames.
+    if (n >= SHARE_FRAMES) begin
+      $display("FIGURE share_error_pct %0.3f 1.000", share_error);
+      if (share_error > 1.0) fail("weighted share target missed");
+    end else
+      note($sformatf(
+           "share error %0.3f%% over %0d frames not judged, the target needs %0d",
+           share_error,
+           n,
+           SHARE_FRAMES
+           ));
     if (ccd_tb_top.u_checker.utilization_min < 99.0) fail("utilization target missed");
     measure_on = 1'b0;
     quiesce();
@@ -703,29 +731,44 @@ module ccd_tb_tests;
     min_maps = PORTS * (n + 4);
   endtask
 
+  // The round is at most half of the least share over the run, so every
+  // backlogged T-CONT is owed at least two rounds and must be granted. The
+  // full run keeps the reset round of 1,024 words.
   task automatic test_all_granted(output int min_maps);
-    int n, from, missing;
-    n = frames(128);
+    ccd_port_cfg plan;
+    int n, from, missing, round, checked;
+    real least;
+    n = frames(128, 6);
     watchdog(longint'(n + 60) * FRAME_CYCLES);
-    full_load_start();
+    plan  = ccd_plan::fair(PORT_CFG_RESET.max_alloc);
+    least = ccd_plan::least_share(plan);
+    round = int'(least * real'(n) / 2.0) / MIN_GRANT * MIN_GRANT;
+    if (round > int'(PORT_CFG_RESET.max_alloc)) round = PORT_CFG_RESET.max_alloc;
+    if (round < MAX_ALLOC_MIN)
+      fail($sformatf("%0d frames owe a T-CONT %0.1f words, too few for a round", n, least * n));
+    plan.port.max_alloc = 16'(round);
+    note($sformatf("least share %0.1f words a frame, round of %0d words", least, round));
+    full_load_start(plan);
     from = count(0) + 1;
     wait_all_frames(from, '1);
     foreach (ccd_tb_top.u_checker.granted_ever[p, i])
       ccd_tb_top.u_checker.granted_ever[p][i] = 1'b0;
     wait_all_frames(from + n, '1);
     missing = 0;
+    checked = 0;
     for (int p = 0; p < PORTS; p++)
       for (int i = 0; i < TCONTS; i++)
-        if (mirror.active[p].serves(
-                i
-            ) && population.mode[p][i] == QUEUE_BACKLOG &&
-                !ccd_tb_top.u_checker.granted_ever[p][i]) begin
+        if (mirror.active[p].serves(i) && population.mode[p][i] == QUEUE_BACKLOG) begin
+          checked++;
+          if (ccd_tb_top.u_checker.granted_ever[p][i]) continue;
           missing++;
           if (missing <= 10)
             fail($sformatf("port %0d T-CONT %0d not granted in %0d frames", p, i, n));
         end
     if (missing > 0)
       fail($sformatf("%0d backlogged T-CONTs not granted in %0d frames", missing, n));
+    if (checked != PORTS * TCONTS)
+      fail($sformatf("%0d backlogged T-CONTs checked, %0d planned", checked, PORTS * TCONTS));
     quiesce();
     final_checks();
     min_maps = PORTS * n;
@@ -748,7 +791,7 @@ module ccd_tb_tests;
       plan = mirror.shadow[p].copy();
 
       // Oversubscribed commit, rejected with the old generation kept
-      if (step % 25 == 12) begin
+      if (step % 25 == 3) begin
         plan.tcont[ccd_plan::OVER].enable = 1'b1;
         plan.tcont[ccd_plan::OVER].fixed  = 16'd30000;
         host.program_port(p, plan, writes);
@@ -766,6 +809,7 @@ module ccd_tb_tests;
         host.command(p, CMD_DISCARD, res, stamp);
         if (res != RESULT_OK) fail($sformatf("discard refused with %s", res.name()));
         host.settle(p);
+        commits_rejected[p]++;
         continue;
       end
 
@@ -789,6 +833,7 @@ module ccd_tb_tests;
       host.program_port(p, plan, writes);
       host.commit(p, admits, stamp);
       if (!admits) fail($sformatf("port %0d step %0d plan fails admission", p, step));
+      commits_accepted[p]++;
 
       // A write right after the commit is refused
       encode_entry(plan, TABLE_TENANT, 0, data);
@@ -798,7 +843,7 @@ module ccd_tb_tests;
 
   task automatic test_reconfig(output int min_maps);
     int n;
-    n = frames(200);
+    n = frames(200, 6);
     watchdog(longint'(n + 60) * FRAME_CYCLES);
     bring_up();
     for (int p = 0; p < PORTS; p++) begin
@@ -811,6 +856,8 @@ module ccd_tb_tests;
     check_guaranteed = 1'b1;
     for (int p = 0; p < PORTS; p++) begin
       automatic int port = p;
+      commits_accepted[p] = 0;
+      commits_rejected[p] = 0;
       fork
         reconfig_port(port, n);
       join_none
@@ -818,6 +865,17 @@ module ccd_tb_tests;
     wait fork;
     wait_frames(0, 3);
     quiesce();
+
+    // Every step ran, one in 25 of them a rejected commit
+    for (int p = 0; p < PORTS; p++)
+    if (commits_rejected[p] != (n + 21) / 25 || commits_accepted[p] != n - (n + 21) / 25)
+      fail($sformatf(
+           "port %0d ran %0d accepted and %0d rejected commits in %0d steps",
+           p,
+           commits_accepted[p],
+           commits_rejected[p],
+           n
+           ));
     final_checks();
     min_maps = PORTS * (n - 4);
   endtask
@@ -830,7 +888,7 @@ module ccd_tb_tests;
   task automatic test_fronthaul(output int min_maps);
     int          n;
     logic [31:0] row[4];
-    n = frames(40);
+    n = frames(40, 8);
     watchdog(longint'(n + 40) * FRAME_CYCLES);
     bring_up();
     for (int p = 0; p < PORTS; p++) begin
@@ -886,7 +944,7 @@ module ccd_tb_tests;
     result_e res;
     int target, gap, gap_start, found, n;
     logic [31:0] data;
-    n = frames(24);
+    n = frames(24, 6);
     watchdog(longint'(n + 40) * FRAME_CYCLES);
     bring_up();
     c0 = ccd_plan::guaranteed();
@@ -990,7 +1048,7 @@ module ccd_tb_tests;
   task automatic test_calendar_wrap(output int min_maps);
     ccd_port_cfg c;
     int          n;
-    n = frames(120);
+    n = frames(120, 8);
     watchdog(longint'(n + 40) * FRAME_CYCLES);
     bring_up();
     c                = ccd_plan::common();
@@ -1008,8 +1066,28 @@ module ccd_tb_tests;
     configure(0, c);
     start(8'h01, 1'b1);
     check_guaranteed = 1'b1;
+    measure_from = count(0) + 1;
+    measure_to   = measure_from + n;
+    measure_on   = 1'b1;
     wait_all_frames(n, 8'h01);
+    measure_on = 1'b0;
     quiesce();
+
+    // A start tag wraps after 2^20 surplus words at weight one, some 55
+    // frames here. Rounds reach the overflow list from the first frame, so a
+    // shorter run still exercises it and only reports the wrap as missed.
+    for (int t = 0; t < 2; t++)
+    if (ccd_tb_top.u_checker.tenant_surplus[0][t] < longint'(1) << (TAG_W - TAG_FRAC)) begin
+      string message;
+      message = $sformatf(
+          "tenant %0d served %0d surplus words in %0d frames, too few for its start tag to wrap",
+          t,
+          ccd_tb_top.u_checker.tenant_surplus[0][t],
+          n
+      );
+      if (n >= WRAP_FRAMES) fail(message);
+      else note({message, ", not judged under ", $sformatf("%0d frames", WRAP_FRAMES)});
+    end
     final_checks();
     min_maps = PORTS * (n - 4);
   endtask
@@ -1019,7 +1097,7 @@ module ccd_tb_tests;
     ccd_port_cfg c;
     int stamp, writes, n;
     bit admits;
-    n = frames(30);
+    n = frames(30, 6);
     watchdog(longint'(n + 40) * FRAME_CYCLES);
     bring_up();
     c = ccd_plan::full();
@@ -1053,7 +1131,7 @@ module ccd_tb_tests;
     int stamp, flip, writes, n;
     bit          admits;
     logic [31:0] row    [4];
-    n = frames(24);
+    n = frames(24, 6);
     watchdog(longint'(n + 40) * FRAME_CYCLES);
     bring_up();
     c                         = ccd_plan::guaranteed();
@@ -1094,7 +1172,7 @@ module ccd_tb_tests;
   task automatic test_merge_frame_end(output int min_maps);
     ccd_port_cfg c;
     int          n;
-    n = frames(24);
+    n = frames(24, 6);
     watchdog(longint'(n + 40) * FRAME_CYCLES);
     bring_up();
     c = ccd_plan::full();
@@ -1134,7 +1212,7 @@ module ccd_tb_tests;
     ccd_port_cfg c;
     int stamp, writes, n;
     bit admits;
-    n = frames(30);
+    n = frames(30, 6);
     watchdog(longint'(n + 40) * FRAME_CYCLES);
     bring_up();
     c = ccd_plan::full();
@@ -1156,6 +1234,139 @@ module ccd_tb_tests;
     wait_frames(0, 3);
     wait_all_frames(n, 8'h01);
     quiesce();
+    final_checks();
+    min_maps = PORTS * (n - 4);
+  endtask
+
+  // ==========================================================================
+  // small_demand
+  // ==========================================================================
+
+  // Demand under one grant, with no fixed words and an assured rate under 16
+  task automatic test_small_demand(output int min_maps);
+    localparam int SMALL = 4;
+    localparam int SILENT = 12;
+    localparam int LOADED = 16;
+    localparam int QUEUED = 10;
+    ccd_port_cfg c;
+    int n, interval, stamp, from, first, last, polls, answered, poll, raise, estimate;
+
+    n = frames(24, 16);
+    watchdog(longint'(n + 40) * FRAME_CYCLES);
+    bring_up();
+    c                          = ccd_plan::common();
+    c.port.poll_interval       = 8'd4;
+    c.tcont[SMALL].enable      = 1'b1;
+    c.tcont[SMALL].reporting   = 1'b1;
+    c.tcont[SMALL].assured     = 16'd8;
+    c.tcont[SILENT].enable     = 1'b1;
+    c.tcont[SILENT].reporting  = 1'b0;
+    c.tcont[SILENT].assured    = 16'd8;
+    c.tcont[SILENT].nonassured = 16'd200;
+    c.tcont[LOADED].enable     = 1'b1;
+    c.tcont[LOADED].reporting  = 1'b1;
+    c.tcont[LOADED].assured    = 16'd64;
+    c.tcont[LOADED].nonassured = 16'd2000;
+    ccd_plan::populate(0, c, 1'b1);
+    population.mode[0][SMALL]  = QUEUE_FILL;
+    population.rate[0][SMALL]  = 0;
+    population.queue[0][SMALL] = QUEUED;
+    configure(0, c);
+    interval = c.port.poll_interval;
+    ccd_tb_top.u_checker.watch_port = 0;
+    ccd_tb_top.u_checker.watch_tcont = '{SMALL, SILENT, LOADED, 0};
+    start(8'h01, 1'b0);
+    check_guaranteed = 1'b1;
+    void'(ccd_tb_top.u_framer.post(
+        0, ccd_tb_top.u_framer.occupancy(count(0), LOADED, BACKLOG_WORDS)
+    ));
+    ccd_tb_top.u_framer.send(0, ccd_tb_top.u_framer.occupancy(count(0), SMALL, QUEUED), stamp);
+
+    // Reporting T-CONT polled within the interval once its report is in use
+    from  = stamp + 2;
+    first = -1;
+    while (first < 0 && frame_diff(count(0), from + interval + 2) <= 0) begin
+      wait_map(0);
+      if (frame_diff(ccd_tb_top.u_checker.watch_log[$].frame, from) >= 0 &&
+          ccd_tb_top.u_checker.watch_log[$].words[0] != 0)
+        first = ccd_tb_top.u_checker.watch_log[$].frame;
+    end
+    if (first < 0 || frame_diff(first, from) > interval)
+      fail($sformatf(
+           "T-CONT %0d reporting %0d words, report in use from frame %0d, first grant in frame %0d",
+           SMALL,
+           QUEUED,
+           from,
+           first
+           ));
+
+    // The framer answers the poll with a report of the polled frame
+    if (first >= 0) begin
+      wait_frames(0, population.rtt[0][SMALL] + 2);
+      answered = 0;
+      foreach (population.sent[0][SMALL][m])
+        if (population.sent[0][SMALL][m].frame == first) answered++;
+      if (answered != 1)
+        fail($sformatf("%0d reports of T-CONT %0d answer its poll in frame %0d", answered, SMALL,
+                       first));
+    end
+
+    wait_all_frames(n, 8'h01);
+    quiesce();
+
+    // Only polls for the small queue, never more than interval + 1 frames apart
+    last  = -1;
+    polls = 0;
+    foreach (ccd_tb_top.u_checker.watch_log[m]) begin
+      int f, w;
+      f = ccd_tb_top.u_checker.watch_log[m].frame;
+      w = ccd_tb_top.u_checker.watch_log[m].words[0];
+      if (frame_diff(f, from) < 0) continue;
+      if (w == 0) begin
+        if (last >= 0 && frame_diff(f, last) > interval + 1)
+          fail($sformatf("T-CONT %0d not polled from frame %0d to %0d", SMALL, last, f));
+        continue;
+      end
+      if (w != MIN_GRANT)
+        fail($sformatf("T-CONT %0d granted %0d words in frame %0d, a poll of %0d expected", SMALL,
+                       w, f, MIN_GRANT));
+      last = f;
+      polls++;
+    end
+    if (polls < 3) fail($sformatf("T-CONT %0d polled %0d times, 3 planned", SMALL, polls));
+
+    // Non-reporting T-CONT: polled from a zero estimate, then granted the
+    // estimate of a fully used poll, u + u / 2 + 16 words
+    poll  = -1;
+    raise = -1;
+    estimate = MIN_GRANT + MIN_GRANT / 2 + 16;
+    foreach (ccd_tb_top.u_checker.watch_log[m]) begin
+      int f, w;
+      f = ccd_tb_top.u_checker.watch_log[m].frame;
+      w = ccd_tb_top.u_checker.watch_log[m].words[1];
+      if (w == 0) continue;
+      if (poll < 0) begin
+        poll = f;
+        if (w != MIN_GRANT)
+          fail($sformatf("T-CONT %0d with a zero estimate granted %0d words", SILENT, w));
+      end else begin
+        raise = f;
+        if (w != estimate || frame_diff(f, poll) > population.rtt[0][SILENT] + 3)
+          fail($sformatf(
+               "T-CONT %0d polled in frame %0d, then granted %0d words in frame %0d, %0d expected",
+               SILENT,
+               poll,
+               w,
+               f,
+               estimate
+               ));
+        break;
+      end
+    end
+    if (poll < 0 || frame_diff(poll, ccd_tb_top.u_checker.watch_log[0].frame) > interval + 3)
+      fail($sformatf("T-CONT %0d with a zero estimate first granted in frame %0d", SILENT, poll));
+    if (raise < 0) fail($sformatf("T-CONT %0d never granted after its poll", SILENT));
+
     final_checks();
     min_maps = PORTS * (n - 4);
   endtask
@@ -1189,6 +1400,7 @@ module ccd_tb_tests;
       "move_report":          test_move_report(min_maps);
       "merge_frame_end":      test_merge_frame_end(min_maps);
       "weight_raise":         test_weight_raise(min_maps);
+      "small_demand":         test_small_demand(min_maps);
       default:                fail($sformatf("no test named %s", name));
     endcase
   endtask

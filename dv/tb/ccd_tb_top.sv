@@ -267,14 +267,23 @@ module ccd_tb_top;
 
   logic        grant_held;
   logic [83:0] grant_payload_held;
+  logic        reset_settled;
 
+  initial reset_settled = 1'b0;
+
+  // The outputs are checked from the second edge of a reset on. A reset
+  // synchronizer that starts low under random initial values gives the
+  // asynchronous resets behind it no falling edge when rst_n is asserted, so
+  // in simulation those flops clear at the first clock edge instead of at once.
   always @(posedge clk) begin
     if (!rst_n) begin
-      if (m_axis_grant_tvalid || s_axis_report_tready || s_axis_hint_tready || irq ||
-          s_axil_bvalid || s_axil_rvalid || s_axil_awready || s_axil_wready || s_axil_arready)
+      if (reset_settled && (m_axis_grant_tvalid || s_axis_report_tready || s_axis_hint_tready || irq ||
+          s_axil_bvalid || s_axil_rvalid || s_axil_awready || s_axil_wready || s_axil_arready))
         fail("a ready, valid or irq output is high during reset");
-      grant_held <= 1'b0;
+      reset_settled <= 1'b1;
+      grant_held    <= 1'b0;
     end else begin
+      reset_settled <= 1'b0;
       if (grant_held && (!m_axis_grant_tvalid ||
                          {m_axis_grant_tdata, m_axis_grant_tid, m_axis_grant_tuser,
                           m_axis_grant_tlast} != grant_payload_held))
