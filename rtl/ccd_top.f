@@ -23,8 +23,15 @@ rtl/calendar/ccd_calendar_issue.sv
 rtl/calendar/ccd_calendar_plan.sv
 rtl/calendar/ccd_calendar.sv
 rtl/sched/ccd_sched_pkg.sv
+rtl/sched/ccd_tcont_pkg.sv
 rtl/sched/ccd_tag_inc.sv
 rtl/sched/ccd_tag_rebase.sv
+rtl/sched/ccd_tcont_inject.sv
+rtl/sched/ccd_tcont_phase_end.sv
+rtl/sched/ccd_tcont_bank.sv
+rtl/sched/ccd_tcont_decide.sv
+rtl/sched/ccd_tcont_pipe.sv
+rtl/sched/ccd_tcont_state.sv
 rtl/sched/ccd_tcont_sched.sv
 rtl/sched/ccd_tenant_select.sv
 rtl/sched/ccd_tenant_sched.sv

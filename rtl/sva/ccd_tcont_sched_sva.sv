@@ -5,32 +5,31 @@
 module ccd_tcont_sched_sva
   import ccd_pkg::*;
   import ccd_sched_pkg::*;
-#(
-    parameter int unsigned OutstandingW = 6
-) (
-    input logic                                       clk,
-    input logic                                       rst_n,
-    input logic       [      PORT_W-1:0]              seq_wheel_port,
-    input logic                                       sla_tcs_op_valid,
-    input logic                                       tcs_sla_op_ready,
-    input pass_op_t                                   sla_tcs_op,
-    input logic                                       tcs_cal_req_valid,
-    input logic                                       cal_tcs_req_ready,
-    input cal_req_t                                   tcs_cal_req,
-    input logic                                       tcs_cal_req_may_raise,
-    input logic                                       cal_tcs_resp_valid,
-    input cal_resp_t                                  cal_tcs_resp,
-    input logic                                       tns_tcs_cmd_valid,
-    input sched_cmd_t                                 tns_tcs_cmd,
-    input logic       [       PORTS-1:0]              tcs_tns_cmd_ready,
-    input logic       [       PORTS-1:0][TENANTS-1:0] tcs_tns_select_pending,
-    input logic       [       PORTS-1:0][TENANTS-1:0] tcs_tns_current_valid,
-    input logic                                       tcs_seq_init_done,
-    input logic                                       push_s7,
-    input logic                                       push_ready,
-    input logic       [OutstandingW-1:0]              outstanding           [PORTS],
-    input logic       [      PORT_W-1:0]              port_s0,
-    input logic       [       PORTS-1:0][TENANTS-1:0] select_raise
+  import ccd_tcont_pkg::*;
+(
+    input logic                                   clk,
+    input logic                                   rst_n,
+    input logic         [PORT_W-1:0]              seq_wheel_port,
+    input logic                                   sla_tcs_op_valid,
+    input logic                                   tcs_sla_op_ready,
+    input pass_op_t                               sla_tcs_op,
+    input logic                                   tcs_cal_req_valid,
+    input logic                                   cal_tcs_req_ready,
+    input cal_req_t                               tcs_cal_req,
+    input logic                                   tcs_cal_req_may_raise,
+    input logic                                   cal_tcs_resp_valid,
+    input cal_resp_t                              cal_tcs_resp,
+    input logic                                   tns_tcs_cmd_valid,
+    input sched_cmd_t                             tns_tcs_cmd,
+    input logic         [ PORTS-1:0]              tcs_tns_cmd_ready,
+    input logic         [ PORTS-1:0][TENANTS-1:0] tcs_tns_select_pending,
+    input logic         [ PORTS-1:0][TENANTS-1:0] tcs_tns_current_valid,
+    input logic                                   tcs_seq_init_done,
+    input logic                                   push_s7,
+    input logic                                   push_ready,
+    input outstanding_t [ PORTS-1:0]              outstanding,
+    input logic         [PORT_W-1:0]              port_s0,
+    input logic         [ PORTS-1:0][TENANTS-1:0] select_raise
 );
 
   // ==========================================================================

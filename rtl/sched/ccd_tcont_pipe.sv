@@ -1,0 +1,499 @@
+// ============================================================================
+// ccd_tcont_pipe.sv  Operation pipeline, tag tables and calendar queue
+// ============================================================================
+
+module ccd_tcont_pipe
+  import ccd_pkg::*;
+  import ccd_sched_pkg::*;
+  import ccd_tcont_pkg::*;
+(
+    input  logic                                                     clk,
+    input  logic                                                     rst_n,
+    input  port_cfg_t    [       PORTS-1:0]                          tcs_pipe_cfg,
+    input  logic                                                     tcs_pipe_init_busy,
+    input  logic         [     TCONT_W-1:0]                          tcs_pipe_init_index,
+    input  logic                                                     tcs_pipe_valid_s0,
+    input  op_t                                                      tcs_pipe_op_s0,
+    input  logic         [     TCONT_W-1:0]                          tcs_pipe_next_cmd_s0,
+    input  tag_t         [       PORTS-1:0][TENANTS-1:0]             tcs_pipe_vtime,
+    input  logic         [       PORTS-1:0][TENANTS-1:0][WSUM_W-1:0] tcs_pipe_weight_sum,
+    input  logic         [       PORTS-1:0][TENANTS-1:0]             tcs_pipe_next_valid,
+    input  tag_t         [       PORTS-1:0][TENANTS-1:0]             tcs_pipe_next_finish,
+    input  logic         [       PORTS-1:0][TENANTS-1:0]             tcs_pipe_select_pending,
+    input  cal_req_t     [       PORTS-1:0]                          tcs_pipe_deferred_req,
+    input  logic                                                     tcs_pipe_cal_ready,
+    output logic                                                     pipe_tcs_cal_valid,
+    output cal_req_t                                                 pipe_tcs_cal_req,
+    output logic                                                     pipe_tcs_cal_may_raise,
+    output cal_count_t                                               pipe_tcs_fifo_count,
+    output aside_count_t [       PORTS-1:0]                          pipe_tcs_aside_count,
+    output logic         [       PORTS-1:0]                          pipe_tcs_in_flight,
+    output tag_entry_t   [       PORTS-1:0]                          pipe_tcs_entry_s2,
+    output logic                                                     pipe_tcs_valid_s2,
+    output op_t                                                      pipe_tcs_op_s2,
+    output logic                                                     pipe_tcs_valid_s5,
+    output op_t                                                      pipe_tcs_op_s5,
+    output logic                                                     pipe_tcs_charge_valid_s5,
+    output tag_t                                                     pipe_tcs_charge_s5,
+    output logic                                                     pipe_tcs_valid_s7,
+    output op_t                                                      pipe_tcs_op_s7,
+    output decision_t                                                pipe_tcs_decision_s7,
+    output logic                                                     pipe_tcs_push_s7,
+    output logic                                                     pipe_tcs_push_ready,
+    output cal_req_t                                                 pipe_tcs_first_req_s7,
+    output cal_req_t                                                 pipe_tcs_second_req_s7,
+    output logic                                                     pipe_tcs_may_raise_s7,
+    output logic                                                     pipe_tcs_round_end_s7,
+    output logic                                                     pipe_tcs_continue_s7,
+    output logic                                                     pipe_tcs_lookahead_s7,
+    output logic         [     ROUND_W-1:0]                          pipe_tcs_length_s7,
+    output logic         [WEIGHT_VAL_W-1:0]                          pipe_tcs_weight_s7
+);
+
+  // ==========================================================================
+  // Pipeline registers
+  // ==========================================================================
+
+  stage_valid_t                    valid_s;
+  op_t                             op_s        [TCS_STAGES];
+  decision_t                       decision_s  [         6];
+  logic         [     ROUND_W-1:0] length_s    [TCS_STAGES];
+  logic         [WEIGHT_VAL_W-1:0] weight_new_s[TCS_STAGES];
+  decision_t                       decision_s2;
+
+  assign op_s[0]         = tcs_pipe_op_s0;
+  assign decision_s[0]   = '0;
+  assign decision_s[1]   = '0;
+  assign decision_s[2]   = decision_s2;
+  assign length_s[0]     = '0;
+  assign weight_new_s[0] = '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s <= '0;
+    end else begin
+      valid_s <= {valid_s[TCS_STAGES-2:1], tcs_pipe_valid_s0};
+    end
+  end
+
+  for (genvar stage = 1; stage < TCS_STAGES; stage++) begin : g_stage
+    logic stage_enable;
+    assign stage_enable = (stage == 1) ? tcs_pipe_valid_s0 : valid_s[stage-1];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        op_s[stage] <= '0;
+      end else if (stage_enable) begin
+        op_s[stage] <= op_s[stage-1];
+      end
+    end
+
+    if (stage > 2 && stage < 6) begin : g_carry
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          decision_s[stage] <= '0;
+        end else if (stage_enable) begin
+          decision_s[stage] <= decision_s[stage-1];
+        end
+      end
+    end
+
+    if (stage == 2) begin : g_length
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          length_s[stage]     <= '0;
+          weight_new_s[stage] <= '0;
+        end else if (stage_enable) begin
+          length_s[stage] <= round_length(
+              op_s[1].round.na, op_s[1].round.be, tcs_pipe_cfg[op_s[1].port].max_alloc
+          );
+          weight_new_s[stage] <= round_weight(
+              op_s[1].round.na, op_s[1].round.weight_na, op_s[1].round.weight_be
+          );
+        end
+      end
+    end else begin : g_length_carry
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          length_s[stage]     <= '0;
+          weight_new_s[stage] <= '0;
+        end else if (stage_enable) begin
+          length_s[stage]     <= length_s[stage-1];
+          weight_new_s[stage] <= weight_new_s[stage-1];
+        end
+      end
+    end
+  end
+
+  // Ports with an operation between stages 1 and 7
+  always_comb begin
+    pipe_tcs_in_flight = '0;
+    for (int stage = 1; stage < TCS_STAGES; stage++) begin
+      if (valid_s[stage]) pipe_tcs_in_flight[op_s[stage].port] = 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // Tag table and set-aside list, one bank per port
+  // ==========================================================================
+
+  tag_entry_t               entry_read_s2  [PORTS];
+  logic       [TCONT_W-1:0] aside_read_s1  [PORTS];
+  tag_entry_t               entry_s2;
+  tag_entry_t               write_entry_s7;
+  logic                     write_s7;
+  logic       [TCONT_W-1:0] tcont_s1;
+
+  // The drain reads its T-CONT from the set-aside list one stage earlier
+  assign tcont_s1 = (op_s[1].op == OP_DRAIN) ? aside_read_s1[op_s[1].port] : op_s[1].tcont;
+
+  for (genvar port = 0; port < PORTS; port++) begin : g_bank
+    logic own_s0;
+
+    assign own_s0 = tcs_pipe_valid_s0 && op_s[0].port == PORT_W'(port);
+
+    ccd_tcont_bank u_bank (
+        .clk                     (clk),
+        .rst_n                   (rst_n),
+        .pipe_bank_init_busy     (tcs_pipe_init_busy),
+        .pipe_bank_init_index    (tcs_pipe_init_index),
+        .pipe_bank_read_s1       (valid_s[1] && op_s[1].port == PORT_W'(port)),
+        .pipe_bank_read_tcont_s1 (tcont_s1),
+        .pipe_bank_write_s7      (valid_s[7] && write_s7 && op_s[7].port == PORT_W'(port)),
+        .pipe_bank_write_tcont_s7(op_s[7].tcont),
+        .pipe_bank_write_entry_s7(write_entry_s7),
+        .pipe_bank_aside_push_s0 (own_s0 && op_s[0].op == OP_SET_ASIDE),
+        .pipe_bank_aside_pop_s0  (own_s0 && op_s[0].op == OP_DRAIN),
+        .pipe_bank_aside_tcont_s0(tcs_pipe_next_cmd_s0),
+        .bank_pipe_entry_s2      (entry_read_s2[port]),
+        .bank_pipe_aside_tcont_s1(aside_read_s1[port]),
+        .bank_pipe_aside_count   (pipe_tcs_aside_count[port])
+    );
+
+    assign pipe_tcs_entry_s2[port] = entry_read_s2[port];
+  end
+
+  assign entry_s2 = entry_read_s2[op_s[2].port];
+
+  // ==========================================================================
+  // Stage 2: decision and tag arithmetic launch
+  // ==========================================================================
+
+  logic                  rebase_valid_s2;
+  tag_t                  rebase_vtime_s2;
+  logic [    WSUM_W-1:0] rebase_weight_s2;
+  logic [INC_WORD_W-1:0] rebase_words_s2;
+  tag_t                  rebase_start_in_s2;
+  logic                  charge_valid_s2;
+  logic                  served_valid_s2;
+
+  ccd_tcont_decide u_decide (
+      .pipe_decide_op_s2           (op_s[2]),
+      .pipe_decide_entry_s2        (entry_s2),
+      .pipe_decide_max_alloc_s2    (tcs_pipe_cfg[op_s[2].port].max_alloc),
+      .pipe_decide_length_s2       (length_s[2]),
+      .pipe_decide_weight_s2       (weight_new_s[2]),
+      .pipe_decide_vtime_s2        (tcs_pipe_vtime[op_s[2].port][op_s[2].tenant]),
+      .pipe_decide_vtime_entry_s2  (tcs_pipe_vtime[op_s[2].port][entry_s2.tenant]),
+      .decide_pipe_decision_s2     (decision_s2),
+      .decide_pipe_rebase_vtime_s2 (rebase_vtime_s2),
+      .decide_pipe_rebase_weight_s2(rebase_weight_s2),
+      .decide_pipe_rebase_words_s2 (rebase_words_s2)
+  );
+
+  // The start tag keeps the entry's value, so a round end can reuse KEEP mode
+  // with a zero start to obtain INC(L, wc) alone.
+  assign rebase_start_in_s2 = (op_s[2].op == OP_ROUND_END) ? '0 : entry_s2.start;
+  assign rebase_valid_s2 = valid_s[2] && (op_s[2].op == OP_PASS || op_s[2].op == OP_ROUND_END);
+  assign charge_valid_s2 = valid_s[2] && (op_s[2].op == OP_DISPATCH || op_s[2].op == OP_ROUND_END);
+  assign served_valid_s2 = valid_s[2] && op_s[2].op == OP_ROUND_END;
+
+  tag_t rebase_start_s5;
+  tag_t rebase_finish_s5;
+  logic rebase_done_s5;
+
+  ccd_tag_rebase u_rebase (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .caller_rebase_valid_s0 (rebase_valid_s2),
+      .caller_rebase_mode_s0  (decision_s2.mode),
+      .caller_rebase_start_s0 (rebase_start_in_s2),
+      .caller_rebase_finish_s0(entry_s2.finish),
+      .caller_rebase_vtime_s0 (rebase_vtime_s2),
+      .caller_rebase_weight_s0(rebase_weight_s2),
+      .caller_rebase_words_s0 (rebase_words_s2),
+      .rebase_caller_valid_s3 (rebase_done_s5),
+      .rebase_caller_start_s3 (rebase_start_s5),
+      .rebase_caller_finish_s3(rebase_finish_s5)
+  );
+
+  // INC(q, W[t]) for the tenant virtual time
+  tag_t                  inc_charge_s5;
+  logic                  charge_done_s5;
+  logic [INC_WORD_W-1:0] charge_words_s3;
+  logic [INC_WORD_W-1:0] served_words_s3;
+
+  assign charge_words_s3 = INC_WORD_W'(op_s[3].words);
+  assign served_words_s3 = INC_WORD_W'(op_s[3].round.served);
+
+  ccd_tag_inc u_charge_inc (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .caller_inc_valid_s0 (charge_valid_s2),
+      .caller_inc_weight_s0(tcs_pipe_weight_sum[op_s[2].port][op_s[2].tenant]),
+      .caller_inc_words_s1 (charge_words_s3),
+      .inc_caller_valid_s3 (charge_done_s5),
+      .inc_caller_value_s3 (inc_charge_s5)
+  );
+
+  // INC(served, wr) for the finish tag of the round
+  tag_t inc_served_s5;
+  logic served_done_s5;
+
+  ccd_tag_inc u_served_inc (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .caller_inc_valid_s0 (served_valid_s2),
+      .caller_inc_weight_s0(WSUM_W'(op_s[2].round.round_weight)),
+      .caller_inc_words_s1 (served_words_s3),
+      .inc_caller_valid_s3 (served_done_s5),
+      .inc_caller_value_s3 (inc_served_s5)
+  );
+
+  // ==========================================================================
+  // Stages 5 to 7: tags of a round end, table write and calendar request
+  // ==========================================================================
+
+  tag_t      vtime_s5;
+  tag_t      vtime_new_s5;
+  tag_t      start_s5;
+  decision_t decision_pass_s5;
+
+  assign vtime_s5     = tcs_pipe_vtime[op_s[5].port][op_s[5].tenant];
+  assign vtime_new_s5 = vtime_s5 + (charge_done_s5 ? inc_charge_s5 : '0);
+  assign start_s5     = decision_s[5].entry.start;
+
+  always_comb begin
+    decision_pass_s5 = decision_s[5];
+    if (op_s[5].op == OP_PASS && rebase_done_s5) begin
+      decision_pass_s5.entry.start  = rebase_start_s5;
+      decision_pass_s5.entry.finish = rebase_finish_s5;
+    end
+  end
+
+  decision_t decision_s6;
+  tag_t      f_round_s6;
+  tag_t      vtime_new_s6;
+  tag_t      inc_length_s6;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      decision_s6   <= '0;
+      f_round_s6    <= '0;
+      vtime_new_s6  <= '0;
+      inc_length_s6 <= '0;
+    end else if (valid_s[5]) begin
+      decision_s6   <= decision_pass_s5;
+      f_round_s6    <= start_s5 + inc_served_s5;
+      vtime_new_s6  <= vtime_new_s5;
+      inc_length_s6 <= rebase_finish_s5;
+    end
+  end
+
+  // Both finish tags of a kept round are formed here, so stage 7 only picks
+  // one. The start is due (s <= v) exactly when max() picks v[t].
+  logic      start_due_s6;
+  decision_t decision_s7;
+  tag_t      start_keep_s7;
+  logic      start_due_s7;
+  tag_t      finish_late_s7;
+  tag_t      finish_due_s7;
+  tag_t      vtime_new_s7;
+  tag_t      f_round_s7;
+
+  assign start_due_s6 = tag_le(f_round_s6, vtime_new_s6);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      decision_s7    <= '0;
+      start_keep_s7  <= '0;
+      start_due_s7   <= 1'b0;
+      finish_late_s7 <= '0;
+      finish_due_s7  <= '0;
+      vtime_new_s7   <= '0;
+      f_round_s7     <= '0;
+    end else if (valid_s[6]) begin
+      decision_s7    <= decision_s6;
+      start_keep_s7  <= start_due_s6 ? vtime_new_s6 : f_round_s6;
+      start_due_s7   <= start_due_s6;
+      finish_late_s7 <= f_round_s6 + inc_length_s6;
+      finish_due_s7  <= vtime_new_s6 + inc_length_s6;
+      vtime_new_s7   <= vtime_new_s6;
+      f_round_s7     <= f_round_s6;
+    end
+  end
+
+  // The drain T-CONT came from the set-aside list and is carried here
+  logic [TCONT_W-1:0] drain_tcont_s[TCS_STAGES];
+
+  assign drain_tcont_s[0] = '0;
+  assign drain_tcont_s[1] = tcont_s1;
+  for (genvar stage = 2; stage < TCS_STAGES; stage++) begin : g_drain_tcont
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        drain_tcont_s[stage] <= '0;
+      end else if (valid_s[stage-1]) begin
+        drain_tcont_s[stage] <= drain_tcont_s[stage-1];
+      end
+    end
+  end
+
+  // Round end: continue as current or go back to the calendar
+  logic                port_next_valid_s7;
+  logic                port_select_pending_s7;
+  tag_t                next_finish_s7;
+  logic                before_next_s7;
+  logic                round_end_s7;
+  logic                continue_s7;
+  logic                lookahead_s7;
+  logic [  PORT_W-1:0] port_s7;
+  logic [TENANT_W-1:0] tenant_s7;
+
+  assign port_s7 = op_s[7].port;
+  assign tenant_s7 = op_s[7].tenant;
+  assign round_end_s7 = valid_s[7] && op_s[7].op == OP_ROUND_END;
+  assign port_next_valid_s7 = tcs_pipe_next_valid[port_s7][tenant_s7];
+  assign port_select_pending_s7 = tcs_pipe_select_pending[port_s7][tenant_s7];
+  assign next_finish_s7 = tcs_pipe_next_finish[port_s7][tenant_s7];
+  assign before_next_s7 = !tag_le(next_finish_s7, finish_due_s7);
+  assign continue_s7            = round_end_s7 && decision_s7.keep && !op_s[7].closing &&
+                                  start_due_s7 && (!port_next_valid_s7 || before_next_s7);
+  assign lookahead_s7 = continue_s7 && !port_next_valid_s7 && !port_select_pending_s7;
+
+  // Final entry and requests
+  cal_req_t first_req_s7;
+  cal_req_t second_req_s7;
+  logic     first_push_s7;
+  logic     may_raise_s7;
+
+  always_comb begin
+    write_entry_s7 = decision_s7.entry;
+    write_s7       = decision_s7.write_entry;
+    if (op_s[7].op == OP_ROUND_END) begin
+      if (decision_s7.keep) begin
+        write_entry_s7.start  = start_keep_s7;
+        write_entry_s7.finish = start_due_s7 ? finish_due_s7 : finish_late_s7;
+      end else begin
+        write_entry_s7.finish = f_round_s7;
+      end
+    end
+
+    // A continued round needs no insertion, and its slot carries the
+    // look-ahead selection when the tenant has no next T-CONT.
+    first_push_s7 = decision_s7.first_valid;
+    if (continue_s7) first_push_s7 = lookahead_s7;
+
+    // Only a selection made for a tenant without a current T-CONT may raise v[t]
+    may_raise_s7 = (op_s[7].op == OP_SELECT) || (op_s[7].op == OP_SET_ASIDE);
+
+    first_req_s7 = '0;
+    first_req_s7.op = continue_s7 ? CAL_SELECT : decision_s7.first_op;
+    first_req_s7.port = port_s7;
+    first_req_s7.tenant = decision_s7.first_tenant;
+    first_req_s7.tcont = (op_s[7].op == OP_DRAIN) ? drain_tcont_s[7] : op_s[7].tcont;
+    first_req_s7.key_start = write_entry_s7.start;
+    first_req_s7.key_finish = write_entry_s7.finish;
+    first_req_s7.vtime      = (op_s[7].op == OP_ROUND_END) ? vtime_new_s7 :
+                              tcs_pipe_vtime[port_s7][decision_s7.first_tenant];
+    if (decision_s7.first_op == CAL_REMOVE) begin
+      first_req_s7.key_start  = decision_s7.old_start;
+      first_req_s7.key_finish = decision_s7.old_finish;
+    end
+
+    second_req_s7            = '0;
+    second_req_s7.op         = CAL_INSERT;
+    second_req_s7.port       = port_s7;
+    second_req_s7.tcont      = op_s[7].tcont;
+    second_req_s7.key_start  = write_entry_s7.start;
+    second_req_s7.key_finish = write_entry_s7.finish;
+    second_req_s7.tenant     = decision_s7.second_tenant;
+    second_req_s7.vtime      = tcs_pipe_vtime[port_s7][decision_s7.second_tenant];
+  end
+
+  // ==========================================================================
+  // Calendar request queue
+  // ==========================================================================
+
+  typedef struct packed {
+    logic     may_raise;
+    cal_req_t request;
+  } queued_req_t;
+
+  logic        push_s7;
+  cal_req_t    push_req_s7;
+  queued_req_t push_entry_s7;
+  queued_req_t queue_head;
+
+  always_comb begin
+    push_s7     = 1'b0;
+    push_req_s7 = first_req_s7;
+    if (valid_s[7]) begin
+      if (op_s[7].op == OP_DEFERRED) begin
+        push_s7     = 1'b1;
+        push_req_s7 = tcs_pipe_deferred_req[port_s7];
+      end else begin
+        push_s7 = first_push_s7;
+      end
+    end
+  end
+
+  assign push_entry_s7 = '{
+          may_raise: may_raise_s7 && op_s[7].op != OP_DEFERRED,
+          request: push_req_s7
+      };
+
+  ccd_fifo #(
+      .WIDTH($bits(queued_req_t)),
+      .DEPTH(TCS_CAL_FIFO_DEPTH)
+  ) u_cal_fifo (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .upstream_fifo_valid  (push_s7),
+      .upstream_fifo_data   (push_entry_s7),
+      .fifo_upstream_ready  (pipe_tcs_push_ready),
+      .fifo_downstream_valid(pipe_tcs_cal_valid),
+      .fifo_downstream_data (queue_head),
+      .downstream_fifo_ready(tcs_pipe_cal_ready),
+      .fifo_count           (pipe_tcs_fifo_count)
+  );
+
+  assign pipe_tcs_cal_req         = queue_head.request;
+  assign pipe_tcs_cal_may_raise   = queue_head.may_raise;
+
+  // ==========================================================================
+  // Outputs
+  // ==========================================================================
+
+  assign pipe_tcs_valid_s2        = valid_s[2];
+  assign pipe_tcs_op_s2           = op_s[2];
+  assign pipe_tcs_valid_s5        = valid_s[5];
+  assign pipe_tcs_op_s5           = op_s[5];
+  assign pipe_tcs_charge_valid_s5 = charge_done_s5;
+  assign pipe_tcs_charge_s5       = inc_charge_s5;
+  assign pipe_tcs_valid_s7        = valid_s[7];
+  assign pipe_tcs_op_s7           = op_s[7];
+  assign pipe_tcs_decision_s7     = decision_s7;
+  assign pipe_tcs_push_s7         = push_s7;
+  assign pipe_tcs_first_req_s7    = first_req_s7;
+  assign pipe_tcs_second_req_s7   = second_req_s7;
+  assign pipe_tcs_may_raise_s7    = may_raise_s7;
+  assign pipe_tcs_round_end_s7    = round_end_s7;
+  assign pipe_tcs_continue_s7     = continue_s7;
+  assign pipe_tcs_lookahead_s7    = lookahead_s7;
+  assign pipe_tcs_length_s7       = length_s[7];
+  assign pipe_tcs_weight_s7       = weight_new_s[7];
+
+  logic unused_fields;
+  assign unused_fields = ^{served_done_s5, decision_s7.mode, op_s[7].pass, op_s[7].words};
+
+endmodule

@@ -1,0 +1,328 @@
+// ============================================================================
+// ccd_tcont_state.sv  Per-port rounds, current and next T-CONTs
+// ============================================================================
+
+module ccd_tcont_state
+  import ccd_pkg::*;
+  import ccd_sched_pkg::*;
+  import ccd_tcont_pkg::*;
+(
+    input  logic                                                       clk,
+    input  logic                                                       rst_n,
+    input  port_cfg_t     [       PORTS-1:0]                           tcs_state_cfg,
+    input  logic          [       PORTS-1:0][TENANTS-1:0]              tcs_state_occupied,
+    input  logic                                                       tcs_state_cmd_valid,
+    input  sched_cmd_t                                                 tcs_state_cmd,
+    input  logic                                                       tcs_state_valid_s0,
+    input  op_t                                                        tcs_state_op_s0,
+    input  logic                                                       tcs_state_take_cmd_s0,
+    input  logic                                                       tcs_state_take_deferred_s0,
+    input  round_t                                                     tcs_state_round_after_s0,
+    input  logic                                                       tcs_state_valid_s2,
+    input  op_t                                                        tcs_state_op_s2,
+    input  tag_entry_t    [       PORTS-1:0]                           tcs_state_entry_s2,
+    input  logic                                                       tcs_state_valid_s5,
+    input  op_t                                                        tcs_state_op_s5,
+    input  logic                                                       tcs_state_charge_valid_s5,
+    input  tag_t                                                       tcs_state_charge_s5,
+    input  logic                                                       tcs_state_valid_s7,
+    input  op_t                                                        tcs_state_op_s7,
+    input  decision_t                                                  tcs_state_decision_s7,
+    input  logic                                                       tcs_state_push_s7,
+    input  cal_req_t                                                   tcs_state_first_req_s7,
+    input  cal_req_t                                                   tcs_state_second_req_s7,
+    input  logic                                                       tcs_state_may_raise_s7,
+    input  logic                                                       tcs_state_round_end_s7,
+    input  logic                                                       tcs_state_continue_s7,
+    input  logic                                                       tcs_state_lookahead_s7,
+    input  logic          [     ROUND_W-1:0]                           tcs_state_length_s7,
+    input  logic          [WEIGHT_VAL_W-1:0]                           tcs_state_weight_s7,
+    input  logic                                                       tcs_state_resp_valid,
+    input  cal_resp_t                                                  tcs_state_resp,
+    input  logic          [       PORTS-1:0]                           tcs_state_in_flight,
+    output tag_t          [       PORTS-1:0][TENANTS-1:0]              state_tcs_vtime,
+    output logic          [       PORTS-1:0][TENANTS-1:0][ WSUM_W-1:0] state_tcs_weight_sum,
+    output logic          [       PORTS-1:0][TENANTS-1:0]              state_tcs_select_raise,
+    output round_t        [       PORTS-1:0][TENANTS-1:0]              state_tcs_round,
+    output logic          [       PORTS-1:0][TENANTS-1:0]              state_tcs_current_valid,
+    output current_info_t [       PORTS-1:0][TENANTS-1:0]              state_tcs_current,
+    output logic          [       PORTS-1:0][TENANTS-1:0]              state_tcs_next_valid,
+    output logic          [       PORTS-1:0][TENANTS-1:0][TCONT_W-1:0] state_tcs_next_tcont,
+    output tag_t          [       PORTS-1:0][TENANTS-1:0]              state_tcs_next_finish,
+    output logic          [       PORTS-1:0][TENANTS-1:0]              state_tcs_select_pending,
+    output logic          [       PORTS-1:0][TENANTS-1:0]              state_tcs_backlogged,
+    output logic          [       PORTS-1:0]                           state_tcs_cmd_pending,
+    output sched_cmd_t    [       PORTS-1:0]                           state_tcs_cmd_held,
+    output logic          [       PORTS-1:0]                           state_tcs_deferred_valid,
+    output cal_req_t      [       PORTS-1:0]                           state_tcs_deferred_req,
+    output outstanding_t  [       PORTS-1:0]                           state_tcs_outstanding,
+    output logic          [       PORTS-1:0]                           state_tcs_port_idle
+);
+
+  // ==========================================================================
+  // Stage views
+  // ==========================================================================
+
+  op_t       op_s0;
+  op_t       op_s2;
+  op_t       op_s5;
+  op_t       op_s7;
+  decision_t decision_s7;
+  cal_resp_t resp_r;
+
+  assign op_s0       = tcs_state_op_s0;
+  assign op_s2       = tcs_state_op_s2;
+  assign op_s5       = tcs_state_op_s5;
+  assign op_s7       = tcs_state_op_s7;
+  assign decision_s7 = tcs_state_decision_s7;
+  assign resp_r      = tcs_state_resp;
+
+  // ==========================================================================
+  // Per port state
+  // ==========================================================================
+
+  for (genvar port = 0; port < PORTS; port++) begin : g_port
+    logic own_s0;
+    logic own_s2;
+    logic own_s5;
+    logic own_s7;
+    logic pushed;
+    logic responded;
+    logic command_here;
+
+    assign own_s0       = tcs_state_valid_s0 && op_s0.port == PORT_W'(port);
+    assign own_s2       = tcs_state_valid_s2 && op_s2.port == PORT_W'(port);
+    assign own_s5       = tcs_state_valid_s5 && op_s5.port == PORT_W'(port);
+    assign own_s7       = tcs_state_valid_s7 && op_s7.port == PORT_W'(port);
+    assign pushed       = own_s7 && tcs_state_push_s7;
+    assign responded    = tcs_state_resp_valid && resp_r.port == PORT_W'(port);
+    assign command_here = tcs_state_cmd_valid && tcs_state_cmd.port == PORT_W'(port);
+
+    // A promotion reads its own port's bank, which keeps the bank select
+    // off the round length.
+    tag_entry_t entry_s2;
+    logic       unused_entry;
+    assign entry_s2     = tcs_state_entry_s2[port];
+    assign unused_entry = ^{entry_s2.start, entry_s2.finish, entry_s2.tenant, entry_s2.scheduled};
+
+    // Held command, one per port turn
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        state_tcs_cmd_pending[port] <= 1'b0;
+      end else if (command_here && tcs_state_cmd.op != SCHED_END_PHASE) begin
+        state_tcs_cmd_pending[port] <= 1'b1;
+      end else if (own_s0 && tcs_state_take_cmd_s0) begin
+        state_tcs_cmd_pending[port] <= 1'b0;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        state_tcs_cmd_held[port] <= '0;
+      end else if (command_here) begin
+        state_tcs_cmd_held[port] <= tcs_state_cmd;
+      end
+    end
+
+    // Second request of a tenant change
+    logic defer_here;
+    assign defer_here = own_s7 && op_s7.op == OP_PASS && decision_s7.second_valid;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        state_tcs_deferred_valid[port] <= 1'b0;
+      end else if (defer_here) begin
+        state_tcs_deferred_valid[port] <= 1'b1;
+      end else if (own_s0 && tcs_state_take_deferred_s0) begin
+        state_tcs_deferred_valid[port] <= 1'b0;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        state_tcs_deferred_req[port] <= '0;
+      end else if (defer_here) begin
+        state_tcs_deferred_req[port] <= tcs_state_second_req_s7;
+      end
+    end
+
+    // Requests in flight
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        state_tcs_outstanding[port] <= '0;
+      end else if (pushed != responded) begin
+        state_tcs_outstanding[port] <= pushed ? state_tcs_outstanding[port] + 1'b1 :
+                                                state_tcs_outstanding[port] - 1'b1;
+      end
+    end
+
+    // A port is idle when nothing of it is held, in flight or unanswered
+    assign state_tcs_port_idle[port] = !(own_s0 || tcs_state_in_flight[port] ||
+                                         state_tcs_cmd_pending[port] ||
+                                         state_tcs_deferred_valid[port] ||
+                                         state_tcs_outstanding[port] != '0);
+
+    // ========================================================================
+    // Per tenant state
+    // ========================================================================
+
+    for (genvar tenant = 0; tenant < TENANTS; tenant++) begin : g_tenant
+      logic              own_tenant_s0;
+      logic              charge_here;
+      logic              select_here;
+      logic              lookahead_here;
+      logic [WSUM_W-1:0] weight_add;
+      logic [WSUM_W-1:0] weight_sub;
+
+      assign own_tenant_s0 = own_s0 && op_s0.tenant == TENANT_W'(tenant);
+      assign charge_here = own_s5 && tcs_state_charge_valid_s5 && op_s5.tenant == TENANT_W'(tenant);
+      assign select_here    = responded && resp_r.op == CAL_SELECT &&
+                              resp_r.tenant == TENANT_W'(tenant);
+      assign lookahead_here = own_s7 && tcs_state_lookahead_s7 && op_s7.tenant == TENANT_W'(tenant);
+
+      // Tenant virtual time: charges and the raise of a selection. A raising
+      // selection is made only without a current T-CONT, so no charge of the
+      // tenant can land while it is out and the answer replaces v[t].
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          state_tcs_vtime[port][tenant] <= '0;
+        end else if (charge_here) begin
+          state_tcs_vtime[port][tenant] <= state_tcs_vtime[port][tenant] + tcs_state_charge_s5;
+        end else if (select_here && state_tcs_select_raise[port][tenant]) begin
+          state_tcs_vtime[port][tenant] <= resp_r.vtime;
+        end
+      end
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          state_tcs_select_raise[port][tenant] <= 1'b0;
+        end else if (pushed && tcs_state_first_req_s7.op == CAL_SELECT &&
+                     tcs_state_first_req_s7.tenant == TENANT_W'(tenant)) begin
+          state_tcs_select_raise[port][tenant] <= tcs_state_may_raise_s7;
+        end
+      end
+
+      // Total weight of the backlogged T-CONTs
+      assign weight_add = (own_s7 && decision_s7.add_valid &&
+                           decision_s7.add_tenant == TENANT_W'(tenant)) ?
+                          WSUM_W'(decision_s7.add_weight) : '0;
+      assign weight_sub = (own_s7 && decision_s7.sub_valid &&
+                           decision_s7.sub_tenant == TENANT_W'(tenant)) ?
+                          WSUM_W'(decision_s7.sub_weight) : '0;
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          state_tcs_weight_sum[port][tenant] <= '0;
+        end else if (own_s7 && op_s7.op != OP_DEFERRED) begin
+          state_tcs_weight_sum[port][tenant] <= state_tcs_weight_sum[port][tenant] +
+                                                weight_add - weight_sub;
+        end
+      end
+
+      // Selection in flight
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          state_tcs_select_pending[port][tenant] <= 1'b0;
+        end else if ((own_tenant_s0 && (op_s0.op == OP_PROMOTE || op_s0.op == OP_SET_ASIDE ||
+                                        op_s0.op == OP_SELECT)) || lookahead_here) begin
+          state_tcs_select_pending[port][tenant] <= 1'b1;
+        end else if (select_here) begin
+          state_tcs_select_pending[port][tenant] <= 1'b0;
+        end
+      end
+
+      // Next T-CONT
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          state_tcs_next_valid[port][tenant] <= 1'b0;
+        end else if (select_here) begin
+          state_tcs_next_valid[port][tenant] <= resp_r.found;
+        end else if (own_tenant_s0 && (op_s0.op == OP_PROMOTE || op_s0.op == OP_SET_ASIDE ||
+                                       op_s0.op == OP_RETURN)) begin
+          state_tcs_next_valid[port][tenant] <= 1'b0;
+        end
+      end
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          state_tcs_next_tcont[port][tenant]  <= '0;
+          state_tcs_next_finish[port][tenant] <= '0;
+        end else if (select_here && resp_r.found) begin
+          state_tcs_next_tcont[port][tenant]  <= resp_r.tcont;
+          state_tcs_next_finish[port][tenant] <= resp_r.key_finish;
+        end
+      end
+
+      // Current T-CONT and its round
+      logic promote_here;
+      logic charge_round_here;
+      logic round_end_here;
+      logic continue_here;
+
+      assign promote_here = own_s2 && op_s2.op == OP_PROMOTE && op_s2.tenant == TENANT_W'(tenant);
+      assign charge_round_here = own_tenant_s0 && tcs_state_take_cmd_s0 &&
+                                 (op_s0.op == OP_DISPATCH || op_s0.op == OP_ROUND_END);
+      assign round_end_here = own_s7 && tcs_state_round_end_s7 && op_s7.tenant == TENANT_W'(tenant);
+      assign continue_here = round_end_here && tcs_state_continue_s7;
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          state_tcs_current_valid[port][tenant] <= 1'b0;
+        end else if (promote_here) begin
+          state_tcs_current_valid[port][tenant] <= 1'b1;
+        end else if (round_end_here && !tcs_state_continue_s7) begin
+          state_tcs_current_valid[port][tenant] <= 1'b0;
+        end
+      end
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          state_tcs_round[port][tenant] <= '0;
+        end else if (promote_here) begin
+          state_tcs_round[port][tenant] <= '{
+              tcont: op_s2.tcont,
+              onu: entry_s2.onu,
+              profile: entry_s2.profile,
+              alloc_id: entry_s2.alloc_id,
+              round_left: round_length(entry_s2.na, entry_s2.be, tcs_state_cfg[port].max_alloc),
+              served: '0,
+              round_weight: round_weight(entry_s2.na, entry_s2.weight_na, entry_s2.weight_be),
+              na: entry_s2.na,
+              be: entry_s2.be,
+              weight_na: entry_s2.weight_na,
+              weight_be: entry_s2.weight_be
+          };
+        end else if (continue_here) begin
+          state_tcs_round[port][tenant].round_left   <= tcs_state_length_s7;
+          state_tcs_round[port][tenant].served       <= '0;
+          state_tcs_round[port][tenant].round_weight <= tcs_state_weight_s7;
+        end else if (charge_round_here) begin
+          state_tcs_round[port][tenant] <= tcs_state_round_after_s0;
+        end
+      end
+
+      // Exports
+      assign state_tcs_current[port][tenant] = '{
+              tcont: state_tcs_round[port][tenant].tcont,
+              onu: state_tcs_round[port][tenant].onu,
+              profile: state_tcs_round[port][tenant].profile,
+              alloc_id: state_tcs_round[port][tenant].alloc_id,
+              round_left: state_tcs_round[port][tenant].round_left
+          };
+      assign state_tcs_backlogged[port][tenant] = state_tcs_current_valid[port][tenant] ||
+                                                  state_tcs_next_valid[port][tenant] ||
+                                                  state_tcs_select_pending[port][tenant] ||
+                                                  tcs_state_occupied[port][tenant];
+    end
+  end
+
+  // ==========================================================================
+  // Unused fields
+  // ==========================================================================
+
+  logic unused_fields;
+  assign unused_fields = ^{op_s0, op_s2, op_s5, op_s7, decision_s7, resp_r.key_start,
+                           tcs_state_second_req_s7, tcs_state_first_req_s7,
+                           tcs_state_cfg, tcs_state_cmd};
+
+endmodule
