@@ -227,7 +227,7 @@ module ccd_cfg_bank
   assign request_large = reg_cfg_ind_table inside {TABLE_TCONT, TABLE_ONU};
   assign request_write = (reg_cfg_ind_op == IND_WRITE);
   assign request_closed = cfg_reg_commit_pending[reg_cfg_ind_port] ||
-      large_bank_copy_busy[reg_cfg_ind_port];
+      cfg_reg_copy_busy[reg_cfg_ind_port];
 
   always_comb begin
     request_bad_value = 1'b0;
@@ -353,13 +353,16 @@ module ccd_cfg_bank
   logic                     cmd_commit;
   logic                     cmd_discard;
 
-  assign cmd_closed = commit_pending_q[reg_cfg_cmd_port] || large_bank_copy_busy[reg_cfg_cmd_port];
+  assign cmd_closed = commit_pending_q[reg_cfg_cmd_port] || cfg_reg_copy_busy[reg_cfg_cmd_port];
   assign cmd_commit = reg_cfg_cmd_valid && (reg_cfg_cmd_op == CMD_COMMIT) && !cmd_closed;
   assign cmd_discard = reg_cfg_cmd_valid && (reg_cfg_cmd_op == CMD_DISCARD) && !cmd_closed;
   assign bank_adm_start = cmd_commit;
 
+  // The walk starts a cycle after the flip or discard pulse, and the pending
+  // commit clears in the flip cycle, so the pulses keep the port closed across
+  // that gap.
   assign cfg_reg_commit_pending = commit_pending_q;
-  assign cfg_reg_copy_busy = large_bank_copy_busy;
+  assign cfg_reg_copy_busy = large_bank_copy_busy | flip_q | discard_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -261,6 +261,7 @@ module ccd_regs
   logic          ind_table_known;
   logic          ind_table_config;
   logic          ind_index_ok;
+  logic          ind_port_closed;
   logic          ind_launch_cfg;
   logic          ind_launch_sts;
   result_e       ind_early_result;
@@ -293,6 +294,8 @@ module ccd_regs
   end
 
   assign ind_index_ok = (ind_addr_q.index <= ind_index_limit);
+  assign ind_port_closed = cfg_reg_commit_pending[ind_addr_q.port] ||
+      cfg_reg_copy_busy[ind_addr_q.port];
 
   // Address checks come before the unit sees the access
   always_comb begin
@@ -302,7 +305,7 @@ module ccd_regs
     ind_launch_sts   = 1'b0;
     if (!(ind_op_now inside {IND_READ, IND_WRITE})) begin
       ind_early_result = RESULT_BAD_VALUE;
-    end else if (!seq_all_init_done) begin
+    end else if (!seq_all_init_done || (ind_op_now == IND_WRITE && ind_port_closed)) begin
       ind_early_result = RESULT_BUSY;
     end else if (!ind_table_known || (!ind_table_config && ind_op_now == IND_WRITE)) begin
       ind_early_result = RESULT_BAD_TABLE;

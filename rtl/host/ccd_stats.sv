@@ -284,10 +284,34 @@ module ccd_stats
   assign flush_tenant_acc = tenant_acc_q[seq_wheel_port][flush_tenant_q[seq_wheel_port]];
   assign flush_port_acc = port_acc_q[seq_wheel_port];
 
+  // Flush selects are decoded a cycle ahead from the next wheel port, which
+  // keeps the wheel decode off the accumulator adders. The wheel steps by one
+  // every cycle, and the checker holds it to that.
+  logic [PORT_W-1:0]              wheel_next;
+  logic                           flush_next;
+  logic [ PORTS-1:0]              flush_port_q;
+  logic [ PORTS-1:0][TENANTS-1:0] flush_select_q;
+
+  assign wheel_next = seq_wheel_port + 1'b1;
+  assign flush_next = !sweep_active_q || (sweep_index_q == EntryW'(Entries - 1));
+
   for (genvar port = 0; port < PORTS; port++) begin : g_acc
     logic flush_port;
 
-    assign flush_port = flush_now && (seq_wheel_port == PORT_W'(port));
+    assign flush_port = flush_port_q[port];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        flush_port_q[port]   <= 1'b0;
+        flush_select_q[port] <= '0;
+      end else begin
+        flush_port_q[port] <= flush_next && (wheel_next == PORT_W'(port));
+        for (int tenant = 0; tenant < TENANTS; tenant++) begin
+          flush_select_q[port][tenant] <= flush_next && (wheel_next == PORT_W'(port)) &&
+              (flush_tenant_q[port] == TENANT_W'(tenant));
+        end
+      end
+    end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -303,7 +327,7 @@ module ccd_stats
       logic        tenant_here;
       tenant_acc_t base;
 
-      assign flush_here = flush_port && (flush_tenant_q[port] == TENANT_W'(tenant));
+      assign flush_here = flush_select_q[port][tenant];
       assign grant_here = grant_q.valid && (grant_q.port == PORT_W'(port)) &&
           (grant_q.tenant == TENANT_W'(tenant));
       assign tenant_here = tenant_q.valid && (tenant_q.port == PORT_W'(port)) &&
@@ -548,11 +572,26 @@ module ccd_stats
   // Counter RAMs
   // ---------------------------------------------------------------------------
 
+  // The port entry of a snapshot is read after the accepting sync has
+  // counted its build and the commit itself, so both are taken off the copy.
   for (genvar port = 0; port < PORTS; port++) begin : g_bank
-    logic                  ram_enable;
-    logic                  ram_write;
-    logic [    EntryW-1:0] ram_address;
-    logic [EntryWidth-1:0] ram_write_data;
+    logic                         ram_enable;
+    logic                         ram_write;
+    logic        [    EntryW-1:0] ram_address;
+    logic        [EntryWidth-1:0] ram_write_data;
+    port_entry_t                  live_port;
+    port_entry_t                  snapshot_port;
+    logic        [EntryWidth-1:0] snapshot_data;
+
+    assign live_port = ram_read_data[port];
+
+    always_comb begin
+      snapshot_port                  = live_port;
+      snapshot_port.frames           = live_port.frames - 1'b1;
+      snapshot_port.commits_accepted = live_port.commits_accepted - 1'b1;
+    end
+
+    assign snapshot_data = (copy_entry_s6 == PortEntry) ? snapshot_port : ram_read_data[port];
 
     always_comb begin
       ram_enable     = 1'b0;
@@ -563,7 +602,7 @@ module ccd_stats
         ram_enable  = 1'b1;
         ram_write   = 1'b1;
         ram_address = sweep_index_q;
-      end else if (flush_now && seq_wheel_port == PORT_W'(port)) begin
+      end else if (flush_port_q[port]) begin
         ram_enable  = 1'b1;
         ram_address = EntryW'(flush_tenant_q[port]);
       end else if (flush_s1.valid && flush_s1.port == PORT_W'(port)) begin
@@ -590,7 +629,7 @@ module ccd_stats
         ram_enable     = 1'b1;
         ram_write      = 1'b1;
         ram_address    = SnapshotBase + copy_entry_s6;
-        ram_write_data = ram_read_data[port];
+        ram_write_data = snapshot_data;
       end
     end
 

@@ -21,7 +21,13 @@ module ccd_stats_sva
 
     input logic reg_sts_read_valid,
     input logic sts_reg_read_done,
-    input logic sweep_active_q
+    input logic sweep_active_q,
+
+    input logic [PORT_W-1:0] seq_wheel_port,
+    input logic [ PORTS-1:0] flush_port_q,
+    input logic [ PORTS-1:0] build_q,
+    input logic [ PORTS-1:0] accepted_q,
+    input logic [ PORTS-1:0] snapshot_active_q
 );
 
   localparam int ReadLimit = 24;
@@ -117,6 +123,37 @@ module ccd_stats_sva
   sweep_ends_once_a :
   assert property (@(posedge clk) disable iff (!rst_n) !sweep_active_q |=> !sweep_active_q);
 
+  // ---------------------------------------------------------------------------
+  // Flush wheel
+  // ---------------------------------------------------------------------------
+
+  flush_on_wheel_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    flush_port_q == (sweep_active_q ? '0 : (PORTS'(1) << seq_wheel_port)));
+
+  // ---------------------------------------------------------------------------
+  // Snapshot
+  // ---------------------------------------------------------------------------
+
+  // The copy takes exactly one build off the port entry, which must be the
+  // build of the accepting sync and already counted.
+  logic [PORTS-1:0] build_armed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      build_armed_q <= '0;
+    end else begin
+      build_armed_q <= (build_armed_q & ~accepted_q) | build_q;
+    end
+  end
+
+  commit_after_its_build_a :
+  assert property (@(posedge clk) disable iff (!rst_n) (accepted_q & ~build_armed_q) == '0);
+
+  no_build_during_copy_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (build_q & (accepted_q | snapshot_active_q)) == '0);
+
 endmodule
 
 bind ccd_stats ccd_stats_sva u_ccd_stats_sva (
@@ -132,5 +169,10 @@ bind ccd_stats ccd_stats_sva u_ccd_stats_sva (
     .tns_sts_tenant_surplus(beat.surplus_words),
     .reg_sts_read_valid    (reg_sts_read_valid),
     .sts_reg_read_done     (sts_reg_read_done),
-    .sweep_active_q        (sweep_active_q)
+    .sweep_active_q        (sweep_active_q),
+    .seq_wheel_port        (seq_wheel_port),
+    .flush_port_q          (flush_port_q),
+    .build_q               (build_q),
+    .accepted_q            (accepted_q),
+    .snapshot_active_q     (snapshot_active_q)
 );

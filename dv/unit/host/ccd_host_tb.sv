@@ -770,9 +770,9 @@ module ccd_host_tb;
     logic [31:0] status;
     do begin
       reg_read(hdr("CCD_REG_STATUS"), status);
-    end while (!(status & hdr(
+    end while ((status & hdr(
         "CCD_STATUS_INIT_DONE"
-    )) && (cycle - release_cycle) < 4 * InitLimit);
+    )) == 0 && (cycle - release_cycle) < 4 * InitLimit);
     check((status & hdr("CCD_STATUS_INIT_DONE")) != 0, "STATUS.INIT_DONE set");
     check((cycle - release_cycle) <= InitLimit + 40, $sformatf(
           "initialization took %0d cycles", cycle - release_cycle));
@@ -783,7 +783,7 @@ module ccd_host_tb;
   task automatic test_registers();
     logic [31:0] data;
     logic [1:0] response;
-    int unsigned unmapped[7] = '{12'h01C, 12'h02C, 12'h048, 12'h0FC, 12'h10C, 12'h180, 12'h002};
+    int unsigned unmapped[7] = '{32'h01C, 32'h02C, 32'h048, 32'h0FC, 32'h10C, 32'h180, 32'h002};
 
     check_value(hdr("CCD_ID_VALUE"), 32'h4343_4401, "header ID value");
     reg_read(hdr("CCD_REG_ID"), data);
@@ -878,7 +878,7 @@ module ccd_host_tb;
 
     written = '{32'hAAAA_AAAA, 32'h5555_5555, 32'h1111_2222, 32'hFFFF_FFFF};
     ind_write_ok(hdr("CCD_TABLE_TENANT"), port, 15, written);
-    expected = tenant_words(1'b1, 63, 16'h2222, 16'h1111);
+    expected = tenant_words(1'b1, 63, 'h2222, 'h1111);
     check_value(expected[0], 32'h0000_3F01, "tenant DATA0 layout");
     expect_entry(hdr("CCD_TABLE_TENANT"), port, 15, 1'b0, expected, "tenant shadow");
     expect_entry(hdr("CCD_TABLE_TENANT"), port, 15, 1'b1, '0, "tenant active");
@@ -1001,13 +1001,14 @@ module ccd_host_tb;
 
   // Commit accepted at the next sync, with copy-forward
   task automatic test_commit(input int port);
-    words_t        tenant;
-    words_t        tcont;
-    words_t        data;
-    int            result;
-    logic   [31:0] word;
-    int            flips_before;
-    int            frames_before;
+    words_t             tenant;
+    words_t             tcont;
+    words_t             data;
+    int                 result;
+    logic        [31:0] word;
+    int                 flips_before;
+    int                 frames_before;
+    int unsigned        accepted_before;
 
     tenant = tenant_words(1'b1, 5, 100, 2000);
     tcont  = tcont_words(0, 200, 0, 0, 77, 4, 3, 1'b1, 1'b1, 2, 3);
@@ -1028,12 +1029,33 @@ module ccd_host_tb;
                   ), "write to another port during a pending commit");
     expect_status(hdr("CCD_TABLE_TENANT"), (port + 1) % PORTS, 4, 1'b1, '0, hdr("CCD_RESULT_OK"),
                   "other port restored");
+    expect_status(6, port, 0, 1'b1, '0, hdr("CCD_RESULT_BUSY"),
+                  "write to table 6 during a pending commit");
+    expect_status(hdr("CCD_TABLE_STATS_LIVE"), port, 0, 1'b1, '0, hdr("CCD_RESULT_BUSY"),
+                  "write to live statistics during a pending commit");
+    expect_status(hdr("CCD_TABLE_TENANT"), port, 16, 1'b1, '0, hdr("CCD_RESULT_BUSY"),
+                  "write to tenant 16 during a pending commit");
+    expect_status(hdr("CCD_TABLE_TCONT"), port, 0, 1'b1, tcont_words(
+                  15, 0, 0, 0, 0, 0, 0, 1'b1, 1'b0, 0, 0), hdr("CCD_RESULT_BUSY"),
+                  "bad value written during a pending commit");
+    expect_status(hdr("CCD_TABLE_TENANT"), port, 16, 1'b0, '0, hdr("CCD_RESULT_BAD_INDEX"),
+                  "read of tenant 16 during a pending commit");
+    expect_status(6, port, 0, 1'b0, '0, hdr("CCD_RESULT_BAD_TABLE"),
+                  "read of table 6 during a pending commit");
+    command(0, port, result);
+    check(result == int'(hdr("CCD_RESULT_BAD_VALUE")), "CMD operation 0 during a pending commit");
     command(hdr("CCD_OP_COMMIT"), port, result);
     check(result == int'(hdr("CCD_RESULT_BUSY")), "second commit is BUSY");
     command(hdr("CCD_OP_DISCARD"), port, result);
     check(result == int'(hdr("CCD_RESULT_BUSY")), "discard during a commit is BUSY");
     expect_irq_bits(hdr("CCD_IRQ_REFUSED"), 1'b1, "REFUSED after BUSY");
     expect_entry(hdr("CCD_TABLE_TENANT"), port, 3, 1'b1, '0, "active unchanged previous the sync");
+
+    wait_cycles(300);
+    ind_read(hdr("CCD_TABLE_STATS_LIVE"), port, 16, 1'b0, data, result);
+    accepted_before = (data[3] & hdr("CCD_STATS_PORT_D3_COMMITS_ACCEPTED_MASK")) >>
+        hdr("CCD_STATS_PORT_D3_COMMITS_ACCEPTED_SHIFT");
+    check_value(data[0], builds[port], "frames before the commit sync");
 
     flips_before  = flips_seen[port];
     frames_before = builds[port];
@@ -1057,6 +1079,10 @@ module ccd_host_tb;
     if (word[hdr("CCD_STATUS_COPY_BUSY_SHIFT")+port]) begin
       expect_status(hdr("CCD_TABLE_TENANT"), port, 4, 1'b1, tenant, hdr("CCD_RESULT_BUSY"),
                     "write during copy-forward");
+      expect_status(7, port, 0, 1'b1, '0, hdr("CCD_RESULT_BUSY"),
+                    "write to table 7 during copy-forward");
+      expect_status(hdr("CCD_TABLE_PLACEMENT"), port, 16, 1'b1, '0, hdr("CCD_RESULT_BUSY"),
+                    "write to placement 16 during copy-forward");
     end else begin
       check(0, "copy-forward should still run right after the flip");
     end
@@ -1071,12 +1097,18 @@ module ccd_host_tb;
     wait_cycles(300);
     ind_read(hdr("CCD_TABLE_STATS_LIVE"), port, 16, 1'b0, data, result);
     check_value((data[3] & hdr("CCD_STATS_PORT_D3_COMMITS_ACCEPTED_MASK")) >> hdr(
-                "CCD_STATS_PORT_D3_COMMITS_ACCEPTED_SHIFT"), 1, "commits_accepted");
+                "CCD_STATS_PORT_D3_COMMITS_ACCEPTED_SHIFT"), accepted_before + 1,
+                "commits_accepted");
     check_value(data[0], builds[port], "frames counts the builds");
-    ind_read(hdr("CCD_TABLE_STATS_SNAPSHOT"), port, 16, 1'b0, data, result);
-    check(data[0] == builds[port] || data[0] == builds[port] - 1, $sformatf(
-          "snapshot frames %0d at the commit sync, %0d builds", data[0], builds[port]));
     check(frames_before + 1 == builds[port], "one build for the sync");
+
+    // The snapshot holds the counters from just before the accepting sync
+    ind_read(hdr("CCD_TABLE_STATS_SNAPSHOT"), port, 16, 1'b0, data, result);
+    check(result == int'(hdr("CCD_RESULT_OK")), "snapshot read after the commit");
+    check_value(data[0], frames_before, "snapshot frames");
+    check_value((data[3] & hdr("CCD_STATS_PORT_D3_COMMITS_ACCEPTED_MASK")) >> hdr(
+                "CCD_STATS_PORT_D3_COMMITS_ACCEPTED_SHIFT"), accepted_before,
+                "snapshot commits_accepted");
   endtask
 
   // The pass reads the active entry and its ONU's profile three cycles later
@@ -1179,6 +1211,13 @@ module ccd_host_tb;
     // Discard returns the shadow and its sums to the active generation
     command(hdr("CCD_OP_DISCARD"), port, result);
     check(result == int'(hdr("CCD_RESULT_OK")), "discard");
+    reg_read(hdr("CCD_REG_STATUS"), word);
+    if (word[hdr("CCD_STATUS_COPY_BUSY_SHIFT")+port]) begin
+      expect_status(hdr("CCD_TABLE_STATS_SNAPSHOT"), port, 17, 1'b1, '0, hdr("CCD_RESULT_BUSY"),
+                    "write to snapshot row 17 during the discard copy");
+    end else begin
+      check(0, "discard copy should still run right after the command");
+    end
     wait_copy_done(port);
     expect_entry(hdr("CCD_TABLE_TCONT"), port, 2, 1'b0, guaranteed_tcont(16, 5000, 8, 1'b1),
                  "discarded T-CONT");
@@ -1227,6 +1266,15 @@ module ccd_host_tb;
                 "CCD_STATS_PORT_D3_COMMITS_ACCEPTED_SHIFT"), 4, "accepted commits counted");
     check_value((data[3] & hdr("CCD_STATS_PORT_D3_COMMITS_REJECTED_MASK")) >> hdr(
                 "CCD_STATS_PORT_D3_COMMITS_REJECTED_SHIFT"), 4, "rejected commits counted");
+
+    // The last snapshot leaves out its own commit and build, but not the
+    // rejection counted at an earlier sync
+    ind_read(hdr("CCD_TABLE_STATS_SNAPSHOT"), port, 16, 1'b0, data, result);
+    check_value(data[0], builds[port] - 1, "snapshot frames after the last acceptance");
+    check_value((data[3] & hdr("CCD_STATS_PORT_D3_COMMITS_ACCEPTED_MASK")) >> hdr(
+                "CCD_STATS_PORT_D3_COMMITS_ACCEPTED_SHIFT"), 3, "snapshot accepted commits");
+    check_value((data[3] & hdr("CCD_STATS_PORT_D3_COMMITS_REJECTED_MASK")) >> hdr(
+                "CCD_STATS_PORT_D3_COMMITS_REJECTED_SHIFT"), 4, "snapshot rejected commits");
   endtask
 
   // Record budget: GN + poll_budget + 2 * RN + 2 <= 256
@@ -1363,7 +1411,7 @@ module ccd_host_tb;
     reg_read(ccd_header_port_reg(2, (port + 5) % PORTS), data[0]);
     check_value(data[0], hdr("CCD_PORT_FLAGS_QUIET_DEFERRED"), "QUIET_DEFERRED of next port");
     reg_read(ccd_header_port_reg(0, port), data[0]);
-    check_value(data[0], seq_all_frame[port], "PORT_FRAME");
+    check_value(data[0], 32'(seq_all_frame[port]), "PORT_FRAME");
   endtask
 
   // Reset in the middle of an indirect access and event traffic
@@ -1444,10 +1492,18 @@ module ccd_host_tb;
     check(status == int'(hdr("CCD_RESULT_BUSY")), "indirect read during initialization");
     ind_write(hdr("CCD_TABLE_TENANT"), 1, 0, '0, status);
     check(status == int'(hdr("CCD_RESULT_BUSY")), "indirect write during initialization");
+    ind_read(6, 0, 0, 1'b0, unused, status);
+    check(status == int'(hdr("CCD_RESULT_BUSY")), "read of table 6 during initialization");
+    ind_write(hdr("CCD_TABLE_STATS_LIVE"), 0, 0, '0, status);
+    check(status == int'(hdr("CCD_RESULT_BUSY")), "write to live statistics during initialization");
+    ind_read(hdr("CCD_TABLE_ONU"), 0, 256, 1'b0, unused, status);
+    check(status == int'(hdr("CCD_RESULT_BUSY")), "read of ONU 256 during initialization");
+    command(0, 0, status);
+    check(status == int'(hdr("CCD_RESULT_BAD_VALUE")), "CMD operation 0 during initialization");
     command(hdr("CCD_OP_COMMIT"), 0, status);
     check(status == int'(hdr("CCD_RESULT_BUSY")), "commit during initialization");
     reg_read(hdr("CCD_REG_STATUS"), word);
-    check(!(word & hdr("CCD_STATUS_INIT_DONE")), "INIT_DONE clear during the sweep");
+    check((word & hdr("CCD_STATUS_INIT_DONE")) == 0, "INIT_DONE clear during the sweep");
     expect_irq_bits(hdr("CCD_IRQ_REFUSED"), 1'b1, "REFUSED during initialization");
     sync_port(0);
     check(seq_all_frame[0] == 1, "sync during initialization counts the frame");
