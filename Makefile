@@ -68,6 +68,14 @@ TEST.model_budget    := ccd_model_tb       dv/unit/model/ccd_model_tb.f +budget
 include dv/tests.mk
 
 # -----------------------------------------------------------------------------
+# Mutants: deliberate test bugs from dv/mutants/mutants.tsv, run on copies
+# against the tests below, the units whose own tests pass
+# -----------------------------------------------------------------------------
+
+MUTANT_TESTS := ram_sp_rows ram_1r1w_grid fifo axis_slice reset_sync calendar \
+  tag_inc tcont_sched tenant_sched packer host
+
+# -----------------------------------------------------------------------------
 # Known failures, run and reported but not failing CI
 # KNOWN_FAILURE.test-name := reason
 # -----------------------------------------------------------------------------
@@ -90,7 +98,7 @@ REQUIRED_TOOLS += verilator slang verible-verilog-format
 
 include tools/tools.mk
 
-.PHONY: all lint test test-long elab tools format clean FORCE
+.PHONY: all lint test test-long mutants elab tools format clean FORCE
 all: lint test elab
 
 tools:
@@ -119,6 +127,9 @@ test-long:
 
 build/test/%/result: FORCE
 	@SHARE_BUILD=1 KNOWN_FAILURE="$(KNOWN_FAILURE.$*)" dv/run_test.sh $* $(TEST.$*)
+
+mutants:
+	@MUTANT_TESTS="$(MUTANT_TESTS)" dv/mutants/run.sh
 
 elab: $(addprefix elab.,$(BUILDS))
 elab.%: FORCE
