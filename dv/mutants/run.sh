@@ -64,6 +64,7 @@ wait
 
 killed=0
 survived=0
+listed=0
 broken=0
 for id in "${ids[@]}"; do
   verdict=$(cat "build/mutants/$id/verdict" 2> /dev/null || echo "$id: no verdict")
@@ -71,8 +72,15 @@ for id in "${ids[@]}"; do
   case $verdict in
     *killed*) killed=$((killed + 1)) ;;
     *"line gone"* | *"does not build"*) broken=$((broken + 1)) ;;
+    *SURVIVED*)
+      if [[ " ${MUTANT_LISTED:-} " == *" $id "* ]]; then
+        listed=$((listed + 1))
+      else
+        survived=$((survived + 1))
+      fi
+      ;;
     *) survived=$((survived + 1)) ;;
   esac
 done
-echo "mutants: $killed killed, $survived survived, $broken not built or gone"
+echo "mutants: $killed killed, $survived survived, $listed survivors listed as waived or known issues, $broken not built or gone"
 ((survived == 0))

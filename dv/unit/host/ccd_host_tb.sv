@@ -1304,6 +1304,45 @@ module ccd_host_tb;
     wait_copy_done(port);
   endtask
 
+  // Only ONU table writes change an ONU's profile, and OW follows it
+  task automatic test_onu_profile_kept(input int port);
+    int result;
+
+    // Profile 1 overhead 100 is HMAX, profile 2 overhead 40. ONU 9 on profile 1.
+    ind_write_ok(hdr("CCD_TABLE_PROFILE"), port, 1, one_word(100));
+    ind_write_ok(hdr("CCD_TABLE_PROFILE"), port, 2, one_word(40));
+    ind_write_ok(hdr("CCD_TABLE_ONU"), port, 9, one_word(1));
+    // T-CONT 9 of ONU 9: fixed 18, so DATA0 bits 1:0 are 2. GW 18, GN 1.
+    ind_write_ok(hdr("CCD_TABLE_TCONT"), port, 9, guaranteed_tcont(18, 0, 9, 1'b1));
+    // OW 100, PW 4 * (16 + 100) = 464. Total 18 + 100 + 464 = 582 before MW.
+    // MW 38,299 makes 38,881, one word over the frame.
+    ind_write_ok(hdr("CCD_TABLE_TENANT"), port, 0, tenant_words(1'b1, 0, 38299, 0));
+    clear_irq();
+    command(hdr("CCD_OP_COMMIT"), port, result);
+    check(result == int'(hdr("CCD_RESULT_OK")), "commit with ONU 9 on profile 1 taken");
+    sync_port(port);
+    expect_irq_bits(hdr("CCD_IRQ_COMMIT_REJECTED"), 1'b1, "OW of profile 1 one word over");
+    expect_irq_bits(hdr("CCD_IRQ_COMMIT_DONE"), 1'b0, "no COMMIT_DONE one word over");
+
+    // MW 38,298 makes exactly 38,880
+    ind_write_ok(hdr("CCD_TABLE_TENANT"), port, 0, tenant_words(1'b1, 0, 38298, 0));
+    clear_irq();
+    command(hdr("CCD_OP_COMMIT"), port, result);
+    check(result == int'(hdr("CCD_RESULT_OK")), "commit at the limit taken");
+    sync_port(port);
+    expect_irq_bits(hdr("CCD_IRQ_COMMIT_DONE"), 1'b1, "OW of profile 1 at the limit accepted");
+    wait_copy_done(port);
+    expect_entry(hdr("CCD_TABLE_ONU"), port, 9, 1'b1, one_word(1), "ONU 9 active profile");
+    expect_entry(hdr("CCD_TABLE_ONU"), port, 9, 1'b0, one_word(1), "ONU 9 shadow profile");
+
+    // Reads leave a shadow ONU profile as written
+    ind_write_ok(hdr("CCD_TABLE_ONU"), port, 10, one_word(3));
+    expect_entry(hdr("CCD_TABLE_TCONT"), port, 10, 1'b0, '0, "T-CONT 10 shadow");
+    expect_entry(hdr("CCD_TABLE_ONU"), port, 10, 1'b0, one_word(3), "ONU 10 shadow, first read");
+    expect_entry(hdr("CCD_TABLE_ONU"), port, 10, 1'b0, one_word(3), "ONU 10 shadow, second read");
+    expect_entry(hdr("CCD_TABLE_ONU"), port, 10, 1'b1, '0, "ONU 10 active");
+  endtask
+
   // A commit written in the cycle of its port's sync flips at that sync
   task automatic test_commit_with_sync(input int port);
     int result;
@@ -1518,6 +1557,7 @@ module ccd_host_tb;
     test_pass_read(2);
     test_admission(3);
     test_records(4);
+    test_onu_profile_kept(0);
     test_commit_with_sync(7);
     test_stats(1);
     test_reset_in_traffic();
