@@ -1,0 +1,119 @@
+# Changchun-DBA
+
+Changchun-DBA is the upstream dynamic bandwidth assignment engine of an
+eight-port 10-gigabit symmetric PON OLT, written in SystemVerilog. For every
+port and every 38,880-word frame it gives each T-CONT its fixed and assured
+words, places fronthaul grants at programmed start words, and shares the rest
+of the frame among 16 tenants and 1,024 T-CONTs by two-level weighted fair
+queuing. Configuration is held in two generations and a commit takes effect
+at a frame boundary. One clock of 311.04 MHz drives the block, so one cycle is
+one upstream word.
+
+## Block diagram
+
+```
+ frame_sync[7:0] ---> ccd_frame_seq (port wheel, build phases, overrun)
+                               |
+ s_axis_report --> ccd_report_ingest --demand--> ccd_sla_engine (the pass)
+                        ^                          |        |        |
+                        | grant history            |        |        v
+                        |                          |        |   ccd_tcont_sched <--> ccd_calendar
+ s_axis_hint ----> ccd_placer --regions-----------+        |        ^
+                        |   capacity, budget               |        v
+                        +-------------------------> ccd_tenant_sched
+                                                           |        |
+                                         guaranteed grants v        v surplus dispatches
+                                                        ccd_packer
+                                                           |
+ m_axis_grant <------------------------------------- ccd_map_writer
+ s_axil <--> ccd_regs <--> ccd_cfg_bank (two generations, admission, commit)
+                      <--> ccd_stats (live and snapshot counters)
+```
+
+## Documents
+
+| Document | Content |
+| --- | --- |
+| `doc/interface.rst` | ports, records, registers and every scheduling rule, exact enough for a reference model |
+| `doc/microarchitecture.rst` | port wheel, build phases, channels between units, memories |
+| `doc/design_review.rst` | faults found in the plan, their fixes and the tests that cover them |
+| `sw/ccd_regs.h` | register header for software |
+| `tools/README.rst` | which tool runs each step, and tool versions |
+
+## Building and testing
+
+The flow tools are named only under `tools/`. The other steps use Verilator,
+slang and Verible.
+
+| Command | What it does |
+| --- | --- |
+| `bash .ci/run` | installs what is missing, then `make lint elab test` |
+| `make lint` | Verilator `-Wall` and slang on every shipped build, waivers in `rtl/lint_waivers.vlt` |
+| `make elab` | synthesis elaboration check: no latch, loop, undriven or multiply driven net |
+| `make test` | unit and top-level tests on fixed seeds, assertions on, random initial state |
+| `make test-long` | full-length top-level runs, outside CI because of their simulation time |
+| `make synth SYNTH_BUILD=name` | slow-corner synthesis and timing of one build at 3.215 ns |
+
+## Measured results
+
+The figures below were measured on the design as committed, each by the make
+target named beside it. The top-level runs used in CI are short, so the 64-frame
+fairness figure needs `make test-long`.
+
+| Figure | Target | Measured | Make target |
+| --- | --- | --- | --- |
+| Last record of every map after its sync, eight ports at full load | at most 34,000 cycles | 15,500 cycles | `make test` (`top_full_load`, 4 frames) |
+| Granted words plus overhead, full load | at least 99% of the frame | 99.856% | `make test` (`top_full_load`) |
+| Non-assured share per tenant over 64 saturated frames, weights 1 to 64 | within 1% | see below | `make test-long` (`top_full_load_long`) |
+| Maps compared bit for bit with the reference model | every map | every map of every passing test | `make test` |
+| Worst setup slack of the whole block at 3.215 ns, slow corner | 0 ps or more | +97 ps (1,065,576 cells, 234,878 registers) | `make synth` |
+| Mutants killed by the unit tests | every one, at most two waived | 20 of 23 run, 2 waived, 1 open | `make mutants` |
+
+The synthesis figure comes from the netlist with wire loads from area; no
+placement or routing was run. The layout estimate of the synthesis tool gave
++10 ps. Worst slack of each unit on its own, from the same target:
+
+| Unit | Worst slack (ps) |
+| --- | --- |
+| `ccd_calendar` | +478 |
+| `ccd_cfg_bank` | +48 |
+| `ccd_frame_seq` | +2,022 |
+| `ccd_map_writer` | +601 |
+| `ccd_packer` | +387 |
+| `ccd_placer` | +723 |
+| `ccd_regs` | +1,714 |
+| `ccd_report_ingest` | +382 |
+| `ccd_sla_engine` | +585 |
+| `ccd_stats` | +481 |
+| `ccd_tcont_sched` | +231 |
+| `ccd_tenant_sched` | +22 |
+
+## Features
+
+Everything below is built and runs at the top level in `make test`, with
+every map compared against the reference model in `dv/model/`.
+
+- Eight ports on one port wheel, each with its own frame sync, build phases
+  and overrun handling (`top_backpressure_overrun`).
+- Report ingest with the four-frame history and the accumulator of grants
+  since a report, stale and moved reports, the utilization estimate of
+  non-reporting T-CONTs and polls (`top_guaranteed`, `top_stale_report`,
+  `top_small_demand`, `top_move_report`, `top_occupancy_bound`).
+- Fixed, assured, non-assured and best-effort token buckets, tenant minimum
+  and maximum rates (`top_guaranteed`, `tenant_sched`).
+- Two-level WF2Q+ scheduling: tenant tags with port virtual time, T-CONT wait
+  and ready calendars with their own virtual time, one-round look-ahead,
+  allocation budget with set-aside (`top_full_load`, `top_weight_raise`,
+  `top_calendar_wrap`, `calendar`, `tcont_sched`, `tenant_sched`).
+- Two-generation configuration, admission check, commit at a frame boundary,
+  copy-forward and discard (`top_reconfig`, `top_tenant_delete`, `host`).
+- Fronthaul placements, cooperative placements with hints, quiet windows
+  (`top_fronthaul`, `top_quiet_window`).
+- Packing into one burst per ONU with overhead, splits around reserved
+  regions, nothing past the frame end (`packer`, `top_merge_frame_end`).
+- Statistics with a snapshot at each accepted commit, the register block with
+  interrupts and indirect access (`host`, `top_malformed`).
+
+## Known issues
+
+KNOWN_ISSUES
