@@ -88,7 +88,6 @@ MUTANT_LISTED := $(patsubst MUTANT_WAIVED.%,%,$(filter MUTANT_WAIVED.%,$(.VARIAB
 # -----------------------------------------------------------------------------
 
 KNOWN_FAILURE.top_all_granted   := with a round of 80 words every build overruns, because a round end costs several port turns in the surplus phase
-KNOWN_FAILURE.top_reset_traffic := the testbench finds no cycle with a map and a report in flight at once, so it never asserts reset in mid-traffic
 
 # -----------------------------------------------------------------------------
 # Rules

@@ -276,6 +276,11 @@ module ccd_framer_bfm
     endcase
   endfunction
 
+  // Records on request not yet offered
+  function automatic int queued();
+    return manual_q.size();
+  endfunction
+
   function automatic int pending();
     int n;
     n = manual_q.size() + int'(current_valid);

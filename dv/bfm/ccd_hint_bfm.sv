@@ -180,6 +180,11 @@ module ccd_hint_bfm
     queue.push_back(r);
   endfunction
 
+  // Hints on request not yet offered
+  function automatic int queued();
+    return queue.size();
+  endfunction
+
   function automatic int pending();
     return queue.size() + int'(current_valid);
   endfunction

@@ -21,6 +21,7 @@ module ccd_tb_tests;
   longint  release_cycle;
   longint  init_low_ar_cycle;
   longint  forced_cycle;
+  bit      reading;
   int      commits_accepted[PORTS];
   int      commits_rejected[PORTS];
 
@@ -83,11 +84,22 @@ module ccd_tb_tests;
   // Asserted between clock edges, as an asynchronous reset may be
   task automatic assert_reset();
     #0.7;
+    reset_now();
+  endtask
+
+  // Asserted at once, by a caller already between clock edges
+  function automatic void reset_now();
     ccd_tb_top.rst_n    = 1'b0;
     ccd_tb_top.sync_run = 1'b0;
     model.reset();
     mirror.reset();
     population.clear_queues();
+  endfunction
+
+  // Wait for a clock edge and for the values it assigns
+  task automatic settled_edge();
+    @(posedge ccd_tb_top.clk);
+    #0.7;
   endtask
 
   task automatic release_reset();
@@ -453,8 +465,11 @@ module ccd_tb_tests;
 
   task automatic test_reset_traffic(output int min_maps);
     logic   [31:0] data;
+    logic   [31:0] status;
     longint        limit;
     int            n;
+    int            framer_gap;
+    int            hint_gap;
     n = frames(10, 6);
     watchdog(longint'(2 * n + 60) * FRAME_CYCLES);
     bring_up();
@@ -469,24 +484,46 @@ module ccd_tb_tests;
     check_guaranteed = 1'b1;
     wait_all_frames(4, '1);
 
-    // Reset while a map, a report and a register read are in flight. The
-    // population's reports are usually taken before the map starts, so a
-    // report of T-CONT 16 is offered while the map streams.
+    // Reset while a map, a report, a hint and a register read are in flight.
+    // A map record waiting for TREADY is held by keeping TREADY low, as the
+    // stream rules keep it valid. Reports, hints and reads are then offered
+    // back to back, each counted by the model only when it is accepted.
     limit = cycle_now + 2 * FRAME_CYCLES;
-    while (!(ccd_tb_top.m_axis_grant_tvalid && ccd_tb_top.s_axis_report_tvalid) && cycle_now < limit) begin
-      if (ccd_tb_top.m_axis_grant_tvalid && ccd_tb_top.u_framer.pending() == 0)
+    do begin
+      settled_edge();
+    end while (!(ccd_tb_top.m_axis_grant_tvalid && !ccd_tb_top.m_axis_grant_tready) &&
+               cycle_now < limit);
+    if (cycle_now >= limit) fail("no map record waited for TREADY in two frames");
+    ccd_tb_top.ready_mode = ccd_tb_top.READY_LOW;
+    framer_gap = ccd_tb_top.u_framer.gap_max;
+    hint_gap = ccd_tb_top.u_hint.gap_max;
+    ccd_tb_top.u_framer.gap_max = 0;
+    ccd_tb_top.u_hint.gap_max = 0;
+    reading = 1'b1;
+    fork
+      while (reading) rd(rc("REG_STATUS"), status);
+    join_none
+    limit = cycle_now + 64;
+    forever begin
+      while (ccd_tb_top.u_framer.queued() < 2)
         void'(ccd_tb_top.u_framer.post(
             0, ccd_tb_top.u_framer.occupancy(count(0), 16, population.queue[0][16])
         ));
-      @(posedge ccd_tb_top.clk);
+      while (ccd_tb_top.u_hint.queued() < 2) ccd_tb_top.u_hint.post(0, 5, 100, 3);
+      if (ccd_tb_top.m_axis_grant_tvalid && ccd_tb_top.s_axis_report_tvalid &&
+          ccd_tb_top.s_axis_hint_tvalid && host.read_open)
+        break;
+      if (cycle_now >= limit) begin
+        fail("no moment with a map, a report, a hint and a read in flight");
+        break;
+      end
+      settled_edge();
     end
-    if (cycle_now >= limit) fail("no moment with a map and a report in flight");
-    fork
-      rd(rc("REG_STATUS"), data);
-    join_none
-    cycles(1);
-    ccd_tb_top.u_hint.post(0, 5, 100, 3);
-    assert_reset();
+    reading = 1'b0;
+    reset_now();
+    ccd_tb_top.ready_mode = ccd_tb_top.READY_RANDOM;
+    ccd_tb_top.u_framer.gap_max = framer_gap;
+    ccd_tb_top.u_hint.gap_max = hint_gap;
     cycles(10);
 
     // First cycle after reset: a read must answer, stream transfers must wait

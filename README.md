@@ -94,7 +94,8 @@ Everything below is built and runs at the top level in `make test`, with
 every map compared against the reference model in `dv/model/`.
 
 - Eight ports on one port wheel, each with its own frame sync, build phases
-  and overrun handling (`top_backpressure_overrun`).
+  and overrun handling (`top_backpressure_overrun`), and reset in mid-traffic
+  on every interface (`top_reset_traffic`).
 - Report ingest with the four-frame history and the accumulator of grants
   since a report, stale and moved reports, the utilization estimate of
   non-reporting T-CONTs and polls (`top_guaranteed`, `top_stale_report`,
@@ -116,4 +117,17 @@ every map compared against the reference model in `dv/model/`.
 
 ## Known issues
 
-KNOWN_ISSUES
+Each entry gives the reason. Tests listed here still run in `make test` and
+are reported as known failures without failing CI.
+
+| Issue | Reason and best figure |
+| --- | --- |
+| `top_all_granted` fails: every build overruns with a round (`max_alloc`) of 80 words | A round end makes the tenant scheduler wait for the T-CONT scheduler before its next take, so short rounds cost several port turns per dispatch. The deadline of 34,000 cycles holds at a round of 1,024 words (15,500 cycles in `top_full_load`). The fix is to take the next T-CONT in the turn of the round end. |
+| Mutant M19 survives | The per-ONU count of guaranteed T-CONTs in the admission sums counts down instead of up without any test noticing. A directed host test is owed. |
+| Mutants M07 and M25 are waived | They change only which macro tiling implements a memory, which no test can tell apart by function. |
+| Statistics snapshot of tenant rows | The tenant rows are copied one per port turn after the accepting sync, so they can include grant words counted up to 16 turns later. The port row is exact. |
+| Thin timing margins | `ccd_tenant_sched` has +22 ps and `ccd_cfg_bank` +48 ps on their own; the whole block has +97 ps. No placement or routing has been run, so these are synthesis figures only. |
+| Module sizes | `ccd_placer` (940 lines), `ccd_tenant_sched` (884), `ccd_calendar` (about 650 lines of logic) and `ccd_regs` (about 630) are over the guide of about 600 lines of logic. |
+| Memory area | An ingest entry is 350 bits, so each port needs eight 256x256 macros for it. |
+| CI time | A full `.ci/run` takes about 40 minutes on eight cores, mostly top-level simulation and the mutant builds, against an aim of ten. |
+| Not yet built | Line and branch coverage, formal proofs, the second simulator, place and route, and equivalence checking are not set up. |
