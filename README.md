@@ -57,14 +57,15 @@ slang and Verible.
 ## Measured results
 
 The figures below were measured on the design as committed, each by the make
-target named beside it. The top-level runs used in CI are short, so the 64-frame
-fairness figure needs `make test-long`.
+target named beside it. The full-load run compared 603 maps and 59,066 records
+with the reference model and found no difference. The CI version of the same
+test runs 4 frames and gave 15,500 cycles and 99.856%.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Last record of every map after its sync, eight ports at full load | at most 34,000 cycles | 15,500 cycles | `make test` (`top_full_load`, 4 frames) |
-| Granted words plus overhead, full load | at least 99% of the frame | 99.856% | `make test` (`top_full_load`) |
-| Non-assured share per tenant over 64 saturated frames, weights 1 to 64 | within 1% | see below | `make test-long` (`top_full_load_long`) |
+| Last record of every map after its sync, eight ports at full load | at most 34,000 cycles | 15,844 cycles (latest map) | `make test-long` (`top_full_load_long`, 64 frames) |
+| Granted words plus overhead, full load | at least 99% of the frame | 99.856% (lowest map) | `make test-long` (`top_full_load_long`) |
+| Non-assured share per tenant over 64 saturated frames, weights 1 to 64 | within 1% | 0.724% (largest over every port and tenant) | `make test-long` (`top_full_load_long`) |
 | Maps compared bit for bit with the reference model | every map | every map of every passing test | `make test` |
 | Worst setup slack of the whole block at 3.215 ns, slow corner | 0 ps or more | +97 ps (1,065,576 cells, 234,878 registers) | `make synth` |
 | Mutants killed by the unit tests | every one, at most two waived | 20 of 23 run, 2 waived, 1 open | `make mutants` |
