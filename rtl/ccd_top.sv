@@ -84,38 +84,38 @@ module ccd_top
   // Sequencing
   // ==========================================================================
 
-  logic   [ PORT_W-1:0]              seq_wheel_port;
-  logic                              seq_all_init_done;
-  logic   [  PORTS-1:0][FRAME_W-1:0] seq_all_frame;
-  logic   [  PORTS-1:0][FRAME_W-1:0] seq_all_build;
-  phase_e [  PORTS-1:0]              seq_all_phase;
-  logic   [  PORTS-1:0]              seq_all_phase_start;
-  logic   [  PORTS-1:0]              seq_all_abort;
-  logic                              seq_evt_overrun;
-  logic   [ PORT_W-1:0]              seq_evt_overrun_port;
-  logic                              seq_evt_build;
-  logic   [ PORT_W-1:0]              seq_evt_build_port;
+  logic   [                              PORT_W-1:0]              seq_wheel_port;
+  logic                                                           seq_all_init_done;
+  logic   [                               PORTS-1:0][FRAME_W-1:0] seq_all_frame;
+  logic   [                               PORTS-1:0][FRAME_W-1:0] seq_all_build;
+  phase_e [                               PORTS-1:0]              seq_all_phase;
+  logic   [                               PORTS-1:0]              seq_all_phase_start;
+  logic   [                               PORTS-1:0]              seq_all_abort;
+  logic                                                           seq_evt_overrun;
+  logic   [                              PORT_W-1:0]              seq_evt_overrun_port;
+  logic                                                           seq_evt_build;
+  logic   [                              PORT_W-1:0]              seq_evt_build_port;
 
-  logic   [  Units-1:0]              unit_seq_init_done;
-  logic   [  Units-1:0][  PORTS-1:0] unit_seq_done;
-  logic   [int'(PHASE_PACKING):int'(PHASE_BOUNDARY)][Units-1:0] top_seq_phase_members;
+  logic   [                               Units-1:0]              unit_seq_init_done;
+  logic   [                               Units-1:0][  PORTS-1:0] unit_seq_done;
+  logic   [int'(PHASE_PACKING):int'(PHASE_BOUNDARY)][  Units-1:0] top_seq_phase_members;
 
-  logic                              cfg_seq_init_done;
-  logic   [  PORTS-1:0]              cfg_seq_done;
-  logic                              ing_seq_init_done;
-  logic   [  PORTS-1:0]              ing_seq_done;
-  logic                              sla_seq_init_done;
-  logic   [  PORTS-1:0]              sla_seq_done;
-  logic                              tcs_seq_init_done;
-  logic                              cal_seq_init_done;
-  logic                              tns_seq_init_done;
-  logic   [  PORTS-1:0]              tns_seq_done;
-  logic                              plc_seq_init_done;
-  logic   [  PORTS-1:0]              plc_seq_done;
-  logic                              pck_seq_init_done;
-  logic   [  PORTS-1:0]              pck_seq_done;
-  logic                              map_seq_init_done;
-  logic                              sts_seq_init_done;
+  logic                                                           cfg_seq_init_done;
+  logic   [                               PORTS-1:0]              cfg_seq_done;
+  logic                                                           ing_seq_init_done;
+  logic   [                               PORTS-1:0]              ing_seq_done;
+  logic                                                           sla_seq_init_done;
+  logic   [                               PORTS-1:0]              sla_seq_done;
+  logic                                                           tcs_seq_init_done;
+  logic                                                           cal_seq_init_done;
+  logic                                                           tns_seq_init_done;
+  logic   [                               PORTS-1:0]              tns_seq_done;
+  logic                                                           plc_seq_init_done;
+  logic   [                               PORTS-1:0]              plc_seq_done;
+  logic                                                           pck_seq_init_done;
+  logic   [                               PORTS-1:0]              pck_seq_done;
+  logic                                                           map_seq_init_done;
+  logic                                                           sts_seq_init_done;
 
   always_comb begin
     unit_seq_init_done          = '0;
@@ -141,15 +141,15 @@ module ccd_top
 
   // Units that take part in each phase
   always_comb begin
-    top_seq_phase_members                                    = '0;
-    top_seq_phase_members[int'(PHASE_BOUNDARY)][UnitCfg]     = 1'b1;
-    top_seq_phase_members[int'(PHASE_BOUNDARY)][UnitIng]     = 1'b1;
-    top_seq_phase_members[int'(PHASE_BOUNDARY)][UnitTns]     = 1'b1;
-    top_seq_phase_members[int'(PHASE_BOUNDARY)][UnitPlc]     = 1'b1;
-    top_seq_phase_members[int'(PHASE_PASS)][UnitSla]         = 1'b1;
-    top_seq_phase_members[int'(PHASE_CAPACITY)][UnitPlc]     = 1'b1;
-    top_seq_phase_members[int'(PHASE_SURPLUS)][UnitTns]      = 1'b1;
-    top_seq_phase_members[int'(PHASE_PACKING)][UnitPck]      = 1'b1;
+    top_seq_phase_members                                = '0;
+    top_seq_phase_members[int'(PHASE_BOUNDARY)][UnitCfg] = 1'b1;
+    top_seq_phase_members[int'(PHASE_BOUNDARY)][UnitIng] = 1'b1;
+    top_seq_phase_members[int'(PHASE_BOUNDARY)][UnitTns] = 1'b1;
+    top_seq_phase_members[int'(PHASE_BOUNDARY)][UnitPlc] = 1'b1;
+    top_seq_phase_members[int'(PHASE_PASS)][UnitSla]     = 1'b1;
+    top_seq_phase_members[int'(PHASE_CAPACITY)][UnitPlc] = 1'b1;
+    top_seq_phase_members[int'(PHASE_SURPLUS)][UnitTns]  = 1'b1;
+    top_seq_phase_members[int'(PHASE_PACKING)][UnitPck]  = 1'b1;
   end
 
   ccd_frame_seq #(
@@ -179,54 +179,54 @@ module ccd_top
   // Configuration bank
   // ==========================================================================
 
-  logic                                   sla_cfg_tcont_req_valid;
-  logic           [   PORT_W-1:0]         sla_cfg_tcont_req_port;
-  logic           [  TCONT_W-1:0]         sla_cfg_tcont_req_index;
-  logic                                   cfg_sla_tcont_rsp_valid;
-  tcont_cfg_t                             cfg_sla_tcont_rsp_entry;
-  logic           [PROFILE_W-1:0]         cfg_sla_tcont_rsp_profile;
+  logic                                           sla_cfg_tcont_req_valid;
+  logic           [   PORT_W-1:0]                 sla_cfg_tcont_req_port;
+  logic           [  TCONT_W-1:0]                 sla_cfg_tcont_req_index;
+  logic                                           cfg_sla_tcont_rsp_valid;
+  tcont_cfg_t                                     cfg_sla_tcont_rsp_entry;
+  logic           [PROFILE_W-1:0]                 cfg_sla_tcont_rsp_profile;
 
-  tenant_cfg_t    [      PORTS-1:0][   TENANTS-1:0] cfg_all_tenant;
-  profile_cfg_t   [      PORTS-1:0][  PROFILES-1:0] cfg_all_profile;
-  placement_cfg_t [      PORTS-1:0][PLACEMENTS-1:0] cfg_all_placement;
-  port_cfg_t      [      PORTS-1:0]                 cfg_all_port;
-  logic           [      PORTS-1:0][OVERHEAD_W-1:0] cfg_all_hmax;
+  tenant_cfg_t    [    PORTS-1:0][   TENANTS-1:0] cfg_all_tenant;
+  profile_cfg_t   [    PORTS-1:0][  PROFILES-1:0] cfg_all_profile;
+  placement_cfg_t [    PORTS-1:0][PLACEMENTS-1:0] cfg_all_placement;
+  port_cfg_t      [    PORTS-1:0]                 cfg_all_port;
+  logic           [    PORTS-1:0][OVERHEAD_W-1:0] cfg_all_hmax;
 
-  logic                                   reg_cfg_ind_valid;
-  ind_op_e                                reg_cfg_ind_op;
-  table_e                                 reg_cfg_ind_table;
-  logic           [   PORT_W-1:0]         reg_cfg_ind_port;
-  logic           [  TCONT_W-1:0]         reg_cfg_ind_index;
-  logic                                   reg_cfg_ind_active;
-  logic           [          3:0][31:0]   reg_cfg_ind_data;
-  logic                                   cfg_reg_ind_done;
-  result_e                                cfg_reg_ind_result;
-  logic           [          3:0][31:0]   cfg_reg_ind_data;
-  logic                                   reg_cfg_cmd_valid;
-  cmd_op_e                                reg_cfg_cmd_op;
-  logic           [   PORT_W-1:0]         reg_cfg_cmd_port;
-  logic           [  FRAME_W-1:0]         reg_cfg_cmd_stamp;
-  logic                                   cfg_reg_cmd_done;
-  result_e                                cfg_reg_cmd_result;
-  logic           [      PORTS-1:0]       cfg_reg_commit_pending;
-  logic           [      PORTS-1:0]       cfg_reg_copy_busy;
-  logic                                   cfg_evt_commit_done;
-  logic           [   PORT_W-1:0]         cfg_evt_commit_done_port;
-  logic                                   cfg_evt_commit_rejected;
-  logic           [   PORT_W-1:0]         cfg_evt_commit_rejected_port;
+  logic                                           reg_cfg_ind_valid;
+  ind_op_e                                        reg_cfg_ind_op;
+  table_e                                         reg_cfg_ind_table;
+  logic           [   PORT_W-1:0]                 reg_cfg_ind_port;
+  logic           [  TCONT_W-1:0]                 reg_cfg_ind_index;
+  logic                                           reg_cfg_ind_active;
+  logic           [          3:0][          31:0] reg_cfg_ind_data;
+  logic                                           cfg_reg_ind_done;
+  result_e                                        cfg_reg_ind_result;
+  logic           [          3:0][          31:0] cfg_reg_ind_data;
+  logic                                           reg_cfg_cmd_valid;
+  cmd_op_e                                        reg_cfg_cmd_op;
+  logic           [   PORT_W-1:0]                 reg_cfg_cmd_port;
+  logic           [  FRAME_W-1:0]                 reg_cfg_cmd_stamp;
+  logic                                           cfg_reg_cmd_done;
+  result_e                                        cfg_reg_cmd_result;
+  logic           [    PORTS-1:0]                 cfg_reg_commit_pending;
+  logic           [    PORTS-1:0]                 cfg_reg_copy_busy;
+  logic                                           cfg_evt_commit_done;
+  logic           [   PORT_W-1:0]                 cfg_evt_commit_done_port;
+  logic                                           cfg_evt_commit_rejected;
+  logic           [   PORT_W-1:0]                 cfg_evt_commit_rejected_port;
 
-  logic                       share_cfg_tcont_req_valid;
-  logic       [   PORT_W-1:0] share_cfg_tcont_req_port;
-  logic       [  TCONT_W-1:0] share_cfg_tcont_req_index;
-  logic                       cfg_share_tcont_rsp_valid;
-  tcont_cfg_t                 cfg_share_tcont_rsp_entry;
-  logic       [PROFILE_W-1:0] cfg_share_tcont_rsp_profile;
-  logic                       plc_cfg_tcont_req_valid;
-  logic       [   PORT_W-1:0] plc_cfg_tcont_req_port;
-  logic       [  TCONT_W-1:0] plc_cfg_tcont_req_index;
-  logic                       cfg_plc_tcont_rsp_valid;
-  tcont_cfg_t                 cfg_plc_tcont_rsp_entry;
-  logic       [PROFILE_W-1:0] cfg_plc_tcont_rsp_profile;
+  logic                                           share_cfg_tcont_req_valid;
+  logic           [   PORT_W-1:0]                 share_cfg_tcont_req_port;
+  logic           [  TCONT_W-1:0]                 share_cfg_tcont_req_index;
+  logic                                           cfg_share_tcont_rsp_valid;
+  tcont_cfg_t                                     cfg_share_tcont_rsp_entry;
+  logic           [PROFILE_W-1:0]                 cfg_share_tcont_rsp_profile;
+  logic                                           plc_cfg_tcont_req_valid;
+  logic           [   PORT_W-1:0]                 plc_cfg_tcont_req_port;
+  logic           [  TCONT_W-1:0]                 plc_cfg_tcont_req_index;
+  logic                                           cfg_plc_tcont_rsp_valid;
+  tcont_cfg_t                                     cfg_plc_tcont_rsp_entry;
+  logic           [PROFILE_W-1:0]                 cfg_plc_tcont_rsp_profile;
 
   ccd_cfg_read_share u_cfg_read_share (
       .clk                        (clk),
@@ -360,18 +360,18 @@ module ccd_top
       .ing_evt_stale_port       (ing_evt_stale_port)
   );
 
-  region_t    [PORTS-1:0][     RegionSlots-1:0] plc_all_region;
-  logic       [PORTS-1:0][RegionCountWidth-1:0] plc_all_region_count;
-  logic                                         sla_pck_alloc_valid;
-  alloc_req_t                                   sla_pck_alloc;
-  logic                                         sla_tns_pass_valid;
-  logic       [   PORT_W-1:0]                   sla_tns_pass_port;
-  logic       [ TENANT_W-1:0]                   sla_tns_pass_tenant;
-  logic       [   WORD_W-1:0]                   sla_tns_pass_guaranteed;
-  logic       [SURPLUS_W:0]                     sla_tns_pass_surplus;
-  logic                                         sla_tcs_op_valid;
-  logic                                         tcs_sla_op_ready;
-  pass_op_t                                     sla_tcs_op;
+  region_t    [   PORTS-1:0][     RegionSlots-1:0] plc_all_region;
+  logic       [   PORTS-1:0][RegionCountWidth-1:0] plc_all_region_count;
+  logic                                            sla_pck_alloc_valid;
+  alloc_req_t                                      sla_pck_alloc;
+  logic                                            sla_tns_pass_valid;
+  logic       [  PORT_W-1:0]                       sla_tns_pass_port;
+  logic       [TENANT_W-1:0]                       sla_tns_pass_tenant;
+  logic       [  WORD_W-1:0]                       sla_tns_pass_guaranteed;
+  logic       [ SURPLUS_W:0]                       sla_tns_pass_surplus;
+  logic                                            sla_tcs_op_valid;
+  logic                                            tcs_sla_op_ready;
+  pass_op_t                                        sla_tcs_op;
 
   ccd_sla_engine u_sla_engine (
       .clk                      (clk),
@@ -419,37 +419,37 @@ module ccd_top
   // Two-level scheduler
   // ==========================================================================
 
-  logic                                       tcs_cal_req_valid;
-  logic                                       cal_tcs_req_ready;
-  logic                                       tcs_cal_req_may_raise;
-  cal_req_t                                   tcs_cal_req;
-  logic                                       cal_tcs_resp_valid;
-  cal_resp_t                                  cal_tcs_resp;
-  logic          [PORTS-1:0][  TENANTS-1:0]   cal_tcs_occupied;
-  logic                                       tns_tcs_cmd_valid;
-  sched_cmd_t                                 tns_tcs_cmd;
-  logic          [PORTS-1:0]                  tcs_tns_cmd_ready;
-  logic          [PORTS-1:0][  TENANTS-1:0]   tcs_tns_current_valid;
-  current_info_t [PORTS-1:0][  TENANTS-1:0]   tcs_tns_current;
-  logic          [PORTS-1:0][  TENANTS-1:0]   tcs_tns_next_valid;
-  logic          [PORTS-1:0][  TENANTS-1:0][TCONT_W-1:0] tcs_tns_next_tcont;
-  logic          [PORTS-1:0][  TENANTS-1:0]   tcs_tns_select_pending;
-  logic          [PORTS-1:0][  TENANTS-1:0]   tcs_tns_backlogged;
-  logic          [PORTS-1:0]                  tcs_tns_idle;
-  logic          [PORTS-1:0]                  tcs_tns_phase_done;
+  logic                                                tcs_cal_req_valid;
+  logic                                                cal_tcs_req_ready;
+  logic                                                tcs_cal_req_may_raise;
+  cal_req_t                                            tcs_cal_req;
+  logic                                                cal_tcs_resp_valid;
+  cal_resp_t                                           cal_tcs_resp;
+  logic          [PORTS-1:0][TENANTS-1:0]              cal_tcs_occupied;
+  logic                                                tns_tcs_cmd_valid;
+  sched_cmd_t                                          tns_tcs_cmd;
+  logic          [PORTS-1:0]                           tcs_tns_cmd_ready;
+  logic          [PORTS-1:0][TENANTS-1:0]              tcs_tns_current_valid;
+  current_info_t [PORTS-1:0][TENANTS-1:0]              tcs_tns_current;
+  logic          [PORTS-1:0][TENANTS-1:0]              tcs_tns_next_valid;
+  logic          [PORTS-1:0][TENANTS-1:0][TCONT_W-1:0] tcs_tns_next_tcont;
+  logic          [PORTS-1:0][TENANTS-1:0]              tcs_tns_select_pending;
+  logic          [PORTS-1:0][TENANTS-1:0]              tcs_tns_backlogged;
+  logic          [PORTS-1:0]                           tcs_tns_idle;
+  logic          [PORTS-1:0]                           tcs_tns_phase_done;
 
   ccd_calendar u_calendar (
-      .clk               (clk),
-      .rst_n             (sync_rst_n),
-      .seq_wheel_port    (seq_wheel_port),
-      .cal_seq_init_done (cal_seq_init_done),
-      .tcs_cal_req_valid (tcs_cal_req_valid),
-      .tcs_cal_req       (tcs_cal_req),
+      .clk                  (clk),
+      .rst_n                (sync_rst_n),
+      .seq_wheel_port       (seq_wheel_port),
+      .cal_seq_init_done    (cal_seq_init_done),
+      .tcs_cal_req_valid    (tcs_cal_req_valid),
+      .tcs_cal_req          (tcs_cal_req),
       .tcs_cal_req_may_raise(tcs_cal_req_may_raise),
-      .cal_tcs_req_ready (cal_tcs_req_ready),
-      .cal_tcs_resp_valid(cal_tcs_resp_valid),
-      .cal_tcs_resp      (cal_tcs_resp),
-      .cal_tcs_occupied  (cal_tcs_occupied)
+      .cal_tcs_req_ready    (cal_tcs_req_ready),
+      .cal_tcs_resp_valid   (cal_tcs_resp_valid),
+      .cal_tcs_resp         (cal_tcs_resp),
+      .cal_tcs_occupied     (cal_tcs_occupied)
   );
 
   ccd_tcont_sched u_tcont_sched (
@@ -481,19 +481,19 @@ module ccd_top
       .tcs_seq_init_done     (tcs_seq_init_done)
   );
 
-  logic [PORTS-1:0]                   plc_tns_cap_valid;
-  logic [PORTS-1:0][       CAP_W-1:0] plc_tns_capacity;
-  logic [PORTS-1:0][RECORD_CNT_W-1:0] plc_tns_budget;
-  logic                               tns_pck_alloc_valid;
-  alloc_req_t                         tns_pck_alloc;
-  logic                               tns_pck_query_valid;
-  logic [ PORT_W-1:0]                 tns_pck_query_port;
-  logic [TCONT_W-1:0]                 tns_pck_query_tcont;
-  logic [  ONU_W-1:0]                 tns_pck_query_onu;
-  logic                               pck_tns_query_tcont_has;
-  logic                               pck_tns_query_onu_has;
-  logic                               tns_sts_stat_valid;
-  tenant_stat_t                       tns_sts_stat;
+  logic         [  PORTS-1:0]                   plc_tns_cap_valid;
+  logic         [  PORTS-1:0][       CAP_W-1:0] plc_tns_capacity;
+  logic         [  PORTS-1:0][RECORD_CNT_W-1:0] plc_tns_budget;
+  logic                                         tns_pck_alloc_valid;
+  alloc_req_t                                   tns_pck_alloc;
+  logic                                         tns_pck_query_valid;
+  logic         [ PORT_W-1:0]                   tns_pck_query_port;
+  logic         [TCONT_W-1:0]                   tns_pck_query_tcont;
+  logic         [  ONU_W-1:0]                   tns_pck_query_onu;
+  logic                                         pck_tns_query_tcont_has;
+  logic                                         pck_tns_query_onu_has;
+  logic                                         tns_sts_stat_valid;
+  tenant_stat_t                                 tns_sts_stat;
 
   ccd_tenant_sched u_tenant_sched (
       .clk                    (clk),
@@ -543,26 +543,26 @@ module ccd_top
   // Placer, packer and map writer
   // ==========================================================================
 
-  logic [PORTS-1:0][     TCONT_W:0] pck_plc_alloc_count;
-  logic [PORTS-1:0][     CAP_W-1:0] pck_plc_alloc_words;
-  logic [PORTS-1:0][     CAP_W-1:0] pck_plc_overhead_words;
-  logic                             reg_plc_quiet_valid;
-  logic [    PORT_W-1:0]            reg_plc_quiet_port;
-  logic [   FRAME_W-1:0]            reg_plc_quiet_stamp;
-  logic [   FRAME_W-1:0]            reg_plc_quiet_frame;
-  logic [    WORD_W-1:0]            reg_plc_quiet_length;
-  logic [ALLOC_ID_W-1:0]            reg_plc_quiet_alloc_id;
-  logic                             plc_reg_quiet_done;
-  result_e                          plc_reg_quiet_result;
-  logic [     PORTS-1:0]            plc_reg_quiet_pending;
-  logic                             plc_evt_late;
-  logic [    PORT_W-1:0]            plc_evt_late_port;
-  logic                             plc_evt_dropped;
-  logic [    PORT_W-1:0]            plc_evt_dropped_port;
-  logic                             plc_evt_quiet_placed;
-  logic [    PORT_W-1:0]            plc_evt_quiet_placed_port;
-  logic                             plc_evt_quiet_deferred;
-  logic [    PORT_W-1:0]            plc_evt_quiet_deferred_port;
+  logic    [     PORTS-1:0][TCONT_W:0] pck_plc_alloc_count;
+  logic    [     PORTS-1:0][CAP_W-1:0] pck_plc_alloc_words;
+  logic    [     PORTS-1:0][CAP_W-1:0] pck_plc_overhead_words;
+  logic                                reg_plc_quiet_valid;
+  logic    [    PORT_W-1:0]            reg_plc_quiet_port;
+  logic    [   FRAME_W-1:0]            reg_plc_quiet_stamp;
+  logic    [   FRAME_W-1:0]            reg_plc_quiet_frame;
+  logic    [    WORD_W-1:0]            reg_plc_quiet_length;
+  logic    [ALLOC_ID_W-1:0]            reg_plc_quiet_alloc_id;
+  logic                                plc_reg_quiet_done;
+  result_e                             plc_reg_quiet_result;
+  logic    [     PORTS-1:0]            plc_reg_quiet_pending;
+  logic                                plc_evt_late;
+  logic    [    PORT_W-1:0]            plc_evt_late_port;
+  logic                                plc_evt_dropped;
+  logic    [    PORT_W-1:0]            plc_evt_dropped_port;
+  logic                                plc_evt_quiet_placed;
+  logic    [    PORT_W-1:0]            plc_evt_quiet_placed_port;
+  logic                                plc_evt_quiet_deferred;
+  logic    [    PORT_W-1:0]            plc_evt_quiet_deferred_port;
 
   ccd_placer u_placer (
       .clk                        (clk),
@@ -693,12 +693,12 @@ module ccd_top
   // Statistics and registers
   // ==========================================================================
 
-  logic                       reg_sts_read_valid;
-  logic                       reg_sts_read_snapshot;
-  logic [       PORT_W-1:0]   reg_sts_read_port;
-  logic [              4:0]   reg_sts_read_index;
-  logic                       sts_reg_read_done;
-  logic [              3:0][31:0] sts_reg_read_data;
+  logic                    reg_sts_read_valid;
+  logic                    reg_sts_read_snapshot;
+  logic [PORT_W-1:0]       reg_sts_read_port;
+  logic [       4:0]       reg_sts_read_index;
+  logic                    sts_reg_read_done;
+  logic [       3:0][31:0] sts_reg_read_data;
 
   ccd_stats u_stats (
       .clk                         (clk),
