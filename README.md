@@ -68,7 +68,7 @@ test runs 4 frames and gave 15,500 cycles and 99.856%.
 | Non-assured share per tenant over 64 saturated frames, weights 1 to 64 | within 1% | 0.724% (largest over every port and tenant) | `make test-long` (`top_full_load_long`) |
 | Maps compared bit for bit with the reference model | every map | every map of every passing test | `make test` |
 | Worst setup slack of the whole block at 3.215 ns, slow corner | 0 ps or more | +97 ps (1,065,576 cells, 234,878 registers) | `make synth` |
-| Mutants killed by the unit tests | every one, at most two waived | 20 of 23 run, 2 waived, 1 open | `make mutants` |
+| Mutants killed | every one, at most two waived | 26 of 29, 2 waived, 1 open | `make mutants` |
 
 The synthesis figure comes from the netlist with wire loads from area; no
 placement or routing was run. The layout estimate of the synthesis tool gave
