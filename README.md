@@ -67,6 +67,7 @@ test runs 4 frames and gave 15,500 cycles and 99.856%.
 | Granted words plus overhead, full load | at least 99% of the frame | 99.856% (lowest map) | `make test-long` (`top_full_load_long`) |
 | Non-assured share per tenant over 64 saturated frames, weights 1 to 64 | within 1% | 0.724% (largest over every port and tenant) | `make test-long` (`top_full_load_long`) |
 | Maps compared bit for bit with the reference model | every map | every map of every passing test | `make test` |
+| Guaranteed service on eight ports over 200 frames, round trips of one to three frames | every map equal to the model | 1,600 maps and 167,040 records equal | `make test-long` (`top_guaranteed_long`) |
 | Worst setup slack of the whole block at 3.215 ns, slow corner | 0 ps or more | +97 ps (1,065,576 cells, 234,878 registers) | `make synth` |
 | Mutants killed | every one, at most two waived | 26 of 29, 2 waived, 1 open | `make mutants` |
 
@@ -130,5 +131,5 @@ are reported as known failures without failing CI.
 | Thin timing margins | `ccd_tenant_sched` has +22 ps and `ccd_cfg_bank` +48 ps on their own; the whole block has +97 ps. No placement or routing has been run, so these are synthesis figures only. |
 | Module sizes | `ccd_placer` (940 lines), `ccd_tenant_sched` (884), `ccd_calendar` (about 650 lines of logic) and `ccd_regs` (about 630) are over the guide of about 600 lines of logic. |
 | Memory area | An ingest entry is 350 bits, so each port needs eight 256x256 macros for it. |
-| CI time | A full `.ci/run` takes about 40 minutes on eight cores, mostly top-level simulation and the mutant builds, against an aim of ten. |
+| CI time | A full `.ci/run` took about 50 minutes on eight cores with other jobs running, mostly top-level simulation and the mutant builds, against an aim of ten. |
 | Not yet built | Line and branch coverage, formal proofs, the second simulator, place and route, and equivalence checking are not set up. |
