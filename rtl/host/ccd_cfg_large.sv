@@ -158,15 +158,14 @@ module ccd_cfg_large
   logic               sweep_active_q;
   logic [TCONT_W-1:0] sweep_index_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sweep_active_q <= 1'b1;
-      sweep_index_q  <= '0;
-    end else if (sweep_active_q) begin
-      sweep_index_q  <= sweep_index_q + 1'b1;
-      sweep_active_q <= (sweep_index_q != TCONT_W'(TCONTS - 1));
-    end
-  end
+  ccd_init_sweep #(
+      .COUNT(TCONTS)
+  ) u_init_sweep (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .sweep_active(sweep_active_q),
+      .sweep_index (sweep_index_q)
+  );
 
   assign large_bank_init_done = !sweep_active_q;
 

@@ -64,7 +64,6 @@ module ccd_report_ingest
   localparam int unsigned RecordWidth = $bits(ingest_record_t);
   localparam int unsigned HistWidth = $bits(ingest_hist_t);
   localparam logic [PORT_W-1:0] LaneAOffset = PORT_W'(4);
-  localparam logic [TCONT_W-1:0] LastTcont = TCONT_W'(TCONTS - 1);
 
   // ===========================================================================
   // Input stage
@@ -192,21 +191,14 @@ module ccd_report_ingest
   logic               sweep_active;
   logic [TCONT_W-1:0] sweep_index;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sweep_active <= 1'b1;
-    end else if (sweep_active && (sweep_index == LastTcont)) begin
-      sweep_active <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sweep_index <= '0;
-    end else if (sweep_active) begin
-      sweep_index <= sweep_index + 1'b1;
-    end
-  end
+  ccd_init_sweep #(
+      .COUNT(TCONTS)
+  ) u_init_sweep (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .sweep_active(sweep_active),
+      .sweep_index (sweep_index)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -76,7 +76,6 @@ module ccd_sla_engine
   localparam int unsigned OpCountWidth = $clog2(OpDepth + 1);
   localparam int unsigned LastStage = 15;
   localparam int unsigned DemandStage = 8;
-  localparam logic [TCONT_W-1:0] LastTcont = TCONT_W'(TCONTS - 1);
   localparam logic [WORD_W-1:0] MinGrantWord = WORD_W'(MIN_GRANT);
 
   typedef enum logic [1:0] {
@@ -121,21 +120,14 @@ module ccd_sla_engine
   logic               sweep_active;
   logic [TCONT_W-1:0] sweep_index;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sweep_active <= 1'b1;
-    end else if (sweep_active && (sweep_index == LastTcont)) begin
-      sweep_active <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sweep_index <= '0;
-    end else if (sweep_active) begin
-      sweep_index <= sweep_index + 1'b1;
-    end
-  end
+  ccd_init_sweep #(
+      .COUNT(TCONTS)
+  ) u_init_sweep (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .sweep_active(sweep_active),
+      .sweep_index (sweep_index)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
