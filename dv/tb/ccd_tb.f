@@ -4,6 +4,7 @@ dv/tb/ccd_tb_waivers.vlt
 -f rtl/ccd_macros_sim.f
 -f rtl/ccd_top.f
 +incdir+dv/model
++incdir+dv/tb
 dv/model/ccd_gps_pkg.sv
 dv/model/ccd_model_pkg.sv
 dv/tb/ccd_tb_pkg.sv

@@ -1438,8 +1438,10 @@ module ccd_tb_tests;
       "merge_frame_end":      test_merge_frame_end(min_maps);
       "weight_raise":         test_weight_raise(min_maps);
       "small_demand":         test_small_demand(min_maps);
-      default:                fail($sformatf("no test named %s", name));
+      default:                run_coverage_case(name, min_maps);
     endcase
   endtask
+
+  `include "ccd_tb_coverage_cases.svh"
 
 endmodule
