@@ -107,6 +107,8 @@ MACRO_MODELS   := $(shell grep -v '^//' rtl/ccd_macros_sim.f)
 REQUIRED_TOOLS += verilator slang verible-verilog-format
 
 include tools/tools.mk
+include dv/formal/formal.mk
+include dv/coverage/coverage.mk
 
 .PHONY: all lint test test-long mutants elab tools format clean FORCE
 all: lint test elab
