@@ -28,3 +28,6 @@ SYNTH_SDC ?= syn/ccd_top.sdc
 
 synth_command = tools/synth.sh build/synth/$1 $(call build_top,$1) $(SYNTH_SDC) \
   $(call build_list,$1) $(call build_options,$1)
+
+include tools/sim2.mk
+include tools/pnr.mk
