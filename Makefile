@@ -67,6 +67,9 @@ TEST.model_budget    := ccd_model_tb       dv/unit/model/ccd_model_tb.f +budget
 # Top-level tests: TEST entries run in CI, LONG_TEST entries in test-long
 include dv/tests.mk
 
+# Coverage, with the directed tests of the coverage plan
+include dv/coverage/coverage.mk
+
 # -----------------------------------------------------------------------------
 # Mutants: deliberate test bugs from dv/mutants/mutants.tsv, run on copies
 # against the tests below, the units whose own tests pass
@@ -108,7 +111,6 @@ REQUIRED_TOOLS += verilator slang verible-verilog-format
 
 include tools/tools.mk
 include dv/formal/formal.mk
-include dv/coverage/coverage.mk
 
 .PHONY: all lint test test-long mutants elab tools format clean FORCE
 all: lint test elab

@@ -16,5 +16,6 @@ dv/bfm/ccd_host_bfm.sv
 dv/bfm/ccd_framer_bfm.sv
 dv/bfm/ccd_hint_bfm.sv
 dv/bfm/ccd_map_checker.sv
+-f dv/coverage/ccd_cover.f
 dv/tb/ccd_tb_tests.sv
 dv/tb/ccd_tb_top.sv

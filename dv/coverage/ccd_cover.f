@@ -1,0 +1,1 @@
+// Cover points of the coverage plan, bound into the units
