@@ -195,6 +195,13 @@ package ccd_model_pkg;
     int unmet[TENANTS];
     int starved[TENANTS];
 
+    // scheduler events, counted for the tests that must reach them
+    int ev_overflow;
+    int ev_base_wrap;
+    int ev_tag_wrap;
+    int ev_aside;
+    int ev_dispatch;
+
     // last build
     int last_surplus[TENANTS];
     int last_capacity;
@@ -246,6 +253,11 @@ package ccd_model_pkg;
       stale          = 0;
       quiet_placed   = 0;
       quiet_deferred = 0;
+      ev_overflow    = 0;
+      ev_base_wrap   = 0;
+      ev_tag_wrap    = 0;
+      ev_aside       = 0;
+      ev_dispatch    = 0;
       last_capacity  = 0;
       last_budget    = 0;
       last_hmax      = 0;
@@ -477,6 +489,38 @@ package ccd_model_pkg;
     function int tcont_surplus(int port, int tcont);
       if (!port_ok(port) || tcont < 0 || tcont >= TCONTS) return 0;
       return port_model[port].st.tc[tcont].surplus;
+    endfunction
+
+    // Scheduler events since reset: overflow, base_wrap, tag_wrap, aside, dispatch
+    function int events(int port, string name);
+      if (!port_ok(port)) return 0;
+      case (name)
+        "overflow":  return port_model[port].st.ev_overflow;
+        "base_wrap": return port_model[port].st.ev_base_wrap;
+        "tag_wrap":  return port_model[port].st.ev_tag_wrap;
+        "aside":     return port_model[port].st.ev_aside;
+        "dispatch":  return port_model[port].st.ev_dispatch;
+        default:     $fatal(1, "model: no event named %s", name);
+      endcase
+      return 0;
+    endfunction
+
+    // T-CONTs of a tenant held by the scheduler, in a calendar, current or next
+    function int tenant_queued(int port, int tenant);
+      int count;
+      count = 0;
+      if (!port_ok(port)) return 0;
+      for (int i = 0; i < TCONTS; i++) begin
+        if (int'(port_model[port].active_tcont(i).tenant) != tenant) continue;
+        if (port_model[port].st.tc[i].place != PLACE_NONE) count++;
+      end
+      return count;
+    endfunction
+
+    // Tenant start tag ahead of the port virtual time, in tag units
+    function longint tenant_lead(int port, int tenant);
+      if (!port_ok(port) || tenant < 0 || tenant >= TENANTS) return 0;
+      return longint'($signed(port_model[port].st.start_tag[tenant] - port_model[port].st.vtime));
     endfunction
 
   endclass

@@ -51,8 +51,10 @@
       list = bucket_index(st.cal_base[c]);
       st.cal_q[c*CalLists+list].push_front(i);
     end else begin
-      if (key - st.cal_base[c] >= tag_t'(Horizon)) list = OverflowList;
-      else list = bucket_index(key);
+      if (key - st.cal_base[c] >= tag_t'(Horizon)) begin
+        list = OverflowList;
+        st.ev_overflow++;
+      end else list = bucket_index(key);
       st.cal_q[c*CalLists+list].push_back(i);
     end
     st.tc[i].cal_list = list;
@@ -105,6 +107,7 @@
       end
     end
     if (step > 0) begin
+      if (b + step >= BUCKETS) st.ev_base_wrap++;
       st.cal_base[c] = st.cal_base[c] + (tag_t'(step) << BUCKET_SHIFT);
     end else begin
       st.cal_base[c] = st.tc[st.cal_q[c*CalLists+OverflowList][0]].cal_key &
@@ -226,6 +229,7 @@
       // Set-aside T-CONTs count in no calendar, so W[t] drops until they
       // return at the end of the phase.
       st.aside[t].push_back(x);
+      st.ev_aside++;
       st.tc[x].place = PLACE_ASIDE;
       st.weight_sum[t] -= st.tc[x].weight_in;
       st.tc[x].weight_in = 0;
@@ -452,6 +456,7 @@
     int q;
     int n;
     bit round_cut;
+    tag_t new_start;
 
     i   = st.current[t];
     onu = int'(gen_tcont[active][i].onu);
@@ -500,7 +505,10 @@
     st.last_surplus[t] += q;
 
     // tags
-    st.start_tag[t] = st.start_tag[t] + tag_inc(q, weight);
+    st.ev_dispatch++;
+    new_start = st.start_tag[t] + tag_inc(q, weight);
+    if (new_start < st.start_tag[t]) st.ev_tag_wrap++;
+    st.start_tag[t] = new_start;
     if (from_min) st.start_tag[t] = tag_min(st.start_tag[t], st.vtime + tag_inc(max_alloc, weight));
     st.tenant_vtime[t] = st.tenant_vtime[t] + tag_inc(q, st.weight_sum[t]);
     st.vtime = st.vtime + tag_inc(q, weight_candidates);
