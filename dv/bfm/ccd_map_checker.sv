@@ -40,6 +40,21 @@ module ccd_map_checker
   int     measured_maps;
   longint tenant_surplus       [PORTS] [TENANTS];
   bit     granted_ever         [PORTS] [ TCONTS];
+  int     maps_late            [PORTS];
+  int     bound_tight;
+  int     fixed_checked;
+  int     predicted_records_min;
+  int     assured_checked;
+  int     disabled_checked;
+  int     splits_seen;
+  int     end_gap_min;
+
+  // Words of every grant record queued since reset, by the tenant of the map
+  longint tenant_granted       [PORTS] [TENANTS];
+
+  // Words of one T-CONT in every map, by frame
+  int     marker_tcont;
+  int     marker_log           [PORTS] [int];
 
   // Words of a few watched T-CONTs in every map of one port
   typedef struct {
@@ -100,6 +115,14 @@ module ccd_map_checker
     hints_checked        = 0;
     utilization_min      = 100.0;
     measured_maps        = 0;
+    assured_checked      = 0;
+    bound_tight          = 0;
+    fixed_checked        = 0;
+    predicted_records_min = MAX_RECORDS + 1;
+    disabled_checked     = 0;
+    splits_seen          = 0;
+    end_gap_min          = FRAME_WORDS;
+    marker_tcont         = -1;
     not_ready_cycle      = -1;
     sync_pending         = '0;
     watch_port           = -1;
@@ -109,8 +132,10 @@ module ccd_map_checker
       maps_done[p]         = 0;
       last_build_cycles[p] = -1;
       max_build_cycles[p]  = -1;
+      maps_late[p]         = 0;
       open[p]              = 1'b0;
     end
+    foreach (tenant_granted[p, t]) tenant_granted[p][t] = 0;
     foreach (tenant_surplus[p, t]) tenant_surplus[p][t] = 0;
     foreach (granted_ever[p, i]) granted_ever[p][i] = 1'b0;
     foreach (grant_sum[p, i]) grant_sum[p][i] = 0;
@@ -129,6 +154,7 @@ module ccd_map_checker
       foreach (touched[p][n]) grant_sum[p][touched[p][n]] = 0;
       touched[p].delete();
       hint_regions[p].delete();
+      foreach (tenant_granted[p][t]) tenant_granted[p][t] = 0;
     end
   end
 
@@ -300,6 +326,7 @@ module ccd_map_checker
         prev_end[p] = start + size;
         prev_onu[p] = cfg.tcont[i].onu;
         grant_words[p] += size;
+        tenant_granted[p][cfg.tcont[i].tenant] += size;
         if (grant_sum[p][i] == 0) touched[p].push_back(i);
         grant_sum[p][i] += size;
         granted_ever[p][i] = 1'b1;
@@ -353,6 +380,7 @@ module ccd_map_checker
       maps_compared++;
       if (map_bad[p]) maps_mismatched++;
       cycles = cycle_now - e.sync_cycle;
+      if (not_ready_cycle < e.sync_cycle && (aborted[p] || cycles > DEADLINE)) maps_late[p]++;
       if (not_ready_cycle < e.sync_cycle && (aborted[p] || cycles > DEADLINE))
         fail($sformatf(
              "map checker: port %0d frame %0d %s %0d cycles after its sync, stream never stalled",
@@ -368,7 +396,14 @@ module ccd_map_checker
     end
     if (aborted[p]) aborts[p]++;
 
+    // Records the model predicts, whether or not the map was cut
+    if (e != null && measure_on && in_window(cur_frame[p]) && e.recs.size() < predicted_records_min)
+      predicted_records_min = e.recs.size();
+
     if (!aborted[p]) begin
+      packing_events(p);
+      disabled_count(p);
+      if (marker_tcont >= 0) marker_log[p][cur_frame[p]] = grant_sum[p][marker_tcont];
       if (check_guaranteed) guaranteed(p);
       if (check_placements) placements(p);
       if (check_hints) hints(p);
@@ -379,12 +414,7 @@ module ccd_map_checker
           if (check_lag) lag(p);
         end
       end
-      if (measure_on && frame_le(
-              measure_from, cur_frame[p]
-          ) && frame_diff(
-              cur_frame[p], measure_to
-          ) < 0)
-        measure(p);
+      if (measure_on && in_window(cur_frame[p])) measure(p);
     end
 
     if (p == watch_port) begin
@@ -405,6 +435,10 @@ module ccd_map_checker
     foreach (touched[p][n]) grant_sum[p][touched[p][n]] = 0;
     touched[p].delete();
     open[p] = 1'b0;
+  endfunction
+
+  function automatic bit in_window(int frame);
+    return frame_le(measure_from, frame) && frame_diff(frame, measure_to) < 0;
   endfunction
 
   function automatic bit is_placed(ccd_port_cfg cfg, int i);
@@ -435,8 +469,10 @@ module ccd_map_checker
               r, k - HISTORY
           ) >= 0 && frame_diff(
               r, mirror.changed_frame[p][i]
-          ) >= 0)
+          ) >= 0) begin
         need += t.assured;
+        assured_checked++;
+      end
       exact = t.assured == 0 && t.nonassured == 0 && t.besteffort == 0;
       if (exact ? grant_sum[p][i] != need : grant_sum[p][i] < need)
         fail($sformatf(
@@ -448,6 +484,37 @@ module ccd_map_checker
              exact ? "fixed" : "fixed and assured at least",
              need
              ));
+    end
+  endfunction
+
+  // Enabled T-CONTs of disabled tenants, each a map in which rules() saw no grant to them
+  function automatic void disabled_count(int p);
+    ccd_port_cfg cfg;
+    cfg = cur_cfg[p];
+    foreach (cfg.tcont[i])
+      if (cfg.tcont[i].enable && !cfg.tenant[cfg.tcont[i].tenant].enable) disabled_checked++;
+  endfunction
+
+  // Allocations split around a region, and the room left before a region
+  // that ends on the last word of the frame
+  function automatic void packing_events(int p);
+    int pieces[int];
+    int burst_end;
+    burst_end = 0;
+    foreach (got[p][n]) begin
+      grant_rec_t r;
+      r = got[p][n];
+      if (r.kind != GRANT_ALLOC) continue;
+      if (pieces.exists(int'(r.tcont))) begin
+        if (pieces[int'(r.tcont)] == 1) splits_seen++;
+        pieces[int'(r.tcont)]++;
+      end else pieces[int'(r.tcont)] = 1;
+      if (int'(r.start) + int'(r.size) == FRAME_WORDS && cur_cfg[p].placement_of(r.tcont) >= 0) begin
+        int gap;
+        gap = int'(r.start) - cur_cfg[p].overhead_of(r.tcont) - burst_end;
+        if (gap < end_gap_min) end_gap_min = gap;
+      end
+      burst_end = int'(r.start) + int'(r.size);
     end
   endfunction
 
@@ -472,6 +539,7 @@ module ccd_map_checker
       found = find_record(p, pl.start, pl.tcont);
       placements_checked++;
       if (!pl.cooperative) begin
+        fixed_checked++;
         if (found < 0 || got[p][found].size != pl.words || !got[p][found].first)
           fail($sformatf(
                "map checker: port %0d frame %0d fixed placement %0d not at word %0d with %0d words",
@@ -537,6 +605,7 @@ module ccd_map_checker
         polls_seen++;
         continue;
       end
+      if (grant_sum[p][i] == limit) bound_tight++;
       if (grant_sum[p][i] > limit)
         fail($sformatf(
              "map checker: port %0d frame %0d T-CONT %0d granted %0d words, demand bound %0d",
