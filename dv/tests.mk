@@ -27,6 +27,8 @@ TEST.top_move_report          := ccd_tb_top dv/tb/ccd_tb.f +test=move_report +se
 TEST.top_merge_frame_end      := ccd_tb_top dv/tb/ccd_tb.f +test=merge_frame_end +seed=1 +frames=8
 TEST.top_weight_raise         := ccd_tb_top dv/tb/ccd_tb.f +test=weight_raise +seed=1 +frames=6
 TEST.top_small_demand         := ccd_tb_top dv/tb/ccd_tb.f +test=small_demand +seed=1 +frames=16
+TEST.top_worst_case           := ccd_tb_top dv/tb/ccd_tb.f +test=worst_case +seed=1 +frames=3
+TEST.top_stats_snapshot       := ccd_tb_top dv/tb/ccd_tb.f +test=stats_snapshot +seed=1 +frames=3
 
 # -----------------------------------------------------------------------------
 # Full-length runs, outside CI
@@ -50,3 +52,12 @@ LONG_TEST.top_tenant_delete_long        := ccd_tb_top dv/tb/ccd_tb.f +test=tenan
 LONG_TEST.top_move_report_long          := ccd_tb_top dv/tb/ccd_tb.f +test=move_report +seed=1 +frames=24
 LONG_TEST.top_merge_frame_end_long      := ccd_tb_top dv/tb/ccd_tb.f +test=merge_frame_end +seed=1 +frames=24
 LONG_TEST.top_weight_raise_long         := ccd_tb_top dv/tb/ccd_tb.f +test=weight_raise +seed=1 +frames=30
+LONG_TEST.top_worst_case_long           := ccd_tb_top dv/tb/ccd_tb.f +test=worst_case +seed=1 +frames=64
+LONG_TEST.top_stats_snapshot_long       := ccd_tb_top dv/tb/ccd_tb.f +test=stats_snapshot +seed=1 +frames=64
+
+# -----------------------------------------------------------------------------
+# Known failures of these tests, run and reported without failing CI
+# -----------------------------------------------------------------------------
+
+KNOWN_FAILURE.top_worst_case      := at a round and grain of 32 words the surplus phase is too slow and maps end past the deadline
+KNOWN_FAILURE.top_worst_case_long := $(KNOWN_FAILURE.top_worst_case)

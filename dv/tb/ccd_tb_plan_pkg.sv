@@ -78,6 +78,16 @@ package ccd_tb_plan_pkg;
       return c;
     endfunction
 
+    // Full load at the smallest grain and round, so that the surplus phase
+    // makes the most dispatches and spends the whole allocation budget
+    static function ccd_port_cfg worst();
+      ccd_port_cfg c;
+      c = full();
+      c.port.grain     = 16'(GRAIN_MIN);
+      c.port.max_alloc = 16'(MAX_ALLOC_MIN);
+      return c;
+    endfunction
+
     // Every T-CONT enabled, reporting and sharing its tenant's surplus equally.
     // Each tenant holds T-CONTs in proportion to its weight, so every T-CONT
     // is owed about the same words per frame whatever its tenant. A plan with
@@ -170,6 +180,9 @@ package ccd_tb_plan_pkg;
       c.tcont[MARKER].enable = 1'b1;
       c.tcont[MARKER].onu    = 8'd250;
       c.tcont[MARKER].fixed  = 16'd16;
+
+      // Tenant 15, deleted and added again by the reconfiguration steps
+      for (int i = 40; i < TCONTS; i += 256) c.tcont[i].tenant = 4'd15;
       return c;
     endfunction
 

@@ -24,6 +24,9 @@ module ccd_tb_tests;
   bit      reading;
   int      commits_accepted[PORTS];
   int      commits_rejected[PORTS];
+  int      commit_stamps   [PORTS] [$];
+  bit      host_busy = 1'b0;
+  int      init_frame      [PORTS];
 
   // ==========================================================================
   // Plumbing
@@ -69,6 +72,17 @@ module ccd_tb_tests;
     for (int p = 0; p < PORTS; p++)
       if (ports[p]) while (frame_diff(count(p), f) < 0) @(posedge ccd_tb_top.clk);
   endtask
+
+  // Indirect accesses and quiet requests are sequences of several register
+  // writes through shared registers, so ports working in parallel take turns.
+  task automatic host_take();
+    while (host_busy) @(posedge ccd_tb_top.clk);
+    host_busy = 1'b1;
+  endtask
+
+  function automatic void host_give();
+    host_busy = 1'b0;
+  endfunction
 
   // Wait for the next map of port p to end
   task automatic wait_map(input int p);
@@ -149,6 +163,7 @@ module ccd_tb_tests;
     cycles(8);
     release_reset();
     wait_init();
+    for (int p = 0; p < PORTS; p++) init_frame[p] = count(p);
   endtask
 
   // ==========================================================================
@@ -288,6 +303,11 @@ module ccd_tb_tests;
     quiesce();
     if (ccd_tb_top.u_checker.bound_checked == 0)
       fail("no grant was checked against the demand bound");
+    $display("FIGURE occupancy_bound: %0d grants checked, %0d equal to the bound, %0d polls",
+             ccd_tb_top.u_checker.bound_checked, ccd_tb_top.u_checker.bound_tight,
+             ccd_tb_top.u_checker.polls_seen);
+    if (ccd_tb_top.u_checker.bound_tight == 0)
+      fail("no grant reached the demand bound, so the bound never limited a grant");
     final_checks();
     min_maps = PORTS * (n - 4);
   endtask
@@ -674,6 +694,32 @@ module ccd_tb_tests;
   // full_load and all_granted
   // ==========================================================================
 
+  // Latest last record after its sync over the maps of every port. A map cut
+  // by an overrun has no last record, so it is counted late instead.
+  function automatic longint build_figure(string name, int round);
+    longint worst;
+    int late, maps;
+    worst = -1;
+    late  = 0;
+    maps  = 0;
+    for (int p = 0; p < PORTS; p++) begin
+      if (ccd_tb_top.u_checker.max_build_cycles[p] > worst)
+        worst = ccd_tb_top.u_checker.max_build_cycles[p];
+      late += ccd_tb_top.u_checker.maps_late[p];
+      maps += ccd_tb_top.u_checker.maps_done[p];
+    end
+    if (late == 0)
+      $display("FIGURE %s: %0d cycles, latest of %0d maps at a round of %0d words (target at most %0d)",
+               name, worst, maps, round, DEADLINE);
+    else if (worst < 0)
+      $display("FIGURE %s: %0d of %0d maps at a round of %0d words cut by the next sync, none finished (target at most %0d cycles)",
+               name, late, maps, round, DEADLINE);
+    else
+      $display("FIGURE %s: %0d of %0d maps at a round of %0d words late or cut, latest finished %0d cycles (target at most %0d)",
+               name, late, maps, round, worst, DEADLINE);
+    return (late > 0) ? longint'(DEADLINE) + 1 : worst;
+  endfunction
+
   task automatic full_load_start(input ccd_port_cfg plan);
     bring_up();
     for (int p = 0; p < PORTS; p++) begin
@@ -741,8 +787,12 @@ module ccd_tb_tests;
       end
     end
 
-    $display("FIGURE build_cycles %0d %0d", build_max, DEADLINE);
-    $display("FIGURE utilization_pct %0.3f 99.000", ccd_tb_top.u_checker.utilization_min);
+    if (build_figure("full_load_last_record", int'(mirror.active[0].port.max_alloc)) > DEADLINE)
+      fail("a map of the run missed the deadline");
+    $display("FIGURE full_load_last_record_measured: %0d cycles over frames %0d to %0d", build_max,
+             from, from + n - 1);
+    $display("FIGURE full_load_utilization: %0.3f%% lowest map of %0d (target at least 99%%)",
+             ccd_tb_top.u_checker.utilization_min, ccd_tb_top.u_checker.measured_maps);
     if (ccd_tb_top.u_checker.measured_maps < PORTS * n)
       fail("fewer saturated maps measured than planned");
     if (build_max > DEADLINE || build_max < 0) fail("build time target missed");
@@ -752,7 +802,8 @@ module ccd_tb_tests;
     // is only printed, because one round is a large part of a light tenant's
     // share over a few frames.
     if (n >= SHARE_FRAMES) begin
-      $display("FIGURE share_error_pct %0.3f 1.000", share_error);
+      $display("FIGURE full_load_share_error: %0.3f%% largest over %0d ports and %0d tenants in %0d frames (target at most 1%%)",
+               share_error, PORTS, TENANTS, n);
       if (share_error > 1.0) fail("weighted share target missed");
     end else
       note($sformatf(
@@ -806,7 +857,10 @@ module ccd_tb_tests;
       fail($sformatf("%0d backlogged T-CONTs not granted in %0d frames", missing, n));
     if (checked != PORTS * TCONTS)
       fail($sformatf("%0d backlogged T-CONTs checked, %0d planned", checked, PORTS * TCONTS));
+    $display("FIGURE all_granted_backlogged_granted: %0d of %0d T-CONTs in %0d frames", checked - missing,
+             checked, n);
     quiesce();
+    void'(build_figure("all_granted_last_record", round));
     final_checks();
     min_maps = PORTS * n;
   endtask
@@ -816,11 +870,21 @@ module ccd_tb_tests;
   // ==========================================================================
 
 
+  // Fixed words of the marker T-CONT from each accepted commit on, by stamp
+  typedef struct {
+    int stamp;
+    int words;
+    bit accepted;
+  } marker_step_t;
+
+  marker_step_t marker_steps[PORTS][$];
+
   task automatic reconfig_port(input int p, input int n);
     logic    [31:0] data[4];
     result_e        res;
-    int stamp, writes;
+    int stamp, writes, edits;
     bit admits;
+    edits = 0;
     for (int step = 0; step < n; step++) begin
       ccd_port_cfg plan;
       wait_frames(p, 1);
@@ -831,11 +895,16 @@ module ccd_tb_tests;
       if (step % 25 == 3) begin
         plan.tcont[ccd_plan::OVER].enable = 1'b1;
         plan.tcont[ccd_plan::OVER].fixed  = 16'd30000;
+        host_take();
         host.program_port(p, plan, writes);
         host.commit(p, admits, stamp);
+        host_give();
         if (admits) fail("oversubscribed plan passes the admission check of the testbench");
+        marker_steps[p].push_back('{stamp, 0, 1'b0});
+        commit_stamps[p].push_back(stamp);
         wait_frames(p, 1);
         host.settle(p);
+        host_take();
         host.port_flags_check(p, rc("PORT_FLAGS_LAST_ACCEPTED") | rc("PORT_FLAGS_LAST_REJECTED"));
         rd(ccd_regs_port_flags(p), data[0]);
         if ((data[0] & rc("PORT_FLAGS_LAST_REJECTED")) == 0)
@@ -844,17 +913,16 @@ module ccd_tb_tests;
         if (flag_get(data[2], "TCONT_D2_ENABLE"))
           fail("rejected commit changed the active generation");
         host.command(p, CMD_DISCARD, res, stamp);
+        host_give();
         if (res != RESULT_OK) fail($sformatf("discard refused with %s", res.name()));
         host.settle(p);
         commits_rejected[p]++;
         continue;
       end
 
-      // Edits of this frame
-      plan.tcont[ccd_plan::MARKER].fixed = 16'(16 + 16 * (step % 8));
-      case ($urandom_range(
-          3, 0
-      ))
+      // Edits of this frame, every kind in turn
+      plan.tcont[ccd_plan::MARKER].fixed = 16'(16 + 16 * ((step + 1) % 8));
+      case (edits % 4)
         0: begin
           plan.tenant[$urandom_range(13, 0)].weight = 6'($urandom_range(63, 0));
           plan.tcont[8*$urandom_range(127, 0)].weight_na = 6'($urandom_range(63, 0));
@@ -867,19 +935,69 @@ module ccd_tb_tests;
         end
         default: plan.profile[$urandom_range(3, 0)].overhead = 8'(16 + $urandom_range(32, 0));
       endcase
+      edits++;
+      host_take();
       host.program_port(p, plan, writes);
       host.commit(p, admits, stamp);
       if (!admits) fail($sformatf("port %0d step %0d plan fails admission", p, step));
       commits_accepted[p]++;
+      marker_steps[p].push_back('{stamp, int'(plan.tcont[ccd_plan::MARKER].fixed), 1'b1});
+      commit_stamps[p].push_back(stamp);
 
       // A write right after the commit is refused
       encode_entry(plan, TABLE_TENANT, 0, data);
       host.ind_write_expect(p, TABLE_TENANT, 0, data, RESULT_BUSY);
+      host_give();
     end
   endtask
 
+  // Each accepted commit governs the second map after its stamp and not the
+  // first, and a rejected one changes neither. Returns the maps checked.
+  function automatic int marker_checks(int p, int first_words);
+    int governing, checked;
+    governing = first_words;
+    checked   = 0;
+    foreach (marker_steps[p][m]) begin
+      int s, first_map, second_map;
+      s = marker_steps[p][m].stamp;
+      if (!ccd_tb_top.u_checker.marker_log[p].exists(16'(s + 1)) ||
+          !ccd_tb_top.u_checker.marker_log[p].exists(16'(s + 2))) begin
+        fail($sformatf("port %0d maps of frames %0d and %0d second_map the commit of frame %0d not seen",
+                       p, s + 1, s + 2, s));
+        continue;
+      end
+      first_map = ccd_tb_top.u_checker.marker_log[p][16'(s+1)];
+      second_map  = ccd_tb_top.u_checker.marker_log[p][16'(s+2)];
+      if (marker_steps[p][m].accepted) begin
+        if (first_map != governing || second_map != marker_steps[p][m].words)
+          fail($sformatf(
+               "port %0d commit of frame %0d: marker granted %0d then %0d words, expected %0d then %0d",
+               p, s, first_map, second_map, governing, marker_steps[p][m].words));
+        else if (first_map != second_map) checked++;
+        governing = marker_steps[p][m].words;
+      end else if (first_map != governing || second_map != governing)
+        fail($sformatf(
+             "port %0d rejected commit of frame %0d: marker granted %0d then %0d words, old generation gives %0d",
+             p, s, first_map, second_map, governing));
+    end
+    return checked;
+  endfunction
+
+  // Frames in which a commit could have been made and none was
+  function automatic int commit_gaps(int p);
+    int gaps;
+    gaps = 0;
+    for (int m = 1; m < commit_stamps[p].size(); m++) begin
+      int d, expected;
+      d = frame_diff(commit_stamps[p][m], commit_stamps[p][m-1]);
+      expected = marker_steps[p][m-1].accepted ? 1 : 2;
+      if (d > expected) gaps += d - expected;
+    end
+    return gaps;
+  endfunction
+
   task automatic test_reconfig(output int min_maps);
-    int n;
+    int n, governed, gaps, rejected, accepted;
     n = frames(200, 6);
     watchdog(longint'(n + 60) * FRAME_CYCLES);
     bring_up();
@@ -889,12 +1007,15 @@ module ccd_tb_tests;
       ccd_plan::populate(p, c, 1'b0);
       configure(p, c);
     end
+    ccd_tb_top.u_checker.marker_tcont = ccd_plan::MARKER;
     start('1, 1'b1);
     check_guaranteed = 1'b1;
     for (int p = 0; p < PORTS; p++) begin
       automatic int port = p;
       commits_accepted[p] = 0;
       commits_rejected[p] = 0;
+      marker_steps[p].delete();
+      commit_stamps[p].delete();
       fork
         reconfig_port(port, n);
       join_none
@@ -913,6 +1034,30 @@ module ccd_tb_tests;
            commits_rejected[p],
            n
            ));
+
+    // The four conditions, each counted
+    governed = 0;
+    gaps     = 0;
+    rejected = 0;
+    accepted = 0;
+    for (int p = 0; p < PORTS; p++) begin
+      governed += marker_checks(p, 16);
+      gaps     += commit_gaps(p);
+      rejected += commits_rejected[p];
+      accepted += commits_accepted[p];
+    end
+    $display("FIGURE reconfig_commit_governs_second_frame: %0d of %0d accepted commits checked, %0d frames without a commit",
+             governed, accepted, gaps);
+    $display("FIGURE reconfig_assured_service: %0d T-CONT maps checked for fixed and assured words",
+             ccd_tb_top.u_checker.assured_checked);
+    $display("FIGURE reconfig_no_disabled_grant: %0d maps of T-CONTs under a deleted tenant checked",
+             ccd_tb_top.u_checker.disabled_checked);
+    $display("FIGURE reconfig_rejected_commit: %0d rejected with the old generation kept", rejected);
+    if (governed != accepted) fail("not every accepted commit was seen to govern its second frame");
+    if (gaps > 0) fail($sformatf("%0d frames passed without a commit", gaps));
+    if (ccd_tb_top.u_checker.assured_checked == 0) fail("no assured service was checked");
+    if (ccd_tb_top.u_checker.disabled_checked == 0) fail("no tenant was deleted while its T-CONTs were enabled");
+    if (rejected == 0) fail("no oversubscribed commit was made");
     final_checks();
     min_maps = PORTS * (n - 4);
   endtask
@@ -923,7 +1068,7 @@ module ccd_tb_tests;
 
 
   task automatic test_fronthaul(output int min_maps);
-    int          n;
+    int          n, late;
     logic [31:0] row[4];
     n = frames(40, 8);
     watchdog(longint'(n + 40) * FRAME_CYCLES);
@@ -965,8 +1110,25 @@ module ccd_tb_tests;
              ));
       if (ccd_tb_top.u_hint.timely[p] < n)
         fail($sformatf("port %0d had only %0d timely hints", p, ccd_tb_top.u_hint.timely[p]));
+      if (ccd_tb_top.u_hint.late[p] == 0) fail($sformatf("port %0d sent no late hint", p));
     end
     quiesce();
+
+    // Placement 0 is due in every frame and a hint for placement 3 is sent
+    // for every frame, on each of the four fronthaul ports
+    late = 0;
+    for (int p = 0; p < 4; p++) late += ccd_tb_top.u_hint.late[p];
+    $display("FIGURE fronthaul_fixed_placements: %0d checked on their start words",
+             ccd_tb_top.u_checker.fixed_checked);
+    $display("FIGURE fronthaul_timely_hints: %0d granted in full at their placement",
+             ccd_tb_top.u_checker.hints_checked);
+    $display("FIGURE fronthaul_late_hints: %0d sent, each counted", late);
+    if (ccd_tb_top.u_checker.fixed_checked < 4 * (n - 4))
+      fail($sformatf("%0d fixed placements checked, at least %0d due", ccd_tb_top.u_checker.fixed_checked,
+                     4 * (n - 4)));
+    if (ccd_tb_top.u_checker.hints_checked < 4 * (n - 4))
+      fail($sformatf("%0d timely hints checked, at least %0d sent", ccd_tb_top.u_checker.hints_checked,
+                     4 * (n - 4)));
     final_checks();
     min_maps = PORTS * (n - 4);
   endtask
@@ -1065,6 +1227,9 @@ module ccd_tb_tests;
              "window %0d placed although it cannot fit", ccd_tb_top.u_checker.quiet_log[m].alloc_id
              ));
     host.irq_check(rc("IRQ_QUIET_DEFERRED"), 1'b1);
+    if (ccd_tb_top.u_checker.assured_checked == 0) fail("no fixed or assured service was checked");
+
+    $display("FIGURE quiet_window: %0d placed at the largest gap, 2 deferred and flagged", found);
 
     // A request of length zero cancels
     for (int p = 0; p < 2; p++) begin
@@ -1125,14 +1290,23 @@ module ccd_tb_tests;
       if (n >= WRAP_FRAMES) fail(message);
       else note({message, ", not judged under ", $sformatf("%0d frames", WRAP_FRAMES)});
     end
+
+    // Events of the model, whose maps matched the design's bit for bit
+    $display("FIGURE calendar_wrap: %0d overflow insertions, %0d bucket wheel wraps, %0d start tag wraps in %0d frames",
+             model.events(0, "overflow"), model.events(0, "base_wrap"), model.events(0, "tag_wrap"), n);
+    if (model.events(0, "overflow") == 0) fail("no T-CONT was filed in an overflow list");
+    if (model.events(0, "base_wrap") == 0) fail("no calendar base wrapped past its last bucket");
+    if (n >= WRAP_FRAMES && model.events(0, "tag_wrap") == 0) fail("no tenant start tag wrapped");
     final_checks();
     min_maps = PORTS * (n - 4);
   endtask
 
   // A tenant disabled while its T-CONTs wait in the calendars, then enabled again
   task automatic test_tenant_delete(output int min_maps);
+    localparam int DELETED = 5;
     ccd_port_cfg c;
-    int stamp, writes, n;
+    int stamp, writes, n, queued, frame;
+    longint mark, deleted_words, returned_words;
     bit admits;
     n = frames(30, 6);
     watchdog(longint'(n + 40) * FRAME_CYCLES);
@@ -1145,18 +1319,33 @@ module ccd_tb_tests;
     wait_frames(0, 8);
     host.settle(0);
     c = mirror.shadow[0].copy();
-    c.tenant[5].enable = 1'b0;
+    c.tenant[DELETED].enable = 1'b0;
     host.program_port(0, c, writes);
+
+    // The model state returned_words the build mark the flip
+    frame  = count(0);
+    queued = model.tenant_queued(0, DELETED);
     host.commit(0, admits, stamp);
-    wait_frames(0, 8);
+    if (stamp != frame) fail("a sync fell between the calendar count and the commit");
+    wait_frames(0, 2);
+    mark = ccd_tb_top.u_checker.tenant_granted[0][DELETED];
+    wait_frames(0, 6);
     host.settle(0);
+    deleted_words = ccd_tb_top.u_checker.tenant_granted[0][DELETED] - mark;
     c = mirror.shadow[0].copy();
-    c.tenant[5].enable = 1'b1;
+    c.tenant[DELETED].enable = 1'b1;
     host.program_port(0, c, writes);
     host.commit(0, admits, stamp);
+    mark = ccd_tb_top.u_checker.tenant_granted[0][DELETED];
     wait_frames(0, 3);
     wait_all_frames(n, 8'h01);
     quiesce();
+    returned_words = ccd_tb_top.u_checker.tenant_granted[0][DELETED] - mark;
+    $display("FIGURE tenant_delete: %0d T-CONTs queued at the deletion, %0d words while deleted, %0d words returned_words the return",
+             queued, deleted_words, returned_words);
+    if (queued == 0) fail("no T-CONT of the deleted tenant was in the scheduler at its deletion");
+    if (deleted_words != 0) fail("the deleted tenant was granted words");
+    if (returned_words == 0) fail("the tenant was not served again returned_words its return");
     final_checks();
     min_maps = PORTS * (n - 4);
   endtask
@@ -1178,6 +1367,7 @@ module ccd_tb_tests;
     c.tcont[MOVER].nonassured = 16'd500;
     ccd_plan::populate(0, c, 1'b1);
     configure(0, c);
+    ccd_tb_top.u_checker.marker_tcont = MOVER;
     start(8'h01, 1'b1);
     check_guaranteed = 1'b1;
     wait_frames(0, 6);
@@ -1201,6 +1391,22 @@ module ccd_tb_tests;
            "reports from before the move counted %0d stale", fget(row[2], "STATS_PORT_D2_STALE")));
     wait_all_frames(n, 8'h01);
     quiesce();
+
+    // Served before the move, then nothing from the 9,000-word reports of the flip frame
+    begin
+      int served_before, after_move[2];
+      served_before = ccd_tb_top.u_checker.marker_log[0].exists(16'(flip)) ?
+          ccd_tb_top.u_checker.marker_log[0][16'(flip)] : -1;
+      foreach (after_move[m])
+        after_move[m] = ccd_tb_top.u_checker.marker_log[0].exists(16'(flip + 1 + m)) ?
+            ccd_tb_top.u_checker.marker_log[0][16'(flip+1+m)] : -1;
+      $display("FIGURE move_report: T-CONT %0d granted %0d words in frame %0d, then %0d and %0d after its move, %0d stale",
+               MOVER, served_before, flip, after_move[0], after_move[1],
+               fget(row[2], "STATS_PORT_D2_STALE"));
+      if (served_before <= 0) fail("the moving T-CONT was not served before its move");
+      if (after_move[0] != 0 || after_move[1] != 0)
+        fail("the moving T-CONT was granted words from reports of before its move");
+    end
     final_checks();
     min_maps = PORTS * (n - 4);
   endtask
@@ -1208,7 +1414,7 @@ module ccd_tb_tests;
   // A placement ending on the last word, so merged bursts meet the frame end
   task automatic test_merge_frame_end(output int min_maps);
     ccd_port_cfg c;
-    int          n;
+    int          n, h;
     n = frames(24, 6);
     watchdog(longint'(n + 40) * FRAME_CYCLES);
     bring_up();
@@ -1240,6 +1446,16 @@ module ccd_tb_tests;
     check_placements = 1'b1;
     wait_all_frames(n, 8'h01);
     quiesce();
+
+    // The bursts before the last placement run up to its overhead, within
+    // the room that capacity keeps for one region
+    h = mirror.active[0].hmax();
+    $display("FIGURE merge_frame_end: %0d words least room before the placement on the last word, %0d split allocations, %0d placements checked",
+             ccd_tb_top.u_checker.end_gap_min, ccd_tb_top.u_checker.splits_seen,
+             ccd_tb_top.u_checker.fixed_checked);
+    if (ccd_tb_top.u_checker.end_gap_min > h + SPLIT_SLACK)
+      fail($sformatf("bursts stopped %0d words short of the placement at the frame end",
+                     ccd_tb_top.u_checker.end_gap_min));
     final_checks();
     min_maps = PORTS * (n - 4);
   endtask
@@ -1247,7 +1463,9 @@ module ccd_tb_tests;
   // The weight-one tenant that leads the tags raised to 64
   task automatic test_weight_raise(output int min_maps);
     ccd_port_cfg c;
-    int stamp, writes, n;
+    int stamp, writes, n, leader, frame;
+    longint lead, words_before[4], words_after[4], total;
+    real share;
     bit admits;
     n = frames(30, 6);
     watchdog(longint'(n + 40) * FRAME_CYCLES);
@@ -1264,15 +1482,227 @@ module ccd_tb_tests;
     check_lag = 1'b1;
     wait_frames(0, 4);
     host.settle(0);
+
+    // The tenant whose start tag leads after the last build is raised
+    frame  = count(0);
+    leader = 0;
+    lead   = model.tenant_lead(0, 0);
+    for (int t = 1; t < 4; t++) begin
+      if (model.tenant_lead(0, t) > lead) begin
+        leader = t;
+        lead   = model.tenant_lead(0, t);
+      end
+    end
     c = mirror.shadow[0].copy();
-    c.tenant[0].weight = 6'd63;
+    c.tenant[leader].weight = 6'd63;
     host.program_port(0, c, writes);
     host.commit(0, admits, stamp);
+    if (stamp != frame) fail("a sync fell between the choice of the leading tenant and the commit");
+
+    // Words of the first three maps under the new weight
+    wait_frames(0, 1);
+    foreach (words_before[t]) words_before[t] = ccd_tb_top.u_checker.tenant_granted[0][t];
     wait_frames(0, 3);
+    total = 0;
+    foreach (words_after[t]) begin
+      words_after[t] = ccd_tb_top.u_checker.tenant_granted[0][t] - words_before[t];
+      total += words_after[t];
+    end
+    share = (total > 0) ? real'(words_after[leader]) / real'(total) : 0.0;
     wait_all_frames(n, 8'h01);
     quiesce();
+    $display("FIGURE weight_raise: tenant %0d led V by %0d tag units and took %0.1f%% of the next three maps",
+             leader, lead, 100.0 * share);
+    if (lead <= 0) fail("no tenant start tag led the virtual time when the weight was raised");
+    if (share < 0.5) fail("the raised tenant did not take most of the frame");
     final_checks();
     min_maps = PORTS * (n - 4);
+  endtask
+
+  // ==========================================================================
+  // worst_case and stats_snapshot
+  // ==========================================================================
+
+  // Two tenants exchange their weights, so the set of weights is kept while
+  // every commit changes the active generation
+  task automatic swap_commit(input int p, input int step, output int stamp);
+    ccd_port_cfg plan;
+    logic [5:0]  weight;
+    int writes, a, b;
+    bit admits;
+    plan   = mirror.shadow[p].copy();
+    a      = step % TENANTS;
+    b      = (step + 5) % TENANTS;
+    weight = plan.tenant[a].weight;
+    plan.tenant[a].weight = plan.tenant[b].weight;
+    plan.tenant[b].weight = weight;
+    host_take();
+    host.program_port(p, plan, writes);
+    host.commit(p, admits, stamp);
+    host_give();
+    if (!admits) fail($sformatf("port %0d step %0d plan fails admission", p, step));
+  endtask
+
+  task automatic commit_every_frame(input int p, input int n);
+    for (int step = 0; step < n; step++) begin
+      int stamp;
+      wait_frames(p, 1);
+      host.settle(p);
+      swap_commit(p, step, stamp);
+      commit_stamps[p].push_back(stamp);
+    end
+  endtask
+
+  task automatic test_worst_case(output int min_maps);
+    int n, from, gaps, commits;
+    n = frames(64, 3);
+    watchdog(longint'(n + 60) * FRAME_CYCLES);
+    full_load_start(ccd_plan::worst());
+    from         = count(0) + 2;
+    measure_from = from;
+    measure_to   = from + n;
+    measure_on   = 1'b1;
+    for (int p = 0; p < PORTS; p++) begin
+      automatic int port = p;
+      ccd_tb_top.u_checker.max_build_cycles[p] = -1;
+      commit_stamps[p].delete();
+      fork
+        commit_every_frame(port, n + 2);
+      join_none
+    end
+    wait fork;
+    wait_all_frames(from + n, '1);
+    measure_on = 1'b0;
+    quiesce();
+
+    gaps    = 0;
+    commits = 0;
+    for (int p = 0; p < PORTS; p++) begin
+      commits += commit_stamps[p].size();
+      for (int m = 1; m < commit_stamps[p].size(); m++)
+        gaps += frame_diff(commit_stamps[p][m], commit_stamps[p][m-1]) - 1;
+    end
+    void'(build_figure("worst_case_last_record", MAX_ALLOC_MIN));
+    $display("FIGURE worst_case_load: %0d records in the smallest predicted map, %0d commits, %0d frames without a commit, %0d set-asides and %0d dispatches on port 0",
+             ccd_tb_top.u_checker.predicted_records_min, commits, gaps, model.events(0, "aside"),
+             model.events(0, "dispatch"));
+    if (ccd_tb_top.u_checker.predicted_records_min != MAX_RECORDS)
+      fail("a measured map was planned with fewer than 256 allocations");
+    if (gaps > 0) fail($sformatf("%0d frames passed without a commit", gaps));
+    final_checks();
+    min_maps = PORTS * n;
+  endtask
+
+  // Every word of the snapshot rows against the model, and the words the
+  // testbench can count itself against its own counts at the same sync
+  task automatic snapshot_compare(input int p, input int k, inout int words, inout int differ);
+    for (int row = 0; row <= TENANTS; row++) begin
+      logic [31:0] got[4];
+      logic [31:0] want[4];
+      logic [31:0] own[4];
+      bit          known[4];
+      host_take();
+      host.stats_row(p, 1'b1, row, got);
+      host_give();
+      model.stats(p, 1'b1, row, want);
+      foreach (known[w]) begin
+        known[w] = 1'b0;
+        own[w]   = '0;
+      end
+      if (row < TENANTS) begin
+        own[0]   = 32'(ccd_tb_top.sync_granted[p][row]);
+        known[0] = 1'b1;
+      end else begin
+        own[0] = 32'((k - 1) - init_frame[p]);
+        own[1] = {16'(ccd_tb_top.sync_late[p]), 16'(ccd_tb_top.sync_aborts[p])};
+        own[2] = {want[2][31:16], 16'(ccd_tb_top.sync_dropped[p])};
+        own[3] = {8'(ccd_tb_top.sync_quiet[p]), want[3][23:16], 8'(mirror.commits_rejected[p]),
+                  8'(mirror.commits_accepted[p] - 1)};
+        foreach (known[w]) known[w] = 1'b1;
+      end
+      for (int w = 0; w < 4; w++) begin
+        words++;
+        if (got[w] != want[w] || (known[w] && got[w] != own[w])) begin
+          differ++;
+          fail($sformatf(
+               "snapshot of port %0d at frame %0d row %0d DATA%0d reads 0x%08h, model 0x%08h%s",
+               p, k, row, w, got[w], want[w],
+               known[w] ? $sformatf(", counted 0x%08h", own[w]) : ""));
+        end else if (known[w] && want[w] != own[w]) begin
+          fail($sformatf("model snapshot of port %0d row %0d DATA%0d is 0x%08h, counted 0x%08h",
+                         p, row, w, want[w], own[w]));
+        end
+      end
+    end
+  endtask
+
+  task automatic snapshot_port(input int p, input int n, inout int words, inout int differ,
+                               inout int snapshots);
+    for (int step = 0; step < n; step++) begin
+      int      stamp;
+      result_e res;
+      host.settle(p);
+      swap_commit(p, step, stamp);
+
+      // Events counted in the frame of the commit
+      ccd_tb_top.u_framer.inject(p, step % 4, 16 + step);
+      ccd_tb_top.u_hint.post(p, 7, 100, 1);
+      ccd_tb_top.u_hint.post(p, 7, 100, 3);
+      if (step % 4 == 1) begin
+        host_take();
+        host.quiet(p, stamp + 2, 400, 200 + p, res);
+        host_give();
+        if (res != RESULT_OK) fail($sformatf("quiet request of port %0d refused with %s", p, res.name()));
+      end
+
+      // The sync that takes the commit, then its snapshot. A read while the
+      // rows are copied may see old or new words and no register tells when
+      // that copy ends, so the rows are read once copy-forward is done.
+      while (ccd_tb_top.sync_frame[p] < 0 || frame_diff(ccd_tb_top.sync_frame[p], stamp + 1) < 0) @(posedge ccd_tb_top.clk);
+      host.settle(p);
+      if (frame_diff(ccd_tb_top.sync_frame[p], stamp + 1) != 0)
+        fail($sformatf("port %0d commit of frame %0d left unread past its sync", p, stamp));
+      snapshot_compare(p, stamp + 1, words, differ);
+      commit_stamps[p].push_back(stamp);
+      snapshots++;
+    end
+  endtask
+
+  task automatic test_stats_snapshot(output int min_maps);
+    int n, words[PORTS], differ[PORTS], snapshots[PORTS], total_words, total_differ, total_snapshots;
+    int gaps;
+    n = frames(64, 3);
+    watchdog(longint'(n + 60) * FRAME_CYCLES);
+    full_load_start(ccd_plan::full());
+    for (int p = 0; p < PORTS; p++) begin
+      automatic int port = p;
+      commit_stamps[p].delete();
+      words[p]     = 0;
+      differ[p]    = 0;
+      snapshots[p] = 0;
+      fork
+        snapshot_port(port, n, words[port], differ[port], snapshots[port]);
+      join_none
+    end
+    wait fork;
+    quiesce();
+    total_words     = 0;
+    total_differ    = 0;
+    total_snapshots = 0;
+    gaps            = 0;
+    for (int p = 0; p < PORTS; p++) begin
+      total_words += words[p];
+      total_differ += differ[p];
+      total_snapshots += snapshots[p];
+      for (int m = 1; m < commit_stamps[p].size(); m++)
+        gaps += frame_diff(commit_stamps[p][m], commit_stamps[p][m-1]) - 1;
+    end
+    $display("FIGURE stats_snapshot: %0d snapshots of %0d rows read, %0d of %0d words differ, %0d frames without a commit",
+             total_snapshots, TENANTS + 1, total_differ, total_words, gaps);
+    if (total_snapshots != PORTS * n) fail("fewer snapshots read than commits made");
+    if (gaps > 0) fail($sformatf("%0d frames passed without a commit", gaps));
+    final_checks();
+    min_maps = PORTS * n;
   endtask
 
   // ==========================================================================
@@ -1438,6 +1868,8 @@ module ccd_tb_tests;
       "merge_frame_end":      test_merge_frame_end(min_maps);
       "weight_raise":         test_weight_raise(min_maps);
       "small_demand":         test_small_demand(min_maps);
+      "worst_case":           test_worst_case(min_maps);
+      "stats_snapshot":       test_stats_snapshot(min_maps);
       default:                run_coverage_case(name, min_maps);
     endcase
   endtask

@@ -296,6 +296,35 @@ module ccd_tb_top;
   end
 
   // ==========================================================================
+  // Counts seen outside the design at the last sync of each port
+  // ==========================================================================
+
+  int     sync_frame  [PORTS];
+  longint sync_granted[PORTS][TENANTS];
+  int     sync_aborts [PORTS];
+  int     sync_late   [PORTS];
+  int     sync_dropped[PORTS];
+  int     sync_quiet  [PORTS];
+
+  initial foreach (sync_frame[p]) sync_frame[p] = -1;
+
+  // Sampled half a cycle after the sync, with the transfers of its cycle
+  always @(negedge clk) begin
+    if (rst_n) begin
+      for (int p = 0; p < PORTS; p++) begin
+        if (!frame_sync[p]) continue;
+        sync_frame[p] = int'(tb_frame_count[p]);
+        foreach (sync_granted[p][t]) sync_granted[p][t] = u_checker.tenant_granted[p][t];
+        sync_aborts[p]  = u_checker.aborts[p];
+        sync_late[p]    = u_hint.late[p];
+        sync_dropped[p] = u_framer.dropped_sent[p] + u_hint.dropped[p];
+        sync_quiet[p]   = 0;
+        foreach (u_checker.quiet_log[m]) if (u_checker.quiet_log[m].port == p) sync_quiet[p]++;
+      end
+    end
+  end
+
+  // ==========================================================================
   // Test selection and verdict
   // ==========================================================================
 
