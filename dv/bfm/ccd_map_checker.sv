@@ -41,6 +41,13 @@ module ccd_map_checker
   longint tenant_surplus       [PORTS] [TENANTS];
   bit     granted_ever         [PORTS] [ TCONTS];
   int     maps_late            [PORTS];
+  int     maps_unpredicted;
+
+  // A build cut by the next sync with the stream never stalled may have been
+  // cut in its surplus phase, after which the specification leaves the
+  // scheduler state open. Later maps of the port are then checked by the
+  // rules only.
+  bit     model_open           [PORTS];
   int     bound_tight;
   int     fixed_checked;
   int     predicted_records_min;
@@ -116,6 +123,7 @@ module ccd_map_checker
     utilization_min      = 100.0;
     measured_maps        = 0;
     assured_checked      = 0;
+    maps_unpredicted     = 0;
     bound_tight          = 0;
     fixed_checked        = 0;
     predicted_records_min = MAX_RECORDS + 1;
@@ -133,6 +141,7 @@ module ccd_map_checker
       last_build_cycles[p] = -1;
       max_build_cycles[p]  = -1;
       maps_late[p]         = 0;
+      model_open[p]        = 1'b0;
       open[p]              = 1'b0;
     end
     foreach (tenant_granted[p, t]) tenant_granted[p][t] = 0;
@@ -155,6 +164,7 @@ module ccd_map_checker
       touched[p].delete();
       hint_regions[p].delete();
       foreach (tenant_granted[p][t]) tenant_granted[p][t] = 0;
+      model_open[p] = 1'b0;
     end
   end
 
@@ -247,11 +257,10 @@ module ccd_map_checker
       fail($sformatf("map checker: record port field %0d on TID %0d", rec.port, p));
 
     // Against the model
-    if (e != null) begin
+    if (e != null && rec.kind == GRANT_ABORT && expq[p].size() < 2)
+      fail($sformatf("map checker: port %0d frame %0d abort record with no later sync", p, frame));
+    if (e != null && !model_open[p]) begin
       if (rec.kind == GRANT_ABORT) begin
-        if (expq[p].size() < 2)
-          fail($sformatf("map checker: port %0d frame %0d abort record with no later sync", p, frame
-               ));
         if (idx >= e.recs.size())
           fail($sformatf("map checker: port %0d frame %0d abort after the whole map", p, frame));
       end else if (idx >= e.recs.size()) begin
@@ -375,11 +384,15 @@ module ccd_map_checker
     later_build = expq[p].size() > 1;
 
     if (e != null) begin
-      if (!aborted[p] && got[p].size() != e.recs.size())
-        mismatch(p, $sformatf("has %0d records, model %0d", got[p].size(), e.recs.size()));
-      maps_compared++;
-      if (map_bad[p]) maps_mismatched++;
+      if (model_open[p]) maps_unpredicted++;
+      else begin
+        if (!aborted[p] && got[p].size() != e.recs.size())
+          mismatch(p, $sformatf("has %0d records, model %0d", got[p].size(), e.recs.size()));
+        maps_compared++;
+        if (map_bad[p]) maps_mismatched++;
+      end
       cycles = cycle_now - e.sync_cycle;
+      if (aborted[p] && not_ready_cycle < e.sync_cycle) model_open[p] = 1'b1;
       if (not_ready_cycle < e.sync_cycle && (aborted[p] || cycles > DEADLINE)) maps_late[p]++;
       if (not_ready_cycle < e.sync_cycle && (aborted[p] || cycles > DEADLINE))
         fail($sformatf(
@@ -688,6 +701,10 @@ module ccd_map_checker
     $display(
         "map checker: %0d bound checks (%0d polls), %0d placement checks, %0d hint checks, %0d model checks skipped after a later sync",
         bound_checked, polls_seen, placements_checked, hints_checked, model_checks_skipped);
+    if (maps_unpredicted > 0)
+      $display(
+          "map checker: %0d maps checked by the rules only, after a build cut before its surplus phase may have ended",
+          maps_unpredicted);
   endfunction
 
 endmodule
