@@ -294,6 +294,12 @@ module ccd_tb_tests;
       c = ccd_plan::load();
       ccd_plan::populate(p, c, 1'b0);
       for (int i = 0; i < TCONTS; i += 64) population.rate[p][i+4] = 0;
+
+      // One queue each that no new words join, so their grants meet the bound
+      for (int i = 8; i < TCONTS; i += 64) begin
+        population.rate[p][i]  = 0;
+        population.queue[p][i] = 300 + 50 * (i / 64);
+      end
       configure(p, c);
     end
     start('1, 1'b1);
@@ -962,12 +968,12 @@ module ccd_tb_tests;
       s = marker_steps[p][m].stamp;
       if (!ccd_tb_top.u_checker.marker_log[p].exists(16'(s + 1)) ||
           !ccd_tb_top.u_checker.marker_log[p].exists(16'(s + 2))) begin
-        fail($sformatf("port %0d maps of frames %0d and %0d second_map the commit of frame %0d not seen",
+        fail($sformatf("port %0d maps of frames %0d and %0d after the commit of frame %0d not seen",
                        p, s + 1, s + 2, s));
         continue;
       end
       first_map = ccd_tb_top.u_checker.marker_log[p][16'(s+1)];
-      second_map  = ccd_tb_top.u_checker.marker_log[p][16'(s+2)];
+      second_map = ccd_tb_top.u_checker.marker_log[p][16'(s+2)];
       if (marker_steps[p][m].accepted) begin
         if (first_map != governing || second_map != marker_steps[p][m].words)
           fail($sformatf(
@@ -1322,14 +1328,14 @@ module ccd_tb_tests;
     c.tenant[DELETED].enable = 1'b0;
     host.program_port(0, c, writes);
 
-    // The model state returned_words the build mark the flip
+    // The model state after the build before the flip
     frame  = count(0);
     queued = model.tenant_queued(0, DELETED);
     host.commit(0, admits, stamp);
     if (stamp != frame) fail("a sync fell between the calendar count and the commit");
-    wait_frames(0, 2);
+    wait_frames(0, 1);
     mark = ccd_tb_top.u_checker.tenant_granted[0][DELETED];
-    wait_frames(0, 6);
+    wait_frames(0, 7);
     host.settle(0);
     deleted_words = ccd_tb_top.u_checker.tenant_granted[0][DELETED] - mark;
     c = mirror.shadow[0].copy();
@@ -1341,11 +1347,11 @@ module ccd_tb_tests;
     wait_all_frames(n, 8'h01);
     quiesce();
     returned_words = ccd_tb_top.u_checker.tenant_granted[0][DELETED] - mark;
-    $display("FIGURE tenant_delete: %0d T-CONTs queued at the deletion, %0d words while deleted, %0d words returned_words the return",
+    $display("FIGURE tenant_delete: %0d T-CONTs queued at the deletion, %0d words while deleted, %0d words after its return",
              queued, deleted_words, returned_words);
     if (queued == 0) fail("no T-CONT of the deleted tenant was in the scheduler at its deletion");
     if (deleted_words != 0) fail("the deleted tenant was granted words");
-    if (returned_words == 0) fail("the tenant was not served again returned_words its return");
+    if (returned_words == 0) fail("the tenant was not served again after its return");
     final_checks();
     min_maps = PORTS * (n - 4);
   endtask
@@ -1447,15 +1453,17 @@ module ccd_tb_tests;
     wait_all_frames(n, 8'h01);
     quiesce();
 
-    // The bursts before the last placement run up to its overhead, within
-    // the room that capacity keeps for one region
+    // The bursts before the last placement run up to it, within the room
+    // that capacity keeps for two regions and the end of the surplus phase,
+    // and an allocation is split around a placement
     h = mirror.active[0].hmax();
     $display("FIGURE merge_frame_end: %0d words least room before the placement on the last word, %0d split allocations, %0d placements checked",
              ccd_tb_top.u_checker.end_gap_min, ccd_tb_top.u_checker.splits_seen,
              ccd_tb_top.u_checker.fixed_checked);
-    if (ccd_tb_top.u_checker.end_gap_min > h + SPLIT_SLACK)
+    if (ccd_tb_top.u_checker.end_gap_min > 2 * (h + SPLIT_SLACK) + MIN_GRANT + h)
       fail($sformatf("bursts stopped %0d words short of the placement at the frame end",
                      ccd_tb_top.u_checker.end_gap_min));
+    if (ccd_tb_top.u_checker.splits_seen == 0) fail("no allocation was split around a placement");
     final_checks();
     min_maps = PORTS * (n - 4);
   endtask
@@ -1595,7 +1603,8 @@ module ccd_tb_tests;
 
   // Every word of the snapshot rows against the model, and the words the
   // testbench can count itself against its own counts at the same sync
-  task automatic snapshot_compare(input int p, input int k, inout int words, inout int differ);
+  task automatic snapshot_compare(input int p, input int k, input longint granted[TENANTS],
+                                  input int counted[4], inout int words, inout int differ);
     for (int row = 0; row <= TENANTS; row++) begin
       logic [31:0] got[4];
       logic [31:0] want[4];
@@ -1610,13 +1619,13 @@ module ccd_tb_tests;
         own[w]   = '0;
       end
       if (row < TENANTS) begin
-        own[0]   = 32'(ccd_tb_top.sync_granted[p][row]);
+        own[0]   = 32'(granted[row]);
         known[0] = 1'b1;
       end else begin
         own[0] = 32'((k - 1) - init_frame[p]);
-        own[1] = {16'(ccd_tb_top.sync_late[p]), 16'(ccd_tb_top.sync_aborts[p])};
-        own[2] = {want[2][31:16], 16'(ccd_tb_top.sync_dropped[p])};
-        own[3] = {8'(ccd_tb_top.sync_quiet[p]), want[3][23:16], 8'(mirror.commits_rejected[p]),
+        own[1] = {16'(counted[1]), 16'(counted[0])};
+        own[2] = {want[2][31:16], 16'(counted[2])};
+        own[3] = {8'(counted[3]), want[3][23:16], 8'(mirror.commits_rejected[p]),
                   8'(mirror.commits_accepted[p] - 1)};
         foreach (known[w]) known[w] = 1'b1;
       end
@@ -1641,8 +1650,15 @@ module ccd_tb_tests;
     for (int step = 0; step < n; step++) begin
       int      stamp;
       result_e res;
+      longint  granted[TENANTS];
+      int      counted[4];
+      longint  flip_cycle, settled_cycle, commit_cycle;
+      commit_cycle = cycle_now;
       host.settle(p);
       swap_commit(p, step, stamp);
+      if (step < 2)
+        note($sformatf("port %0d commit of frame %0d took %0d cycles with its settle", p, stamp,
+                       cycle_now - commit_cycle));
 
       // Events counted in the frame of the commit
       ccd_tb_top.u_framer.inject(p, step % 4, 16 + step);
@@ -1658,11 +1674,22 @@ module ccd_tb_tests;
       // The sync that takes the commit, then its snapshot. A read while the
       // rows are copied may see old or new words and no register tells when
       // that copy ends, so the rows are read once copy-forward is done.
-      while (ccd_tb_top.sync_frame[p] < 0 || frame_diff(ccd_tb_top.sync_frame[p], stamp + 1) < 0) @(posedge ccd_tb_top.clk);
-      host.settle(p);
+      while (ccd_tb_top.sync_frame[p] < 0 || frame_diff(ccd_tb_top.sync_frame[p], stamp + 1) < 0)
+        @(posedge ccd_tb_top.clk);
       if (frame_diff(ccd_tb_top.sync_frame[p], stamp + 1) != 0)
-        fail($sformatf("port %0d commit of frame %0d left unread past its sync", p, stamp));
-      snapshot_compare(p, stamp + 1, words, differ);
+        fail($sformatf("port %0d commit of frame %0d waited past its sync", p, stamp));
+      granted    = ccd_tb_top.sync_granted[p];
+      counted[0] = ccd_tb_top.sync_aborts[p];
+      counted[1] = ccd_tb_top.sync_late[p];
+      counted[2] = ccd_tb_top.sync_dropped[p];
+      counted[3] = ccd_tb_top.sync_quiet[p];
+      flip_cycle = cycle_now;
+      host.settle(p);
+      settled_cycle = cycle_now;
+      snapshot_compare(p, stamp + 1, granted, counted, words, differ);
+      if (step < 2)
+        note($sformatf("port %0d snapshot of frame %0d: sync at cycle %0d, copy done %0d later, read in %0d",
+                       p, stamp + 1, flip_cycle, settled_cycle - flip_cycle, cycle_now - settled_cycle));
       commit_stamps[p].push_back(stamp);
       snapshots++;
     end

@@ -305,14 +305,25 @@ module ccd_tb_top;
   int     sync_late   [PORTS];
   int     sync_dropped[PORTS];
   int     sync_quiet  [PORTS];
+  bit     sync_seen   [PORTS];
 
-  initial foreach (sync_frame[p]) sync_frame[p] = -1;
+  initial
+    foreach (sync_frame[p]) begin
+      sync_frame[p] = -1;
+      sync_seen[p]  = 1'b0;
+    end
 
-  // Sampled half a cycle after the sync, with the transfers of its cycle
+  // Sampled half a cycle after the edge at which the design takes the sync,
+  // with the transfers of that edge, as the map checker passes syncs to the model
+  always @(posedge clk) begin
+    for (int p = 0; p < PORTS; p++) if (rst_n && frame_sync[p]) sync_seen[p] = 1'b1;
+  end
+
   always @(negedge clk) begin
     if (rst_n) begin
       for (int p = 0; p < PORTS; p++) begin
-        if (!frame_sync[p]) continue;
+        if (!sync_seen[p]) continue;
+        sync_seen[p]  = 1'b0;
         sync_frame[p] = int'(tb_frame_count[p]);
         foreach (sync_granted[p][t]) sync_granted[p][t] = u_checker.tenant_granted[p][t];
         sync_aborts[p]  = u_checker.aborts[p];
