@@ -3,20 +3,22 @@
 // Live and snapshot counters per port
 // =============================================================================
 
-// Every source adds into small accumulators, which are folded into the
-// counter RAM of their port in its wheel turns: one tenant entry and the port
-// entry per turn, so a tenant's counters trail by at most 16 turns.
+// Tenant counters add into small accumulators, which are folded into the
+// counter RAM of their port one tenant per wheel turn. The port counters are
+// registers. Each sync captures the port counters as they stood at the sync,
+// and an accepted commit writes that capture into the snapshot. The tenant
+// rows of a snapshot are written by the first fold of each row after the
+// boundary phase, because no tenant count of the new build can arrive before
+// the pass has ended.
 //
 // Slot plan of bank p, in cycles after the wheel cycle of port p:
 //
 //   offset  counter RAM
 //   0       read tenant entry
-//   1       read port entry
 //   2       write tenant entry
-//   3       write port entry
+//   3       write tenant snapshot entry
 //   4       host read
-//   5       snapshot copy read
-//   6       snapshot copy write
+//   5       write port snapshot entry
 module ccd_stats
   import ccd_pkg::*;
 #(
@@ -26,9 +28,12 @@ module ccd_stats
     localparam int UnmetWidth = STAT_W,
     localparam int BeatWidth  = PORT_W + TENANT_W + 2 * STAT_W + 1
 ) (
-    input logic              clk,
-    input logic              rst_n,
-    input logic [PORT_W-1:0] seq_wheel_port,
+    input logic                clk,
+    input logic                rst_n,
+    input logic   [PORT_W-1:0] seq_wheel_port,
+    input logic   [ PORTS-1:0] frame_sync,
+    input phase_e [ PORTS-1:0] seq_all_phase,
+    input logic   [ PORTS-1:0] cfg_all_flip,
 
     output logic sts_seq_init_done,
 
@@ -45,8 +50,6 @@ module ccd_stats
     input logic [PORT_W-1:0] plc_evt_dropped_port,
     input logic              ing_evt_stale,
     input logic [PORT_W-1:0] ing_evt_stale_port,
-    input logic              cfg_evt_commit_done,
-    input logic [PORT_W-1:0] cfg_evt_commit_done_port,
     input logic              cfg_evt_commit_rejected,
     input logic [PORT_W-1:0] cfg_evt_commit_rejected_port,
     input logic              plc_evt_quiet_deferred,
@@ -77,19 +80,27 @@ module ccd_stats
   // Widths and entry layout
   // ---------------------------------------------------------------------------
 
-  localparam int LiveEntries = TENANTS + 1;
-  localparam int Entries = 2 * LiveEntries;
+  // Live tenant rows, then the snapshot rows of the tenants and the port
+  localparam int Entries = TENANTS + TENANTS + 1;
   localparam int EntryW = $clog2(Entries);
   localparam int EntryWidth = IndWords * DataWidth;
-  localparam logic [EntryW-1:0] PortEntry = EntryW'(TENANTS);
-  localparam logic [EntryW-1:0] SnapshotBase = EntryW'(LiveEntries);
+  localparam logic [StatIndexW-1:0] PortRow = StatIndexW'(TENANTS);
+  localparam logic [EntryW-1:0] SnapshotBase = EntryW'(TENANTS);
+  localparam logic [EntryW-1:0] SnapshotPort = EntryW'(TENANTS + TENANTS);
 
   // Accumulators cover one flush interval plus the initialization sweep
   localparam int GrantAccW = 24;
   localparam int SurplusAccW = SURPLUS_W + 1;
   localparam int StarvedAccW = 2;
-  localparam int EventAccW = 6;
-  localparam int DroppedAccW = EventAccW + 1;
+
+  // A report is dropped two cycles after its transfer and a hint three, so
+  // report drops take one more stage to line up with the hints. Capturing the
+  // port counters five cycles after the sync then takes exactly the records
+  // transferred up to the sync cycle. Build and overrun events come two to
+  // nine cycles after their sync, and three more stages keep them out of the
+  // capture.
+  localparam int CaptureDelay = 5;
+  localparam int SyncEventDelay = 3;
 
   typedef struct packed {
     logic [DataWidth-1:0] starved_frames;
@@ -116,18 +127,6 @@ module ccd_stats
     logic [UnmetWidth-1:0]  unmet;
     logic [StarvedAccW-1:0] starved;
   } tenant_acc_t;
-
-  typedef struct packed {
-    logic [EventAccW-1:0]   frames;
-    logic [EventAccW-1:0]   overruns;
-    logic [EventAccW-1:0]   late_hints;
-    logic [DroppedAccW-1:0] dropped;
-    logic [EventAccW-1:0]   stale;
-    logic [EventAccW-1:0]   commits_accepted;
-    logic [EventAccW-1:0]   commits_rejected;
-    logic [EventAccW-1:0]   quiet_deferred;
-    logic [EventAccW-1:0]   quiet_placed;
-  } port_acc_t;
 
   // ---------------------------------------------------------------------------
   // Initialization sweep
@@ -167,18 +166,22 @@ module ccd_stats
     logic                  starved;
   } tenant_in_t;
 
-  grant_in_t              grant_q;
-  tenant_in_t             tenant_q;
-  logic       [PORTS-1:0] build_q;
-  logic       [PORTS-1:0] overrun_q;
-  logic       [PORTS-1:0] late_q;
-  logic       [PORTS-1:0] ing_dropped_q;
-  logic       [PORTS-1:0] plc_dropped_q;
-  logic       [PORTS-1:0] stale_q;
-  logic       [PORTS-1:0] accepted_q;
-  logic       [PORTS-1:0] rejected_q;
-  logic       [PORTS-1:0] deferred_q;
-  logic       [PORTS-1:0] placed_q;
+  grant_in_t                                  grant_q;
+  tenant_in_t                                 tenant_q;
+  logic       [         PORTS-1:0]            build_q;
+  logic       [         PORTS-1:0]            overrun_q;
+  logic       [         PORTS-1:0]            late_q;
+  logic       [         PORTS-1:0]            ing_dropped_q;
+  logic       [         PORTS-1:0]            ing_dropped_aligned_q;
+  logic       [         PORTS-1:0]            plc_dropped_q;
+  logic       [         PORTS-1:0]            stale_q;
+  logic       [         PORTS-1:0]            accepted_q;
+  logic       [         PORTS-1:0]            rejected_q;
+  logic       [         PORTS-1:0]            deferred_q;
+  logic       [         PORTS-1:0]            placed_q;
+  logic       [  CaptureDelay-1:0][PORTS-1:0] sync_delay_q;
+  logic       [SyncEventDelay-1:0][PORTS-1:0] build_delay_q;
+  logic       [SyncEventDelay-1:0][PORTS-1:0] overrun_delay_q;
 
   function automatic logic [PORTS-1:0] port_bit(logic valid, logic [PORT_W-1:0] port);
     return valid ? (PORTS'(1) << port) : '0;
@@ -186,27 +189,41 @@ module ccd_stats
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      build_q       <= '0;
-      overrun_q     <= '0;
-      late_q        <= '0;
-      ing_dropped_q <= '0;
-      plc_dropped_q <= '0;
-      stale_q       <= '0;
-      accepted_q    <= '0;
-      rejected_q    <= '0;
-      deferred_q    <= '0;
-      placed_q      <= '0;
+      build_q               <= '0;
+      overrun_q             <= '0;
+      late_q                <= '0;
+      ing_dropped_q         <= '0;
+      ing_dropped_aligned_q <= '0;
+      plc_dropped_q         <= '0;
+      stale_q               <= '0;
+      accepted_q            <= '0;
+      rejected_q            <= '0;
+      deferred_q            <= '0;
+      placed_q              <= '0;
     end else begin
-      build_q       <= port_bit(seq_evt_build, seq_evt_build_port);
-      overrun_q     <= port_bit(seq_evt_overrun, seq_evt_overrun_port);
-      late_q        <= port_bit(plc_evt_late, plc_evt_late_port);
-      ing_dropped_q <= port_bit(ing_evt_dropped, ing_evt_dropped_port);
-      plc_dropped_q <= port_bit(plc_evt_dropped, plc_evt_dropped_port);
-      stale_q       <= port_bit(ing_evt_stale, ing_evt_stale_port);
-      accepted_q    <= port_bit(cfg_evt_commit_done, cfg_evt_commit_done_port);
-      rejected_q    <= port_bit(cfg_evt_commit_rejected, cfg_evt_commit_rejected_port);
-      deferred_q    <= port_bit(plc_evt_quiet_deferred, plc_evt_quiet_deferred_port);
-      placed_q      <= port_bit(plc_evt_quiet_placed, plc_evt_quiet_placed_port);
+      build_q               <= port_bit(seq_evt_build, seq_evt_build_port);
+      overrun_q             <= port_bit(seq_evt_overrun, seq_evt_overrun_port);
+      late_q                <= port_bit(plc_evt_late, plc_evt_late_port);
+      ing_dropped_q         <= port_bit(ing_evt_dropped, ing_evt_dropped_port);
+      ing_dropped_aligned_q <= ing_dropped_q;
+      plc_dropped_q         <= port_bit(plc_evt_dropped, plc_evt_dropped_port);
+      stale_q               <= port_bit(ing_evt_stale, ing_evt_stale_port);
+      accepted_q            <= cfg_all_flip;
+      rejected_q            <= port_bit(cfg_evt_commit_rejected, cfg_evt_commit_rejected_port);
+      deferred_q            <= port_bit(plc_evt_quiet_deferred, plc_evt_quiet_deferred_port);
+      placed_q              <= port_bit(plc_evt_quiet_placed, plc_evt_quiet_placed_port);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sync_delay_q    <= '0;
+      build_delay_q   <= '0;
+      overrun_delay_q <= '0;
+    end else begin
+      sync_delay_q    <= {sync_delay_q[CaptureDelay-2:0], frame_sync};
+      build_delay_q   <= {build_delay_q[SyncEventDelay-2:0], build_q};
+      overrun_delay_q <= {overrun_delay_q[SyncEventDelay-2:0], overrun_q};
     end
   end
 
@@ -265,23 +282,66 @@ module ccd_stats
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Port counters and the capture at each sync
+  // ---------------------------------------------------------------------------
+
+  port_entry_t [PORTS-1:0] live_port_q;
+  port_entry_t [PORTS-1:0] capture_q;
+
+  for (genvar port = 0; port < PORTS; port++) begin : g_port
+    logic build;
+    logic overrun;
+    logic counted;
+
+    assign build = build_delay_q[SyncEventDelay-1][port];
+    assign overrun = overrun_delay_q[SyncEventDelay-1][port];
+    assign counted = build || overrun || late_q[port] || ing_dropped_aligned_q[port] ||
+        plc_dropped_q[port] || stale_q[port] || accepted_q[port] || rejected_q[port] ||
+        deferred_q[port] || placed_q[port];
+
+    // Counters wrap, and each field wraps on its own
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        live_port_q[port] <= '0;
+      end else if (counted) begin
+        live_port_q[port].frames <= live_port_q[port].frames + 32'(build);
+        live_port_q[port].overruns <= live_port_q[port].overruns + 16'(overrun);
+        live_port_q[port].late_hints <= live_port_q[port].late_hints + 16'(late_q[port]);
+        live_port_q[port].dropped <= live_port_q[port].dropped +
+            16'(ing_dropped_aligned_q[port]) + 16'(plc_dropped_q[port]);
+        live_port_q[port].stale <= live_port_q[port].stale + 16'(stale_q[port]);
+        live_port_q[port].commits_accepted <= live_port_q[port].commits_accepted +
+            8'(accepted_q[port]);
+        live_port_q[port].commits_rejected <= live_port_q[port].commits_rejected +
+            8'(rejected_q[port]);
+        live_port_q[port].quiet_deferred <= live_port_q[port].quiet_deferred + 8'(deferred_q[port]);
+        live_port_q[port].quiet_placed <= live_port_q[port].quiet_placed + 8'(placed_q[port]);
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        capture_q[port] <= '0;
+      end else if (sync_delay_q[CaptureDelay-1][port]) begin
+        capture_q[port] <= live_port_q[port];
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
-  // Accumulators
+  // Tenant accumulators
   // ---------------------------------------------------------------------------
 
   logic        [TENANT_W-1:0] flush_tenant_q   [PORTS];
   tenant_acc_t                tenant_acc_q     [PORTS] [TENANTS];
-  port_acc_t                  port_acc_q       [PORTS];
   tenant_acc_t                flush_tenant_acc;
-  port_acc_t                  flush_port_acc;
   logic                       flush_now;
 
   // A port is flushed in its wheel cycle; the accumulator restarts from the
   // increments of that same cycle, so no event is lost.
   assign flush_now = !sweep_active_q;
   assign flush_tenant_acc = tenant_acc_q[seq_wheel_port][flush_tenant_q[seq_wheel_port]];
-  assign flush_port_acc = port_acc_q[seq_wheel_port];
 
   // Flush selects are decoded a cycle ahead from the next wheel port, which
   // keeps the wheel decode off the accumulator adders. The wheel steps by one
@@ -347,88 +407,128 @@ module ccd_stats
         end
       end
     end
+  end
 
-    port_acc_t port_base;
+  // ---------------------------------------------------------------------------
+  // Snapshot copies
+  // ---------------------------------------------------------------------------
 
-    assign port_base = flush_port ? '0 : port_acc_q[port];
+  // The tenant copy of an accepted commit waits for the end of the boundary
+  // phase, when the counts of the earlier builds have all reached the
+  // accumulators. Each tenant row is then copied by its next fold.
+  logic [PORTS-1:0]              tenant_copy_armed_q;
+  logic [PORTS-1:0][TENANTS-1:0] tenant_copy_pending_q;
+  logic [PORTS-1:0]              port_copy_pending_q;
+  logic [PORTS-1:0]              port_copy_write;
+  logic                          flush_copy;
+
+  assign flush_copy = tenant_copy_pending_q[seq_wheel_port][flush_tenant_q[seq_wheel_port]];
+
+  for (genvar port = 0; port < PORTS; port++) begin : g_copy
+    logic copy_start;
+
+    assign copy_start = tenant_copy_armed_q[port] && (seq_all_phase[port] != PHASE_BOUNDARY);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        port_acc_q[port] <= '0;
-      end else begin
-        port_acc_q[port].frames <= port_base.frames + EventAccW'(build_q[port]);
-        port_acc_q[port].overruns <= port_base.overruns + EventAccW'(overrun_q[port]);
-        port_acc_q[port].late_hints <= port_base.late_hints + EventAccW'(late_q[port]);
-        port_acc_q[port].dropped <= port_base.dropped + DroppedAccW'(ing_dropped_q[port]) +
-            DroppedAccW'(plc_dropped_q[port]);
-        port_acc_q[port].stale <= port_base.stale + EventAccW'(stale_q[port]);
-        port_acc_q[port].commits_accepted <= port_base.commits_accepted +
-            EventAccW'(accepted_q[port]);
-        port_acc_q[port].commits_rejected <= port_base.commits_rejected +
-            EventAccW'(rejected_q[port]);
-        port_acc_q[port].quiet_deferred <= port_base.quiet_deferred + EventAccW'(deferred_q[port]);
-        port_acc_q[port].quiet_placed <= port_base.quiet_placed + EventAccW'(placed_q[port]);
+        tenant_copy_armed_q[port] <= 1'b0;
+      end else if (accepted_q[port]) begin
+        tenant_copy_armed_q[port] <= 1'b1;
+      end else if (copy_start) begin
+        tenant_copy_armed_q[port] <= 1'b0;
+      end
+    end
+
+    for (genvar tenant = 0; tenant < TENANTS; tenant++) begin : g_tenant
+      logic copied;
+
+      assign copied = flush_now && (seq_wheel_port == PORT_W'(port)) &&
+          (flush_tenant_q[port] == TENANT_W'(tenant));
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          tenant_copy_pending_q[port][tenant] <= 1'b0;
+        end else if (copy_start) begin
+          tenant_copy_pending_q[port][tenant] <= 1'b1;
+        end else if (copied) begin
+          tenant_copy_pending_q[port][tenant] <= 1'b0;
+        end
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        port_copy_pending_q[port] <= 1'b0;
+      end else if (accepted_q[port]) begin
+        port_copy_pending_q[port] <= 1'b1;
+      end else if (port_copy_write[port]) begin
+        port_copy_pending_q[port] <= 1'b0;
       end
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Update pipeline
+  // Fold pipeline
   // ---------------------------------------------------------------------------
 
   typedef struct packed {
     logic                valid;
+    logic                copy;
     logic [PORT_W-1:0]   port;
     logic [TENANT_W-1:0] tenant;
   } flush_t;
 
   flush_t                         flush_s1;
   flush_t                         flush_s2;
-  logic                           flush_valid_s3;
-  logic          [    PORT_W-1:0] flush_port_s3;
+  logic                           copy_s3;
+  logic          [    PORT_W-1:0] copy_port_s3;
+  logic          [  TENANT_W-1:0] copy_tenant_s3;
   tenant_acc_t                    tenant_acc_s1;
-  port_acc_t                      port_acc_s1;
-  port_acc_t                      port_acc_s2;
   tenant_entry_t                  tenant_sum_s2;
-  port_entry_t                    port_sum_s3;
+  tenant_entry_t                  tenant_sum_s3;
   logic          [EntryWidth-1:0] ram_read_data  [PORTS];
   tenant_entry_t                  tenant_read_s1;
-  port_entry_t                    port_read_s2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       flush_s1 <= '0;
       flush_s2 <= '0;
-      flush_valid_s3 <= 1'b0;
-      flush_port_s3 <= '0;
     end else begin
       flush_s1 <= '{
           valid: flush_now,
+          copy: flush_now && flush_copy,
           port: seq_wheel_port,
           tenant: flush_tenant_q[seq_wheel_port]
       };
       flush_s2 <= flush_s1;
-      flush_valid_s3 <= flush_s2.valid;
-      flush_port_s3 <= flush_s2.port;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      copy_s3        <= 1'b0;
+      copy_port_s3   <= '0;
+      copy_tenant_s3 <= '0;
+    end else begin
+      copy_s3 <= flush_s2.copy;
+      if (flush_s2.copy) begin
+        copy_port_s3   <= flush_s2.port;
+        copy_tenant_s3 <= flush_s2.tenant;
+      end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tenant_acc_s1 <= '0;
-      port_acc_s1   <= '0;
-      port_acc_s2   <= '0;
     end else begin
       tenant_acc_s1 <= flush_now ? flush_tenant_acc : '0;
-      port_acc_s1   <= flush_now ? flush_port_acc : '0;
-      port_acc_s2   <= port_acc_s1;
     end
   end
 
   assign tenant_read_s1 = ram_read_data[flush_s1.port];
-  assign port_read_s2   = ram_read_data[flush_s2.port];
 
-  // Counters wrap, and each field of the port entry wraps on its own
+  // Counters wrap
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tenant_sum_s2 <= '0;
@@ -445,24 +545,14 @@ module ccd_stats
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      port_sum_s3 <= '0;
-    end else if (flush_s2.valid) begin
-      port_sum_s3.frames <= port_read_s2.frames + 32'(port_acc_s2.frames);
-      port_sum_s3.overruns <= port_read_s2.overruns + 16'(port_acc_s2.overruns);
-      port_sum_s3.late_hints <= port_read_s2.late_hints + 16'(port_acc_s2.late_hints);
-      port_sum_s3.dropped <= port_read_s2.dropped + 16'(port_acc_s2.dropped);
-      port_sum_s3.stale <= port_read_s2.stale + 16'(port_acc_s2.stale);
-      port_sum_s3.commits_accepted <= port_read_s2.commits_accepted +
-          8'(port_acc_s2.commits_accepted);
-      port_sum_s3.commits_rejected <= port_read_s2.commits_rejected +
-          8'(port_acc_s2.commits_rejected);
-      port_sum_s3.quiet_deferred <= port_read_s2.quiet_deferred + 8'(port_acc_s2.quiet_deferred);
-      port_sum_s3.quiet_placed <= port_read_s2.quiet_placed + 8'(port_acc_s2.quiet_placed);
+      tenant_sum_s3 <= '0;
+    end else if (flush_s2.copy) begin
+      tenant_sum_s3 <= tenant_sum_s2;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Host read and snapshot copy
+  // Host read
   // ---------------------------------------------------------------------------
 
   typedef struct packed {
@@ -475,23 +565,23 @@ module ccd_stats
   host_read_t              host_q;
   logic                    host_s4;
   logic       [PORT_W-1:0] host_port_s5;
+  logic                    host_live_port_s5;
   logic                    host_s5;
-  logic       [ PORTS-1:0] snapshot_active_q;
-  logic       [EntryW-1:0] snapshot_entry_q  [PORTS];
-  logic                    copy_s5;
-  logic                    copy_s6;
-  logic       [PORT_W-1:0] copy_port_s6;
-  logic       [EntryW-1:0] copy_entry_s5;
-  logic       [EntryW-1:0] copy_entry_s6;
   logic       [PORT_W-1:0] wheel_s4;
   logic       [PORT_W-1:0] wheel_s5;
+  logic       [EntryW-1:0] host_address;
 
   // Offsets are counted from the wheel cycle: port (wheel - 4) is in offset 4
   assign wheel_s4 = seq_wheel_port - PORT_W'(4);
   assign wheel_s5 = seq_wheel_port - PORT_W'(5);
   assign host_s4 = host_q.valid && (host_q.port == wheel_s4) && !sweep_active_q;
-  assign copy_s5 = snapshot_active_q[wheel_s5] && !sweep_active_q;
-  assign copy_entry_s5 = snapshot_entry_q[wheel_s5];
+  assign host_address = host_q.snapshot ? SnapshotBase + EntryW'(host_q.index) :
+      EntryW'(host_q.index);
+
+  for (genvar port = 0; port < PORTS; port++) begin : g_port_copy
+    assign port_copy_write[port] = port_copy_pending_q[port] && !sweep_active_q &&
+        (wheel_s5 == PORT_W'(port));
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -510,12 +600,14 @@ module ccd_stats
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      host_s5      <= 1'b0;
-      host_port_s5 <= '0;
+      host_s5           <= 1'b0;
+      host_port_s5      <= '0;
+      host_live_port_s5 <= 1'b0;
     end else begin
       host_s5 <= host_s4;
       if (host_s4) begin
-        host_port_s5 <= host_q.port;
+        host_port_s5      <= host_q.port;
+        host_live_port_s5 <= !host_q.snapshot && (host_q.index == PortRow);
       end
     end
   end
@@ -527,42 +619,8 @@ module ccd_stats
     end else begin
       sts_reg_read_done <= host_s5;
       if (host_s5) begin
-        sts_reg_read_data <= ram_read_data[host_port_s5];
-      end
-    end
-  end
-
-  for (genvar port = 0; port < PORTS; port++) begin : g_snapshot
-    logic start;
-    logic step;
-
-    assign start = accepted_q[port];
-    assign step  = copy_s5 && (wheel_s5 == PORT_W'(port));
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        snapshot_active_q[port] <= 1'b0;
-        snapshot_entry_q[port]  <= '0;
-      end else if (start) begin
-        snapshot_active_q[port] <= 1'b1;
-        snapshot_entry_q[port]  <= '0;
-      end else if (step) begin
-        snapshot_active_q[port] <= (snapshot_entry_q[port] != PortEntry);
-        snapshot_entry_q[port]  <= snapshot_entry_q[port] + 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      copy_s6       <= 1'b0;
-      copy_port_s6  <= '0;
-      copy_entry_s6 <= '0;
-    end else begin
-      copy_s6 <= copy_s5;
-      if (copy_s5) begin
-        copy_port_s6  <= wheel_s5;
-        copy_entry_s6 <= copy_entry_s5;
+        sts_reg_read_data <= host_live_port_s5 ? live_port_q[host_port_s5] :
+            ram_read_data[host_port_s5];
       end
     end
   end
@@ -571,26 +629,11 @@ module ccd_stats
   // Counter RAMs
   // ---------------------------------------------------------------------------
 
-  // The port entry of a snapshot is read after the accepting sync has
-  // counted its build and the commit itself, so both are taken off the copy.
   for (genvar port = 0; port < PORTS; port++) begin : g_bank
-    logic                         ram_enable;
-    logic                         ram_write;
-    logic        [    EntryW-1:0] ram_address;
-    logic        [EntryWidth-1:0] ram_write_data;
-    port_entry_t                  live_port;
-    port_entry_t                  snapshot_port;
-    logic        [EntryWidth-1:0] snapshot_data;
-
-    assign live_port = ram_read_data[port];
-
-    always_comb begin
-      snapshot_port                  = live_port;
-      snapshot_port.frames           = live_port.frames - 1'b1;
-      snapshot_port.commits_accepted = live_port.commits_accepted - 1'b1;
-    end
-
-    assign snapshot_data = (copy_entry_s6 == PortEntry) ? snapshot_port : ram_read_data[port];
+    logic                  ram_enable;
+    logic                  ram_write;
+    logic [    EntryW-1:0] ram_address;
+    logic [EntryWidth-1:0] ram_write_data;
 
     always_comb begin
       ram_enable     = 1'b0;
@@ -604,31 +647,24 @@ module ccd_stats
       end else if (flush_port_q[port]) begin
         ram_enable  = 1'b1;
         ram_address = EntryW'(flush_tenant_q[port]);
-      end else if (flush_s1.valid && flush_s1.port == PORT_W'(port)) begin
-        ram_enable  = 1'b1;
-        ram_address = PortEntry;
       end else if (flush_s2.valid && flush_s2.port == PORT_W'(port)) begin
         ram_enable     = 1'b1;
         ram_write      = 1'b1;
         ram_address    = EntryW'(flush_s2.tenant);
         ram_write_data = tenant_sum_s2;
-      end else if (flush_valid_s3 && flush_port_s3 == PORT_W'(port)) begin
+      end else if (copy_s3 && copy_port_s3 == PORT_W'(port)) begin
         ram_enable     = 1'b1;
         ram_write      = 1'b1;
-        ram_address    = PortEntry;
-        ram_write_data = port_sum_s3;
+        ram_address    = SnapshotBase + EntryW'(copy_tenant_s3);
+        ram_write_data = tenant_sum_s3;
       end else if (host_s4 && host_q.port == PORT_W'(port)) begin
-        ram_enable = 1'b1;
-        ram_address = host_q.snapshot ? SnapshotBase + EntryW'(host_q.index) :
-            EntryW'(host_q.index);
-      end else if (copy_s5 && wheel_s5 == PORT_W'(port)) begin
         ram_enable  = 1'b1;
-        ram_address = copy_entry_s5;
-      end else if (copy_s6 && copy_port_s6 == PORT_W'(port)) begin
+        ram_address = host_address;
+      end else if (port_copy_write[port]) begin
         ram_enable     = 1'b1;
         ram_write      = 1'b1;
-        ram_address    = SnapshotBase + copy_entry_s6;
-        ram_write_data = snapshot_data;
+        ram_address    = SnapshotPort;
+        ram_write_data = capture_q[port];
       end
     end
 

@@ -23,11 +23,19 @@ module ccd_stats_sva
     input logic sts_reg_read_done,
     input logic sweep_active_q,
 
-    input logic [PORT_W-1:0] seq_wheel_port,
-    input logic [ PORTS-1:0] flush_port_q,
-    input logic [ PORTS-1:0] build_q,
-    input logic [ PORTS-1:0] accepted_q,
-    input logic [ PORTS-1:0] snapshot_active_q
+    input logic   [PORT_W-1:0]              seq_wheel_port,
+    input logic   [ PORTS-1:0]              frame_sync,
+    input phase_e [ PORTS-1:0]              seq_all_phase,
+    input logic   [ PORTS-1:0]              cfg_all_flip,
+    input logic   [ PORTS-1:0]              flush_port_q,
+    input logic   [ PORTS-1:0]              accepted_q,
+    input logic   [ PORTS-1:0]              rejected_q,
+    input logic   [       4:0][  PORTS-1:0] sync_delay_q,
+    input logic   [       2:0][  PORTS-1:0] build_delay_q,
+    input logic   [       2:0][  PORTS-1:0] overrun_delay_q,
+    input logic   [ PORTS-1:0]              tenant_copy_armed_q,
+    input logic   [ PORTS-1:0][TENANTS-1:0] tenant_copy_pending_q,
+    input logic   [ PORTS-1:0]              port_copy_pending_q
 );
 
   localparam int ReadLimit = 24;
@@ -135,24 +143,45 @@ module ccd_stats_sva
   // Snapshot
   // ---------------------------------------------------------------------------
 
-  // The copy takes exactly one build off the port entry, which must be the
-  // build of the accepting sync and already counted.
-  logic [PORTS-1:0] build_armed_q;
+  // Cycles from a sync to its capture, in which no count of the sync itself
+  // may reach the port counters
+  logic [PORTS-1:0] before_capture;
+  logic [PORTS-1:0] copy_window;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      build_armed_q <= '0;
-    end else begin
-      build_armed_q <= (build_armed_q & ~accepted_q) | build_q;
-    end
+  assign before_capture = frame_sync | sync_delay_q[0] | sync_delay_q[1] | sync_delay_q[2] |
+      sync_delay_q[3];
+
+  for (genvar port = 0; port < PORTS; port++) begin : g_window
+    assign copy_window[port] = (tenant_copy_armed_q[port] &&
+        seq_all_phase[port] != PHASE_BOUNDARY) || (|tenant_copy_pending_q[port]);
+
+    flip_in_boundary_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      cfg_all_flip[port] |-> seq_all_phase[port] == PHASE_BOUNDARY);
+
+    copies_done_before_next_flip_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      accepted_q[port] |-> !tenant_copy_armed_q[port] && !port_copy_pending_q[port] &&
+        tenant_copy_pending_q[port] == '0);
   end
 
-  commit_after_its_build_a :
-  assert property (@(posedge clk) disable iff (!rst_n) (accepted_q & ~build_armed_q) == '0);
+  build_after_capture_a :
+  assert property (@(posedge clk) disable iff (!rst_n) (build_delay_q[2] & before_capture) == '0);
 
-  no_build_during_copy_a :
+  overrun_after_capture_a :
+  assert property (@(posedge clk) disable iff (!rst_n) (overrun_delay_q[2] & before_capture) == '0);
+
+  commit_after_capture_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (build_q & (accepted_q | snapshot_active_q)) == '0);
+    ((accepted_q | rejected_q) & (before_capture | sync_delay_q[4])) == '0);
+
+  grant_outside_copy_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    map_sts_grant_valid |-> !copy_window[map_sts_grant_port]);
+
+  beat_outside_copy_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tns_sts_tenant_valid |-> !copy_window[tns_sts_tenant_port]);
 
 endmodule
 
@@ -171,8 +200,16 @@ bind ccd_stats ccd_stats_sva u_ccd_stats_sva (
     .sts_reg_read_done     (sts_reg_read_done),
     .sweep_active_q        (sweep_active_q),
     .seq_wheel_port        (seq_wheel_port),
+    .frame_sync            (frame_sync),
+    .seq_all_phase         (seq_all_phase),
+    .cfg_all_flip          (cfg_all_flip),
     .flush_port_q          (flush_port_q),
-    .build_q               (build_q),
     .accepted_q            (accepted_q),
-    .snapshot_active_q     (snapshot_active_q)
+    .rejected_q            (rejected_q),
+    .sync_delay_q          (sync_delay_q),
+    .build_delay_q         (build_delay_q),
+    .overrun_delay_q       (overrun_delay_q),
+    .tenant_copy_armed_q   (tenant_copy_armed_q),
+    .tenant_copy_pending_q (tenant_copy_pending_q),
+    .port_copy_pending_q   (port_copy_pending_q)
 );
