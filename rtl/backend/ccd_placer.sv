@@ -90,14 +90,10 @@ module ccd_placer
   localparam int GapIndexWidth = $clog2(GapCount);
   localparam int RankWidth = $clog2(PLACEMENTS + 1);
   localparam int CostWidth = CAP_W + 4;
-  localparam int SignedCapWidth = CostWidth + 2;
-  localparam int SignedBudgetWidth = TCONT_W + 3;
   localparam int PlaceIndexWidth = $clog2(PLACEMENTS);
   localparam int BoundaryStages = 9;
-  localparam int CapacityStepWidth = 2;
 
   localparam logic [WORD_W-1:0] FrameEnd = WORD_W'(FRAME_WORDS);
-  localparam logic [OVERHEAD_W:0] SplitSlack = (OVERHEAD_W + 1)'(SPLIT_SLACK);
 
   typedef struct packed {
     logic                  enable;
@@ -117,12 +113,6 @@ module ccd_placer
     logic [GapIndexWidth-1:0] index;
   } gap_t;
 
-  typedef struct packed {
-    logic [FRAME_W-1:0]    stamp;
-    logic [FRAME_W-1:0]    frame;
-    logic [WORD_W-1:0]     length;
-    logic [ALLOC_ID_W-1:0] alloc_id;
-  } quiet_t;
 
   function automatic gap_t larger_gap(gap_t earlier, gap_t later);
     return (later.length > earlier.length) ? later : earlier;
@@ -349,7 +339,6 @@ module ccd_placer
 
   logic [BoundaryStages:1]             boundary_step;
   logic [BoundaryStages:1][PORT_W-1:0] boundary_port;
-  logic [       PORTS-1:0]             capacity_request;
 
   assign boundary_load = fetch_complete && !boundary_step[1] && !boundary_step[2];
 
@@ -372,65 +361,6 @@ module ccd_placer
     end
   end
 
-  // Capacity steps, one port at a time
-  logic                         capacity_active;
-  logic [           PORT_W-1:0] capacity_port;
-  logic [CapacityStepWidth-1:0] capacity_count;
-  logic                         capacity_squashed;
-  logic                         capacity_load;
-  logic [                  2:1] capacity_step;
-  logic                         capacity_last_step;
-
-  localparam logic [CapacityStepWidth-1:0] CapacityLastCount = CapacityStepWidth'(2);
-
-  assign capacity_load = !capacity_active && capacity_request[seq_wheel_port];
-  assign capacity_last_step = capacity_active && (capacity_count == CapacityLastCount);
-
-  always_comb begin
-    for (int step = 1; step < 3; step++) begin
-      capacity_step[step] = capacity_active && (capacity_count == CapacityStepWidth'(step - 1));
-    end
-  end
-
-  for (genvar port = 0; port < PORTS; port++) begin : g_request
-    logic taken;
-
-    assign taken = capacity_load && (seq_wheel_port == PORT_W'(port));
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        capacity_request[port] <= 1'b0;
-      end else if (seq_all_abort[port]) begin
-        capacity_request[port] <= 1'b0;
-      end else if (seq_all_phase_start[port] && (seq_all_phase[port] == PHASE_CAPACITY)) begin
-        capacity_request[port] <= 1'b1;
-      end else if (taken) begin
-        capacity_request[port] <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      capacity_active   <= 1'b0;
-      capacity_port     <= '0;
-      capacity_count    <= '0;
-      capacity_squashed <= 1'b0;
-    end else if (capacity_load) begin
-      capacity_active   <= 1'b1;
-      capacity_port     <= seq_wheel_port;
-      capacity_count    <= '0;
-      capacity_squashed <= seq_all_abort[seq_wheel_port];
-    end else if (capacity_active) begin
-      capacity_count <= capacity_count + 1'b1;
-      if (capacity_last_step) begin
-        capacity_active <= 1'b0;
-      end
-      if (seq_all_abort[capacity_port]) begin
-        capacity_squashed <= 1'b1;
-      end
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // Step 0: load
@@ -642,14 +572,13 @@ module ccd_placer
   logic    [           PORTS-1:0][CostWidth-1:0] region_cost;
   gap_t    [           PORTS-1:0]                region_gap;
   logic    [RegionCountWidth-1:0]                sorted_list_count;
-  region_t [     RegionSlots-1:0]                inserted;
-  logic    [     RegionSlots-1:0]                inserted_valid;
-  logic    [RegionCountWidth-1:0]                inserted_count;
-  logic                                          quiet_place_c2;
-  logic                                          capacity_report;
+  logic                                          capacity_builder_write;
+  logic    [          PORT_W-1:0]                capacity_builder_port;
+  region_t [     RegionSlots-1:0]                capacity_builder_list;
+  logic    [RegionCountWidth-1:0]                capacity_builder_count;
+  logic                                          capacity_builder_done;
 
   assign sorted_list_count = RegionCountWidth'($countones(sorted_valid));
-  assign inserted_count = RegionCountWidth'($countones(inserted_valid));
 
   // The sorted list at the boundary, or the list with a placed window
   for (genvar port = 0; port < PORTS; port++) begin : g_region_port
@@ -657,13 +586,13 @@ module ccd_placer
     logic capacity_write;
 
     assign boundary_write = boundary_step[5] && (boundary_port[5] == PORT_W'(port));
-    assign capacity_write = capacity_report && quiet_place_c2 && (capacity_port == PORT_W'(port));
+    assign capacity_write = capacity_builder_write && (capacity_builder_port == PORT_W'(port));
 
     always_ff @(posedge clk) begin
       if (boundary_write) begin
         plc_all_region[port] <= sorted;
       end else if (capacity_write) begin
-        plc_all_region[port] <= inserted;
+        plc_all_region[port] <= capacity_builder_list;
       end
     end
 
@@ -673,7 +602,7 @@ module ccd_placer
       end else if (boundary_write) begin
         plc_all_region_count[port] <= sorted_list_count;
       end else if (capacity_write) begin
-        plc_all_region_count[port] <= inserted_count;
+        plc_all_region_count[port] <= capacity_builder_count;
       end
     end
 
@@ -687,138 +616,63 @@ module ccd_placer
     end
   end
 
+
+
   // ===========================================================================
-  // Capacity step
+  // Capacity step and quiet windows
   // ===========================================================================
 
-  quiet_t [           PORTS-1:0] quiet;
+  logic [PORTS-1:0][       WORD_W-1:0] region_gap_start;
+  logic [PORTS-1:0][       WORD_W-1:0] region_gap_length;
+  logic [PORTS-1:0][GapIndexWidth-1:0] region_gap_index;
 
-  logic   [           TCONT_W:0] count_c0;
-  logic   [           CAP_W-1:0] words_c0;
-  logic   [           CAP_W-1:0] overhead_c0;
-  logic   [       CostWidth-1:0] cost_c0;
-  gap_t                          gap_c0;
-  logic   [RegionCountWidth-1:0] regions_c0;
-  logic   [      OVERHEAD_W-1:0] hmax_c0;
-  logic   [          WORD_W-1:0] quiet_length_c0;
-  logic   [      ALLOC_ID_W-1:0] quiet_alloc_id_c0;
-  logic                          consider_c0;
+  for (genvar port = 0; port < PORTS; port++) begin : g_gap
+    assign region_gap_start[port]  = region_gap[port].start;
+    assign region_gap_length[port] = region_gap[port].length;
+    assign region_gap_index[port]  = region_gap[port].index;
+  end
 
-  // A pending request made before the sync for frame k+1 or earlier
-  logic   [         FRAME_W-1:0] start_build;
-  logic                          start_consider;
-
-  assign start_build = seq_all_build[seq_wheel_port];
-  assign start_consider = plc_reg_quiet_pending[seq_wheel_port] && frame_before(
-      quiet[seq_wheel_port].stamp, start_build
-  ) && !frame_before(
-      start_build + 1'b1, quiet[seq_wheel_port].frame
+  ccd_placer_capacity u_capacity (
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .seq_wheel_port             (seq_wheel_port),
+      .seq_all_build              (seq_all_build),
+      .seq_all_phase              (seq_all_phase),
+      .seq_all_phase_start        (seq_all_phase_start),
+      .seq_all_abort              (seq_all_abort),
+      .cfg_all_hmax               (cfg_all_hmax),
+      .pck_plc_alloc_count        (pck_plc_alloc_count),
+      .pck_plc_alloc_words        (pck_plc_alloc_words),
+      .pck_plc_overhead_words     (pck_plc_overhead_words),
+      .plc_all_region             (plc_all_region),
+      .plc_all_region_count       (plc_all_region_count),
+      .builder_capacity_cost      (region_cost),
+      .builder_capacity_gap_start (region_gap_start),
+      .builder_capacity_gap_length(region_gap_length),
+      .builder_capacity_gap_index (region_gap_index),
+      .capacity_builder_write     (capacity_builder_write),
+      .capacity_builder_port      (capacity_builder_port),
+      .capacity_builder_list      (capacity_builder_list),
+      .capacity_builder_count     (capacity_builder_count),
+      .capacity_builder_done      (capacity_builder_done),
+      .reg_plc_quiet_valid        (reg_plc_quiet_valid),
+      .reg_plc_quiet_port         (reg_plc_quiet_port),
+      .reg_plc_quiet_stamp        (reg_plc_quiet_stamp),
+      .reg_plc_quiet_frame        (reg_plc_quiet_frame),
+      .reg_plc_quiet_length       (reg_plc_quiet_length),
+      .reg_plc_quiet_alloc_id     (reg_plc_quiet_alloc_id),
+      .plc_reg_quiet_done         (plc_reg_quiet_done),
+      .plc_reg_quiet_result       (plc_reg_quiet_result),
+      .plc_reg_quiet_pending      (plc_reg_quiet_pending),
+      .plc_reg_quiet_deferred     (plc_reg_quiet_deferred),
+      .plc_tns_cap_valid          (plc_tns_cap_valid),
+      .plc_tns_capacity           (plc_tns_capacity),
+      .plc_tns_budget             (plc_tns_budget),
+      .plc_evt_quiet_placed       (plc_evt_quiet_placed),
+      .plc_evt_quiet_placed_port  (plc_evt_quiet_placed_port),
+      .plc_evt_quiet_deferred     (plc_evt_quiet_deferred),
+      .plc_evt_quiet_deferred_port(plc_evt_quiet_deferred_port)
   );
-
-  always_ff @(posedge clk) begin
-    if (capacity_load) begin
-      count_c0          <= pck_plc_alloc_count[seq_wheel_port];
-      words_c0          <= pck_plc_alloc_words[seq_wheel_port];
-      overhead_c0       <= pck_plc_overhead_words[seq_wheel_port];
-      cost_c0           <= region_cost[seq_wheel_port];
-      gap_c0            <= region_gap[seq_wheel_port];
-      regions_c0        <= plc_all_region_count[seq_wheel_port];
-      hmax_c0           <= cfg_all_hmax[seq_wheel_port];
-      quiet_length_c0   <= quiet[seq_wheel_port].length;
-      quiet_alloc_id_c0 <= quiet[seq_wheel_port].alloc_id;
-      consider_c0       <= start_consider;
-    end
-  end
-
-  // Cycle 1: C0, B0 and the window test
-  logic signed [   SignedCapWidth-1:0] capacity_c1;
-  logic signed [SignedBudgetWidth-1:0] budget_c1;
-  logic        [   SignedCapWidth-1:0] threshold_c1;
-  logic                                quiet_fits_c1;
-  logic                                consider_c1;
-
-  always_ff @(posedge clk) begin
-    if (capacity_step[1]) begin
-      capacity_c1 <= SignedCapWidth'(FRAME_WORDS) - SignedCapWidth'(cost_c0)
-          - SignedCapWidth'(words_c0) - SignedCapWidth'(overhead_c0);
-      budget_c1 <= SignedBudgetWidth'(MAX_RECORDS) - SignedBudgetWidth'(count_c0)
-          - SignedBudgetWidth'({regions_c0, 1'b0});
-      threshold_c1 <= SignedCapWidth'(quiet_length_c0) + SignedCapWidth'(hmax_c0)
-          + SignedCapWidth'(SplitSlack);
-      quiet_fits_c1 <= (quiet_length_c0 != '0) && (gap_c0.length >= quiet_length_c0);
-      consider_c1 <= consider_c0;
-    end
-  end
-
-  // Cycle 2: decision and the list with the window
-  logic                                quiet_defer_c2;
-  logic signed [   SignedCapWidth-1:0] capacity_c2;
-  logic signed [SignedBudgetWidth-1:0] budget_c2;
-  logic                                quiet_place_c1;
-  region_t                             quiet_region_c1;
-  region_t     [      RegionSlots-1:0] list_c1;
-  logic        [      RegionSlots-1:0] list_valid_c1;
-
-  assign quiet_place_c1 = consider_c1 && quiet_fits_c1 && (capacity_c1 >= $signed(threshold_c1));
-  assign list_c1 = plc_all_region[capacity_port];
-
-  always_comb begin
-    quiet_region_c1 = '0;
-    quiet_region_c1.kind = GRANT_QUIET;
-    quiet_region_c1.region_start = gap_c0.start;
-    quiet_region_c1.region_end = gap_c0.start + quiet_length_c0;
-    quiet_region_c1.payload_start = gap_c0.start;
-    quiet_region_c1.words = quiet_length_c0;
-    quiet_region_c1.alloc_id = quiet_alloc_id_c0;
-    for (int slot = 0; slot < RegionSlots; slot++) begin
-      list_valid_c1[slot] = (slot <= int'(regions_c0));
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (capacity_step[2]) begin
-      quiet_place_c2 <= quiet_place_c1;
-      quiet_defer_c2 <= consider_c1 && !quiet_place_c1;
-      capacity_c2 <= quiet_place_c1 ? capacity_c1 - threshold_c1 : capacity_c1;
-      budget_c2 <= quiet_place_c1 ? budget_c1 - SignedBudgetWidth'(2) : budget_c1;
-      for (int slot = 0; slot < RegionSlots; slot++) begin
-        if (slot < int'(gap_c0.index)) begin
-          inserted[slot] <= list_c1[slot];
-        end else if (slot == int'(gap_c0.index)) begin
-          inserted[slot] <= quiet_region_c1;
-        end else begin
-          inserted[slot] <= list_c1[slot-1];
-        end
-        inserted_valid[slot] <= list_valid_c1[slot];
-      end
-    end
-  end
-
-  // Cycle 3: results
-  logic [       CAP_W-1:0] capacity_result;
-  logic [RECORD_CNT_W-1:0] budget_result;
-
-  assign capacity_result = capacity_c2[SignedCapWidth-1] ? '0 : CAP_W'(capacity_c2);
-  assign budget_result = budget_c2[SignedBudgetWidth-1] ? '0 : RECORD_CNT_W'(budget_c2);
-  assign capacity_report = capacity_last_step && !capacity_squashed
-      && !seq_all_abort[capacity_port];
-
-  for (genvar port = 0; port < PORTS; port++) begin : g_capacity_port
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        plc_tns_cap_valid[port] <= 1'b0;
-      end else begin
-        plc_tns_cap_valid[port] <= capacity_report && (capacity_port == PORT_W'(port));
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (capacity_report && (capacity_port == PORT_W'(port))) begin
-        plc_tns_capacity[port] <= capacity_result;
-        plc_tns_budget[port]   <= budget_result;
-      end
-    end
-  end
 
   // Done of the boundary and capacity phases
   always_ff @(posedge clk or negedge rst_n) begin
@@ -828,111 +682,7 @@ module ccd_placer
       for (int port = 0; port < PORTS; port++) begin
         plc_seq_done[port] <= (boundary_step[BoundaryStages]
             && (boundary_port[BoundaryStages] == PORT_W'(port)) && !seq_all_abort[port])
-            || (capacity_report && (capacity_port == PORT_W'(port)));
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      plc_evt_quiet_placed   <= 1'b0;
-      plc_evt_quiet_deferred <= 1'b0;
-    end else begin
-      plc_evt_quiet_placed   <= capacity_report && quiet_place_c2;
-      plc_evt_quiet_deferred <= capacity_report && quiet_defer_c2;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (capacity_report) begin
-      plc_evt_quiet_placed_port   <= capacity_port;
-      plc_evt_quiet_deferred_port <= capacity_port;
-    end
-  end
-
-  // ===========================================================================
-  // Quiet-window requests
-  // ===========================================================================
-
-  logic                request_held;
-  logic   [PORT_W-1:0] request_port;
-  quiet_t              request;
-  logic                request_apply;
-  logic                capacity_busy;
-
-  // A request waits while the capacity step of its port reads or writes the
-  // pending request.
-  assign capacity_busy = (capacity_active && (capacity_port == request_port))
-      || (capacity_load && (seq_wheel_port == request_port));
-  assign request_apply = request_held && (seq_wheel_port == request_port) && !capacity_busy;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      request_held <= 1'b0;
-    end else if (reg_plc_quiet_valid) begin
-      request_held <= 1'b1;
-    end else if (request_apply) begin
-      request_held <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (reg_plc_quiet_valid) begin
-      request_port <= reg_plc_quiet_port;
-      request <= '{
-          stamp: reg_plc_quiet_stamp,
-          frame: reg_plc_quiet_frame,
-          length: reg_plc_quiet_length,
-          alloc_id: reg_plc_quiet_alloc_id
-      };
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      plc_reg_quiet_done   <= 1'b0;
-      plc_reg_quiet_result <= RESULT_OK;
-    end else begin
-      plc_reg_quiet_done <= request_apply;
-      if (request_apply) begin
-        plc_reg_quiet_result <= (plc_reg_quiet_pending[request_port] && (request.length != '0))
-            ? RESULT_BUSY : RESULT_OK;
-      end
-    end
-  end
-
-  for (genvar port = 0; port < PORTS; port++) begin : g_quiet_port
-    logic apply_here;
-    logic decided_here;
-
-    assign apply_here   = request_apply && (request_port == PORT_W'(port));
-    assign decided_here = capacity_report && (capacity_port == PORT_W'(port));
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        plc_reg_quiet_pending[port] <= 1'b0;
-      end else if (apply_here && (request.length == '0)) begin
-        plc_reg_quiet_pending[port] <= 1'b0;
-      end else if (apply_here && !plc_reg_quiet_pending[port]) begin
-        plc_reg_quiet_pending[port] <= 1'b1;
-      end else if (decided_here && quiet_place_c2) begin
-        plc_reg_quiet_pending[port] <= 1'b0;
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (apply_here && !plc_reg_quiet_pending[port] && (request.length != '0)) begin
-        quiet[port] <= request;
-      end
-    end
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        plc_reg_quiet_deferred[port] <= 1'b0;
-      end else if (decided_here && quiet_place_c2) begin
-        plc_reg_quiet_deferred[port] <= 1'b0;
-      end else if (decided_here && quiet_defer_c2) begin
-        plc_reg_quiet_deferred[port] <= 1'b1;
+            || (capacity_builder_done && (capacity_builder_port == PORT_W'(port)));
       end
     end
   end

@@ -153,7 +153,7 @@ bind ccd_placer ccd_placer_sva u_ccd_placer_sva (
     .reg_plc_quiet_valid    (reg_plc_quiet_valid),
     .plc_reg_quiet_done     (plc_reg_quiet_done),
     .plc_reg_quiet_result   (plc_reg_quiet_result),
-    .request_held           (request_held),
+    .request_held           (u_capacity.request_held),
     .plc_all_region         (plc_all_region),
     .plc_all_region_count   (plc_all_region_count),
     .plc_tns_cap_valid      (plc_tns_cap_valid),
