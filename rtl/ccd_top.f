@@ -1,6 +1,7 @@
 // Changchun-DBA top level
 -f rtl/ccd_common.f
 rtl/ccd_pkg.sv
+rtl/host/ccd_regs_events.sv
 rtl/host/ccd_regs.sv
 rtl/host/ccd_cfg_small.sv
 rtl/host/ccd_cfg_large.sv
@@ -37,6 +38,7 @@ rtl/sched/ccd_tenant_select.sv
 rtl/sched/ccd_tenant_sched.sv
 rtl/backend/ccd_frame_seq.sv
 rtl/backend/ccd_hint_store.sv
+rtl/backend/ccd_placer_capacity.sv
 rtl/backend/ccd_placer.sv
 rtl/backend/ccd_cfg_read_share.sv
 rtl/backend/ccd_grant_table.sv

@@ -44,11 +44,8 @@ module ccd_regs
     input logic              plc_evt_dropped,
     input logic              plc_evt_late,
     input logic              plc_evt_quiet_placed,
-    input logic [PORT_W-1:0] plc_evt_quiet_placed_port,
     input logic              plc_evt_quiet_deferred,
-    input logic [PORT_W-1:0] plc_evt_quiet_deferred_port,
     input logic              seq_evt_overrun,
-    input logic [PORT_W-1:0] seq_evt_overrun_port,
     input logic              cfg_evt_commit_done,
     input logic [PORT_W-1:0] cfg_evt_commit_done_port,
     input logic              cfg_evt_commit_rejected,
@@ -63,6 +60,8 @@ module ccd_regs
     input logic [PORTS-1:0] cfg_reg_commit_pending,
     input logic [PORTS-1:0] cfg_reg_copy_busy,
     input logic [PORTS-1:0] plc_reg_quiet_pending,
+    input logic [PORTS-1:0] plc_reg_quiet_deferred,
+    input logic [PORTS-1:0] seq_reg_overrun,
 
     // Indirect access to the configuration bank
     output logic                                  reg_cfg_ind_valid,
@@ -129,10 +128,6 @@ module ccd_regs
   localparam int StatsEntries = TENANTS + 1;
 
   // PORT_FLAGS bits
-  localparam int FlagLastAccepted = 0;
-  localparam int FlagLastRejected = 1;
-  localparam int FlagQuietDeferred = 2;
-  localparam int FlagOverrun = 3;
   localparam int FlagCount = 4;
 
   typedef enum logic [1:0] {
@@ -181,22 +176,18 @@ module ccd_regs
   logic         [ DataWidth-1:0]                read_data_q;
   logic         [           1:0]                read_resp_q;
 
-  logic         [IRQ_CAUSES-1:0]                irq_status_q;
+  logic         [IRQ_CAUSES-1:0]                irq_status;
   logic         [IRQ_CAUSES-1:0]                irq_enable_q;
-  logic                                         irq_q;
-  logic                                         init_done_seen_q;
   ind_addr_t                                    ind_addr_q;
   result_e                                      ind_status_q;
   result_e                                      cmd_result_q;
   logic         [  IndWords-1:0][DataWidth-1:0] ind_data_q;
   logic         [   FRAME_W-1:0]                qw_frame_q;
   qw_param_t                                    qw_param_q;
-  logic         [     PORTS-1:0][FlagCount-1:0] port_flags_q;
-  logic         [     PORTS-1:0][DataWidth-1:0] port_build_q;
+  logic         [     PORTS-1:0][FlagCount-1:0] port_flags;
+  logic         [     PORTS-1:0][DataWidth-1:0] port_build;
   logic                                         wait_ind_q;
 
-  // Event pulses registered before they touch IRQ_STATUS
-  logic         [IRQ_CAUSES-1:0]                event_causes_q;
   logic                                         refused_q;
 
   // ---------------------------------------------------------------------------
@@ -609,114 +600,42 @@ module ccd_regs
   end
 
   // ---------------------------------------------------------------------------
-  // Interrupts
+  // Interrupts, port flags and build times
   // ---------------------------------------------------------------------------
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      init_done_seen_q <= 1'b0;
-    end else begin
-      init_done_seen_q <= seq_all_init_done;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      event_causes_q <= '0;
-    end else begin
-      event_causes_q                      <= '0;
-      event_causes_q[IRQ_INIT_DONE]       <= seq_all_init_done && !init_done_seen_q;
-      event_causes_q[IRQ_OVERRUN]         <= seq_evt_overrun;
-      event_causes_q[IRQ_COMMIT_DONE]     <= cfg_evt_commit_done;
-      event_causes_q[IRQ_COMMIT_REJECTED] <= cfg_evt_commit_rejected;
-      event_causes_q[IRQ_DROPPED]         <= ing_evt_dropped || plc_evt_dropped;
-      event_causes_q[IRQ_STALE]           <= ing_evt_stale;
-      event_causes_q[IRQ_LATE_HINT]       <= plc_evt_late;
-      event_causes_q[IRQ_QUIET_PLACED]    <= plc_evt_quiet_placed;
-      event_causes_q[IRQ_QUIET_DEFERRED]  <= plc_evt_quiet_deferred;
-    end
-  end
-
-  // A cause raised in the cycle of its clearing write stays set
   logic [IRQ_CAUSES-1:0] irq_clear;
-  logic [IRQ_CAUSES-1:0] irq_raise;
 
   assign irq_clear = (write_plain && s_axil_awaddr == REG_IRQ_STATUS) ?
       write_data_masked[IRQ_CAUSES-1:0] : '0;
-  assign irq_raise = event_causes_q | (IRQ_CAUSES'(refused_q) << IRQ_REFUSED);
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      irq_status_q <= '0;
-    end else if (|irq_clear || |irq_raise) begin
-      irq_status_q <= (irq_status_q & ~irq_clear) | irq_raise;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      irq_q <= 1'b0;
-    end else begin
-      irq_q <= |(irq_status_q & irq_enable_q);
-    end
-  end
-
-  assign irq = irq_q;
-
-  // ---------------------------------------------------------------------------
-  // Per-port flags and build time
-  // ---------------------------------------------------------------------------
-
-  for (genvar port = 0; port < PORTS; port++) begin : g_port
-    logic accepted;
-    logic rejected;
-    logic placed;
-    logic deferred;
-    logic overrun;
-    logic built;
-
-    assign accepted = cfg_evt_commit_done && (cfg_evt_commit_done_port == PORT_W'(port));
-    assign rejected = cfg_evt_commit_rejected && (cfg_evt_commit_rejected_port == PORT_W'(port));
-    assign placed = plc_evt_quiet_placed && (plc_evt_quiet_placed_port == PORT_W'(port));
-    assign deferred = plc_evt_quiet_deferred && (plc_evt_quiet_deferred_port == PORT_W'(port));
-    assign overrun = seq_evt_overrun && (seq_evt_overrun_port == PORT_W'(port));
-    assign built = map_reg_build_valid && (map_reg_build_port == PORT_W'(port));
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        port_flags_q[port][FlagLastAccepted] <= 1'b0;
-        port_flags_q[port][FlagLastRejected] <= 1'b0;
-      end else if (accepted || rejected) begin
-        port_flags_q[port][FlagLastAccepted] <= accepted;
-        port_flags_q[port][FlagLastRejected] <= !accepted;
-      end
-    end
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        port_flags_q[port][FlagQuietDeferred] <= 1'b0;
-      end else if (placed || deferred) begin
-        port_flags_q[port][FlagQuietDeferred] <= deferred;
-      end
-    end
-
-    // An overrun marks the build it cut; the next finished map clears it
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        port_flags_q[port][FlagOverrun] <= 1'b0;
-      end else if (overrun || built) begin
-        port_flags_q[port][FlagOverrun] <= overrun;
-      end
-    end
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        port_build_q[port] <= '0;
-      end else if (built) begin
-        port_build_q[port] <= map_reg_build_cycles;
-      end
-    end
-  end
+  ccd_regs_events u_events (
+      .clk                         (clk),
+      .rst_n                       (rst_n),
+      .seq_all_init_done           (seq_all_init_done),
+      .ing_evt_dropped             (ing_evt_dropped),
+      .ing_evt_stale               (ing_evt_stale),
+      .plc_evt_dropped             (plc_evt_dropped),
+      .plc_evt_late                (plc_evt_late),
+      .plc_evt_quiet_placed        (plc_evt_quiet_placed),
+      .plc_evt_quiet_deferred      (plc_evt_quiet_deferred),
+      .seq_evt_overrun             (seq_evt_overrun),
+      .cfg_evt_commit_done         (cfg_evt_commit_done),
+      .cfg_evt_commit_done_port    (cfg_evt_commit_done_port),
+      .cfg_evt_commit_rejected     (cfg_evt_commit_rejected),
+      .cfg_evt_commit_rejected_port(cfg_evt_commit_rejected_port),
+      .map_reg_build_valid         (map_reg_build_valid),
+      .map_reg_build_port          (map_reg_build_port),
+      .map_reg_build_cycles        (map_reg_build_cycles),
+      .plc_reg_quiet_deferred      (plc_reg_quiet_deferred),
+      .seq_reg_overrun             (seq_reg_overrun),
+      .bus_events_irq_clear        (irq_clear),
+      .bus_events_irq_enable       (irq_enable_q),
+      .bus_events_refused          (refused_q),
+      .events_bus_irq_status       (irq_status),
+      .events_bus_port_flags       (port_flags),
+      .events_bus_port_build       (port_build),
+      .irq                         (irq)
+  );
 
   // ---------------------------------------------------------------------------
   // Read channel
@@ -746,7 +665,7 @@ module ccd_regs
       REG_ID:         read_value = BLOCK_ID;
       REG_CAPS:       read_value = CapsValue;
       REG_STATUS:     read_value = status_value;
-      REG_IRQ_STATUS: read_value = DataWidth'(irq_status_q);
+      REG_IRQ_STATUS: read_value = DataWidth'(irq_status);
       REG_IRQ_ENABLE: read_value = DataWidth'(irq_enable_q);
       REG_CMD:        read_value = '0;
       REG_CMD_RESULT: read_value = DataWidth'(cmd_result_q);
@@ -764,8 +683,8 @@ module ccd_regs
             && !s_axil_araddr[7];
         unique case (s_axil_araddr[3:0])
           PortFrameOffset: read_value = DataWidth'(seq_all_frame[read_port]);
-          PortBuildOffset: read_value = port_build_q[read_port];
-          PortFlagsOffset: read_value = DataWidth'(port_flags_q[read_port]);
+          PortBuildOffset: read_value = port_build[read_port];
+          PortFlagsOffset: read_value = DataWidth'(port_flags[read_port]);
           default:         read_mapped = 1'b0;
         endcase
         if (!read_mapped) begin

@@ -217,7 +217,7 @@ bind ccd_regs ccd_regs_sva u_ccd_regs_sva (
     .s_axil_rdata       (s_axil_rdata),
     .s_axil_rresp       (s_axil_rresp),
     .irq                (irq),
-    .irq_status_q       (irq_status_q),
+    .irq_status_q       (irq_status),
     .irq_enable_q       (irq_enable_q),
     .reg_cfg_ind_valid  (reg_cfg_ind_valid),
     .cfg_reg_ind_done   (cfg_reg_ind_done),
