@@ -7,6 +7,7 @@ module ccd_frame_seq
   import ccd_pkg::*;
 #(
     parameter  int UNITS      = 12,
+    parameter  int FLIP_UNIT  = 0,
     localparam int FirstPhase = int'(PHASE_BOUNDARY),
     localparam int LastPhase  = int'(PHASE_PACKING)
 ) (
@@ -28,6 +29,7 @@ module ccd_frame_seq
     output logic   [ PORTS-1:0][FRAME_W-1:0] seq_all_build,
     output phase_e [ PORTS-1:0]              seq_all_phase,
     output logic   [ PORTS-1:0]              seq_all_phase_start,
+    output logic   [ PORTS-1:0]              seq_all_phase_start_late,
     output logic   [ PORTS-1:0]              seq_all_abort,
 
     // Events and flags
@@ -111,6 +113,11 @@ module ccd_frame_seq
         default:        phase_next = PHASE_IDLE;
       endcase
     end
+
+    // Units that read the active tables in their boundary work start it
+    // only when the configuration bank has decided the flip.
+    assign seq_all_phase_start_late[port] = (seq_all_phase[port] == PHASE_BOUNDARY) ?
+        unit_seq_done[FLIP_UNIT][port] : seq_all_phase_start[port];
 
     // Frame count
     always_ff @(posedge clk or negedge rst_n) begin
