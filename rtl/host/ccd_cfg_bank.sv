@@ -543,10 +543,24 @@ module ccd_cfg_bank
   // Submodules
   // ---------------------------------------------------------------------------
 
+  // The wheel steps by one every cycle, so a register loaded with the next
+  // port holds the current one. The large tables decode it for thousands of
+  // entries, and the local copy keeps the input and its fanout off those
+  // paths.
+  logic [PORT_W-1:0] wheel_port_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wheel_port_q <= '0;
+    end else begin
+      wheel_port_q <= seq_wheel_port + 1'b1;
+    end
+  end
+
   ccd_cfg_large u_large (
       .clk                      (clk),
       .rst_n                    (rst_n),
-      .seq_wheel_port           (seq_wheel_port),
+      .seq_wheel_port           (wheel_port_q),
       .sla_cfg_tcont_req_valid  (sla_cfg_tcont_req_valid),
       .sla_cfg_tcont_req_port   (sla_cfg_tcont_req_port),
       .sla_cfg_tcont_req_index  (sla_cfg_tcont_req_index),

@@ -10,6 +10,7 @@ module ccd_cfg_bank_sva
     input logic rst_n,
 
     input logic [PORT_W-1:0] seq_wheel_port,
+    input logic [PORT_W-1:0] wheel_port_q,
     input logic              cfg_seq_init_done,
     input logic [ PORTS-1:0] cfg_seq_done,
 
@@ -54,6 +55,10 @@ module ccd_cfg_bank_sva
   pass_in_own_slot_a :
   assert property (@(posedge clk) disable iff (!rst_n)
     sla_cfg_tcont_req_valid |-> sla_cfg_tcont_req_port == seq_wheel_port);
+
+  // The local copy of the wheel matches the sequencer's in every cycle
+  wheel_copy_a :
+  assert property (@(posedge clk) disable iff (!rst_n) wheel_port_q == seq_wheel_port);
 
   pass_after_sweep_a :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -184,6 +189,7 @@ bind ccd_cfg_bank ccd_cfg_bank_sva u_ccd_cfg_bank_sva (
     .clk                    (clk),
     .rst_n                  (rst_n),
     .seq_wheel_port         (seq_wheel_port),
+    .wheel_port_q           (wheel_port_q),
     .cfg_seq_init_done      (cfg_seq_init_done),
     .cfg_seq_done           (cfg_seq_done),
     .sla_cfg_tcont_req_valid(sla_cfg_tcont_req_valid),
