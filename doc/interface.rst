@@ -915,6 +915,20 @@ The counters of a build are added when its surplus phase ends.
 ``granted_words`` is added as records are queued. A read during the copy of
 the snapshot may return the old or the new value of each word.
 
+The snapshot of a commit accepted at sync ``k`` holds exactly the counts
+made before that sync:
+
+* the grant records queued for the maps of the builds before ``k``, and the
+  surplus, stale and quiet-window counts of those builds;
+* the report records and hints transferred up to and including the cycle of
+  the sync (section 4.2);
+* the builds, overruns and commits of the earlier syncs.
+
+The build started by sync ``k``, an overrun at sync ``k`` and the accepted
+commit itself are not included. When an overrun at sync ``k`` cuts build
+``k-1`` before its surplus phase has ended, which counts of that build the
+snapshot holds is not specified.
+
 16. Registers
 =============
 

@@ -62,8 +62,9 @@ A sync starts the boundary phase at once when the port is idle. The
 configuration bank first decides the flip, which takes 10 to 17 cycles, or up
 to about 50 while a commit's admission check is still running. The report
 ingest, the placer and the tenant scheduler read the active tables in their
-boundary work, so the top level gives them the boundary start only when the
-bank reports its decision. A sync that
+boundary work, so the sequencer gives them a late boundary start
+(``seq_all_phase_start_late[p]``) in the cycle of the bank's boundary done.
+A sync that
 finds the port in another phase is an overrun. The sequencer pulses
 ``seq_all_abort[p]``, and every unit brings its per-port work to a
 consistent stop before it gives its boundary done for the new build. The
@@ -94,19 +95,21 @@ of ``ccd_pkg``.
 3.1 Sequencing
 --------------
 
-==============================  =====  ===========  =========================================
-Signal                          Width  From         Meaning
-==============================  =====  ===========  =========================================
-``seq_wheel_port``              3      seq          current wheel port
-``seq_all_init_done``           1      seq          every unit has swept its tables
-``seq_all_frame[p]``            16     seq          frame count, the stamp of input transfers
-``seq_all_build[p]``            16     seq          ``k`` of the build in progress
-``seq_all_phase[p]``            3      seq          phase of the build
-``seq_all_phase_start[p]``      1      seq          pulse, a phase begins
-``seq_all_abort[p]``            1      seq          pulse, overrun
-``X_seq_init_done``             1      each unit    the unit has swept its tables
-``X_seq_done[p]``               1      each unit    pulse, the unit finished this phase
-==============================  =====  ===========  =========================================
+===============================  =====  =========  ==========================================
+Signal                           Width  From       Meaning
+===============================  =====  =========  ==========================================
+``seq_wheel_port``               3      seq        current wheel port
+``seq_all_init_done``            1      seq        every unit has swept its tables
+``seq_all_frame[p]``             16     seq        frame count, the stamp of input transfers
+``seq_all_build[p]``             16     seq        ``k`` of the build in progress
+``seq_all_phase[p]``             3      seq        phase of the build
+``seq_all_phase_start[p]``       1      seq        pulse, a phase begins
+``seq_all_phase_start_late[p]``  1      seq        as above, boundary after the flip decision
+``seq_all_abort[p]``             1      seq        pulse, overrun
+``seq_reg_overrun[p]``           1      seq        ``PORT_FLAGS.OVERRUN``
+``X_seq_init_done``              1      each unit  the unit has swept its tables
+``X_seq_done[p]``                1      each unit  pulse, the unit finished this phase
+===============================  =====  =========  ==========================================
 
 The frame count of port ``p`` changes in the cycle after its sync, so a
 transfer stamped with ``seq_all_frame[p]`` in the sync cycle takes the count
@@ -220,6 +223,31 @@ statistics, and the tenant scheduler sends, at the end of each surplus
 phase, one beat per tenant with its surplus words, unmet words and a starved
 flag.
 
+``PORT_FLAGS`` takes ``LAST_ACCEPTED`` and ``LAST_REJECTED`` from the commit
+events, ``QUIET_DEFERRED`` from ``plc_reg_quiet_deferred[p]`` and
+``OVERRUN`` from ``seq_reg_overrun[p]``, which is set by an overrun and
+cleared when the next build finishes.
+
+3.6 Statistics snapshot
+-----------------------
+
+The port counters of ``ccd_stats`` are registers. Each sync of port ``p``
+captures them five cycles after the sync, when the drops and late hints of
+every record transferred up to the sync cycle have been counted and none
+after it. Report drops reach the statistics two cycles after the transfer
+and hint events three, and the statistics delay the report drops by one
+cycle so that both line up. Build and overrun events are delayed by three
+cycles so that they always count after the capture of their own sync.
+``cfg_all_flip[p]`` then writes the capture into the snapshot.
+
+The tenant counters sit in the counter RAM with small accumulators that are
+folded in one tenant per wheel turn. No tenant count of build ``k`` can
+arrive before its pass has ended, and the counts of build ``k-1`` have all
+arrived when the boundary phase ends. After a flip, the first fold of each
+tenant row after the boundary phase also writes the row into the snapshot,
+which takes 16 wheel turns. The checker of the statistics asserts that no
+tenant count arrives while the copy is open.
+
 4. Memories
 ===========
 
@@ -238,7 +266,7 @@ tag table                   1,024    about 110 tcs
 calendar nodes              1,024    about 90  cal
 calendar list heads, tails  2,080    20        cal
 grant table                 1,024    about 40  pck
-statistics                  34       128       sts (live and snapshot)
+statistics                  33       128       sts (live tenants, snapshot)
 ==========================  =======  ========  =================================
 
 Tenant, profile, placement and port tables, tenant scheduler state,
