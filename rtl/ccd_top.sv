@@ -90,6 +90,8 @@ module ccd_top
   logic   [                               PORTS-1:0][FRAME_W-1:0] seq_all_build;
   phase_e [                               PORTS-1:0]              seq_all_phase;
   logic   [                               PORTS-1:0]              seq_all_phase_start;
+  logic   [                               PORTS-1:0]              seq_all_phase_start_late;
+  logic   [                               PORTS-1:0]              seq_reg_overrun;
   logic   [                               PORTS-1:0]              seq_all_abort;
   logic                                                           seq_evt_overrun;
   logic   [                              PORT_W-1:0]              seq_evt_overrun_port;
@@ -153,26 +155,28 @@ module ccd_top
   end
 
   ccd_frame_seq #(
-      .UNITS(Units)
+      .UNITS    (Units),
+      .FLIP_UNIT(UnitCfg)
   ) u_frame_seq (
-      .clk                  (clk),
-      .rst_n                (sync_rst_n),
-      .frame_sync           (frame_sync),
-      .unit_seq_init_done   (unit_seq_init_done),
-      .unit_seq_done        (unit_seq_done),
-      .top_seq_phase_members(top_seq_phase_members),
-      .seq_wheel_port       (seq_wheel_port),
-      .seq_all_init_done    (seq_all_init_done),
-      .seq_all_frame        (seq_all_frame),
-      .seq_all_build        (seq_all_build),
-      .seq_all_phase        (seq_all_phase),
-      .seq_all_phase_start  (seq_all_phase_start),
-      .seq_all_abort        (seq_all_abort),
-      .seq_evt_overrun      (seq_evt_overrun),
-      .seq_evt_overrun_port (seq_evt_overrun_port),
-      .seq_evt_build        (seq_evt_build),
-      .seq_evt_build_port   (seq_evt_build_port),
-      .seq_reg_overrun      ()
+      .clk                     (clk),
+      .rst_n                   (sync_rst_n),
+      .frame_sync              (frame_sync),
+      .unit_seq_init_done      (unit_seq_init_done),
+      .unit_seq_done           (unit_seq_done),
+      .top_seq_phase_members   (top_seq_phase_members),
+      .seq_wheel_port          (seq_wheel_port),
+      .seq_all_init_done       (seq_all_init_done),
+      .seq_all_frame           (seq_all_frame),
+      .seq_all_build           (seq_all_build),
+      .seq_all_phase           (seq_all_phase),
+      .seq_all_phase_start     (seq_all_phase_start),
+      .seq_all_phase_start_late(seq_all_phase_start_late),
+      .seq_all_abort           (seq_all_abort),
+      .seq_evt_overrun         (seq_evt_overrun),
+      .seq_evt_overrun_port    (seq_evt_overrun_port),
+      .seq_evt_build           (seq_evt_build),
+      .seq_evt_build_port      (seq_evt_build_port),
+      .seq_reg_overrun         (seq_reg_overrun)
   );
 
   // ==========================================================================
@@ -191,6 +195,7 @@ module ccd_top
   placement_cfg_t [    PORTS-1:0][PLACEMENTS-1:0] cfg_all_placement;
   port_cfg_t      [    PORTS-1:0]                 cfg_all_port;
   logic           [    PORTS-1:0][OVERHEAD_W-1:0] cfg_all_hmax;
+  logic           [    PORTS-1:0]                 cfg_all_flip;
 
   logic                                           reg_cfg_ind_valid;
   ind_op_e                                        reg_cfg_ind_op;
@@ -271,7 +276,7 @@ module ccd_top
       .cfg_all_placement           (cfg_all_placement),
       .cfg_all_port                (cfg_all_port),
       .cfg_all_hmax                (cfg_all_hmax),
-      .cfg_all_flip                (),
+      .cfg_all_flip                (cfg_all_flip),
       .reg_cfg_ind_valid           (reg_cfg_ind_valid),
       .reg_cfg_ind_op              (reg_cfg_ind_op),
       .reg_cfg_ind_table           (reg_cfg_ind_table),
@@ -295,17 +300,6 @@ module ccd_top
       .cfg_evt_commit_rejected     (cfg_evt_commit_rejected),
       .cfg_evt_commit_rejected_port(cfg_evt_commit_rejected_port)
   );
-
-  // Boundary work that reads the configuration waits for the flip decision,
-  // so those units see the boundary start when the bank reports it.
-  logic [PORTS-1:0] top_all_phase_start;
-
-  always_comb begin
-    for (int port = 0; port < PORTS; port++) begin
-      top_all_phase_start[port] = (seq_all_phase[port] == PHASE_BOUNDARY) ?
-          cfg_seq_done[port] : seq_all_phase_start[port];
-    end
-  end
 
   // ==========================================================================
   // Report ingest and the pass
@@ -339,7 +333,7 @@ module ccd_top
       .seq_all_init_done        (seq_all_init_done),
       .seq_all_frame            (seq_all_frame),
       .seq_all_phase            (seq_all_phase),
-      .seq_all_phase_start      (top_all_phase_start),
+      .seq_all_phase_start      (seq_all_phase_start_late),
       .ing_seq_init_done        (ing_seq_init_done),
       .ing_seq_done             (ing_seq_done),
       .map_ing_hist_valid       (map_ing_hist_valid),
@@ -500,7 +494,7 @@ module ccd_top
       .rst_n                  (sync_rst_n),
       .seq_wheel_port         (seq_wheel_port),
       .seq_all_phase          (seq_all_phase),
-      .seq_all_phase_start    (top_all_phase_start),
+      .seq_all_phase_start    (seq_all_phase_start_late),
       .seq_all_abort          (seq_all_abort),
       .cfg_all_tenant         (cfg_all_tenant),
       .cfg_all_profile        (cfg_all_profile),
@@ -555,6 +549,7 @@ module ccd_top
   logic                                plc_reg_quiet_done;
   result_e                             plc_reg_quiet_result;
   logic    [     PORTS-1:0]            plc_reg_quiet_pending;
+  logic    [     PORTS-1:0]            plc_reg_quiet_deferred;
   logic                                plc_evt_late;
   logic    [    PORT_W-1:0]            plc_evt_late_port;
   logic                                plc_evt_dropped;
@@ -572,7 +567,7 @@ module ccd_top
       .seq_all_frame              (seq_all_frame),
       .seq_all_build              (seq_all_build),
       .seq_all_phase              (seq_all_phase),
-      .seq_all_phase_start        (top_all_phase_start),
+      .seq_all_phase_start        (seq_all_phase_start_late),
       .seq_all_abort              (seq_all_abort),
       .plc_seq_done               (plc_seq_done),
       .plc_seq_init_done          (plc_seq_init_done),
@@ -602,7 +597,7 @@ module ccd_top
       .plc_reg_quiet_done         (plc_reg_quiet_done),
       .plc_reg_quiet_result       (plc_reg_quiet_result),
       .plc_reg_quiet_pending      (plc_reg_quiet_pending),
-      .plc_reg_quiet_deferred     (),
+      .plc_reg_quiet_deferred     (plc_reg_quiet_deferred),
       .plc_all_region             (plc_all_region),
       .plc_all_region_count       (plc_all_region_count),
       .plc_tns_cap_valid          (plc_tns_cap_valid),
@@ -704,6 +699,9 @@ module ccd_top
       .clk                         (clk),
       .rst_n                       (sync_rst_n),
       .seq_wheel_port              (seq_wheel_port),
+      .frame_sync                  (frame_sync),
+      .seq_all_phase               (seq_all_phase),
+      .cfg_all_flip                (cfg_all_flip),
       .sts_seq_init_done           (sts_seq_init_done),
       .seq_evt_build               (seq_evt_build),
       .seq_evt_build_port          (seq_evt_build_port),
@@ -717,8 +715,6 @@ module ccd_top
       .plc_evt_dropped_port        (plc_evt_dropped_port),
       .ing_evt_stale               (ing_evt_stale),
       .ing_evt_stale_port          (ing_evt_stale_port),
-      .cfg_evt_commit_done         (cfg_evt_commit_done),
-      .cfg_evt_commit_done_port    (cfg_evt_commit_done_port),
       .cfg_evt_commit_rejected     (cfg_evt_commit_rejected),
       .cfg_evt_commit_rejected_port(cfg_evt_commit_rejected_port),
       .plc_evt_quiet_deferred      (plc_evt_quiet_deferred),
@@ -767,11 +763,8 @@ module ccd_top
       .plc_evt_dropped             (plc_evt_dropped),
       .plc_evt_late                (plc_evt_late),
       .plc_evt_quiet_placed        (plc_evt_quiet_placed),
-      .plc_evt_quiet_placed_port   (plc_evt_quiet_placed_port),
       .plc_evt_quiet_deferred      (plc_evt_quiet_deferred),
-      .plc_evt_quiet_deferred_port (plc_evt_quiet_deferred_port),
       .seq_evt_overrun             (seq_evt_overrun),
-      .seq_evt_overrun_port        (seq_evt_overrun_port),
       .cfg_evt_commit_done         (cfg_evt_commit_done),
       .cfg_evt_commit_done_port    (cfg_evt_commit_done_port),
       .cfg_evt_commit_rejected     (cfg_evt_commit_rejected),
@@ -782,6 +775,8 @@ module ccd_top
       .cfg_reg_commit_pending      (cfg_reg_commit_pending),
       .cfg_reg_copy_busy           (cfg_reg_copy_busy),
       .plc_reg_quiet_pending       (plc_reg_quiet_pending),
+      .plc_reg_quiet_deferred      (plc_reg_quiet_deferred),
+      .seq_reg_overrun             (seq_reg_overrun),
       .reg_cfg_ind_valid           (reg_cfg_ind_valid),
       .reg_cfg_ind_op              (reg_cfg_ind_op),
       .reg_cfg_ind_table           (reg_cfg_ind_table),
