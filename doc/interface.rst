@@ -912,8 +912,9 @@ DATA3    31:24    quiet_placed         placed quiet windows
 =======  =======  ===================  ======================================
 
 The counters of a build are added when its surplus phase ends.
-``granted_words`` is added as records are queued. A read during the copy of
-the snapshot may return the old or the new value of each word.
+``granted_words`` is added as records are queued. The copy of the snapshot
+is complete 400 cycles after the sync of the accepted commit, and a read
+during the copy may return the old or the new value of each word.
 
 The snapshot of a commit accepted at sync ``k`` holds exactly the counts
 made before that sync:

@@ -165,6 +165,34 @@ module ccd_stats_sva
         tenant_copy_pending_q[port] == '0);
   end
 
+  // Copies end within the limit of the specification
+  localparam int CopyLimit = 400;
+
+  int since_sync_q[PORTS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int port = 0; port < PORTS; port++) begin
+        since_sync_q[port] <= CopyLimit + 1;
+      end
+    end else begin
+      for (int port = 0; port < PORTS; port++) begin
+        if (frame_sync[port]) begin
+          since_sync_q[port] <= 0;
+        end else if (since_sync_q[port] <= CopyLimit) begin
+          since_sync_q[port] <= since_sync_q[port] + 1;
+        end
+      end
+    end
+  end
+
+  for (genvar port = 0; port < PORTS; port++) begin : g_limit
+    copy_in_time_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (tenant_copy_armed_q[port] || port_copy_pending_q[port] ||
+       tenant_copy_pending_q[port] != '0) |-> since_sync_q[port] < CopyLimit);
+  end
+
   build_after_capture_a :
   assert property (@(posedge clk) disable iff (!rst_n) (build_delay_q[2] & before_capture) == '0);
 
