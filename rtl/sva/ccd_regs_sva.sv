@@ -47,9 +47,20 @@ module ccd_regs_sva
   // Reset
   // ---------------------------------------------------------------------------
 
-  // Sampled on the clock, so a reset shorter than a cycle is not covered
+  // Sampled on the clock from the second edge of a reset on, so a reset
+  // shorter than two cycles is not covered. A reset synchronizer that starts
+  // low under random initial values gives its flops no falling edge, and in
+  // simulation they clear at the first clock edge instead of at once.
+  logic reset_settled_q;
+
+  initial reset_settled_q = 1'b0;
+
+  always @(posedge clk) begin
+    reset_settled_q <= !rst_n;
+  end
+
   quiet_in_reset_a :
-  assert property (@(posedge clk) !rst_n |->
+  assert property (@(posedge clk) !rst_n && reset_settled_q |->
     !s_axil_awready && !s_axil_wready && !s_axil_arready && !s_axil_bvalid && !s_axil_rvalid &&
     !irq);
 
