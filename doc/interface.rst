@@ -921,8 +921,8 @@ made before that sync:
 
 * the grant records queued for the maps of the builds before ``k``, and the
   surplus, stale and quiet-window counts of those builds;
-* the report records and hints transferred up to and including the cycle of
-  the sync (section 4.2);
+* the drops and late hints of the report records and hints transferred up
+  to and including the cycle of the sync (section 4.2);
 * the builds, overruns and commits of the earlier syncs.
 
 The build started by sync ``k``, an overrun at sync ``k`` and the accepted
