@@ -12,5 +12,10 @@ rtl/sched/ccd_tcont_decide.sv
 rtl/sched/ccd_tcont_pipe.sv
 rtl/sched/ccd_tcont_state.sv
 rtl/sched/ccd_tcont_sched.sv
+rtl/sched/ccd_tenant_pkg.sv
 rtl/sched/ccd_tenant_select.sv
+rtl/sched/ccd_tenant_grant.sv
+rtl/sched/ccd_tenant_budget.sv
+rtl/sched/ccd_tenant_tags.sv
+rtl/sched/ccd_tenant_accounts.sv
 rtl/sched/ccd_tenant_sched.sv

@@ -30,12 +30,21 @@ package ccd_sched_pkg;
     SCHED_END_PHASE = 3'd4
   } sched_op_e;
 
+  // Take that follows a round end when the T-CONT does not continue
+  typedef enum logic [1:0] {
+    TAKE_NONE      = 2'd0,
+    TAKE_PROMOTE   = 2'd1,
+    TAKE_SET_ASIDE = 2'd2,
+    TAKE_SELECT    = 2'd3
+  } sched_take_e;
+
   typedef struct packed {
     sched_op_e           op;
     logic [PORT_W-1:0]   port;
     logic [TENANT_W-1:0] tenant;
     logic [WORD_W-1:0]   words;
     logic                end_round;
+    sched_take_e         take;
   } sched_cmd_t;
 
   // ==========================================================================
@@ -48,6 +57,8 @@ package ccd_sched_pkg;
     logic [PROFILE_W-1:0]  profile;
     logic [ALLOC_ID_W-1:0] alloc_id;
     logic [ROUND_W-1:0]    round_left;
+    logic [SURPLUS_W-1:0]  na;
+    logic [SURPLUS_W-1:0]  be;
   } current_info_t;
 
   // ==========================================================================

@@ -120,6 +120,7 @@ module ccd_tcont_phase_end
   end
 
   logic unused_command;
-  assign unused_command = ^{tcs_phase_cmd.tenant, tcs_phase_cmd.words, tcs_phase_cmd.end_round};
+  assign unused_command = ^{tcs_phase_cmd.tenant, tcs_phase_cmd.words, tcs_phase_cmd.end_round,
+                           tcs_phase_cmd.take};
 
 endmodule

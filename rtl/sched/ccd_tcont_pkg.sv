@@ -87,6 +87,7 @@ package ccd_tcont_pkg;
     logic [TCONT_W-1:0]  tcont;
     logic [WORD_W-1:0]   words;
     logic                closing;
+    sched_take_e         take;
     pass_op_t            pass;
     round_t              round;
   } op_t;

@@ -113,6 +113,9 @@ module ccd_tcont_sched
   sched_cmd_t   [       PORTS-1:0]                            cmd_held;
   logic         [       PORTS-1:0]                            deferred_valid;
   cal_req_t     [       PORTS-1:0]                            deferred_req;
+  logic         [       PORTS-1:0]                            follow_valid;
+  logic         [       PORTS-1:0][TENANT_W-1:0]              follow_tenant;
+  sched_take_e  [       PORTS-1:0]                            follow_take;
   outstanding_t [       PORTS-1:0]                            outstanding;
   aside_count_t [       PORTS-1:0]                            aside_count;
   phase_end_e   [       PORTS-1:0]                            phase_end_state;
@@ -126,6 +129,7 @@ module ccd_tcont_sched
   logic                                                       take_cmd_s0;
   logic                                                       take_deferred_s0;
   logic                                                       take_phase_end_s0;
+  logic                                                       take_follow_s0;
   logic                                                       phase_end_ready_s0;
   logic         [     TCONT_W-1:0]                            next_cmd_s0;
   round_t                                                     round_after_s0;
@@ -166,6 +170,9 @@ module ccd_tcont_sched
       .tcs_inject_cmd_pending      (cmd_pending),
       .tcs_inject_cmd_held         (cmd_held),
       .tcs_inject_deferred_valid   (deferred_valid),
+      .tcs_inject_follow_valid     (follow_valid),
+      .tcs_inject_follow_tenant    (follow_tenant),
+      .tcs_inject_follow_take      (follow_take),
       .tcs_inject_phase_state      (phase_end_state),
       .tcs_inject_phase_tenant     (phase_end_tenant),
       .tcs_inject_phase_ready_s0   (phase_end_ready_s0),
@@ -176,6 +183,7 @@ module ccd_tcont_sched
       .inject_tcs_take_cmd_s0      (take_cmd_s0),
       .inject_tcs_take_deferred_s0 (take_deferred_s0),
       .inject_tcs_take_phase_end_s0(take_phase_end_s0),
+      .inject_tcs_take_follow_s0   (take_follow_s0),
       .inject_tcs_pass_ready_s0    (tcs_sla_op_ready),
       .inject_tcs_next_cmd_s0      (next_cmd_s0),
       .inject_tcs_round_after_s0   (round_after_s0)
@@ -267,6 +275,7 @@ module ccd_tcont_sched
       .tcs_state_op_s0           (op_s0),
       .tcs_state_take_cmd_s0     (take_cmd_s0),
       .tcs_state_take_deferred_s0(take_deferred_s0),
+      .tcs_state_take_follow_s0  (take_follow_s0),
       .tcs_state_round_after_s0  (round_after_s0),
       .tcs_state_valid_s2        (valid_s2),
       .tcs_state_op_s2           (op_s2),
@@ -305,6 +314,9 @@ module ccd_tcont_sched
       .state_tcs_cmd_held        (cmd_held),
       .state_tcs_deferred_valid  (deferred_valid),
       .state_tcs_deferred_req    (deferred_req),
+      .state_tcs_follow_valid    (follow_valid),
+      .state_tcs_follow_tenant   (follow_tenant),
+      .state_tcs_follow_take     (follow_take),
       .state_tcs_outstanding     (outstanding),
       .state_tcs_port_idle       (port_idle)
   );

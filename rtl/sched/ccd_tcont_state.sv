@@ -7,56 +7,60 @@ module ccd_tcont_state
   import ccd_sched_pkg::*;
   import ccd_tcont_pkg::*;
 (
-    input  logic                                                       clk,
-    input  logic                                                       rst_n,
-    input  port_cfg_t     [       PORTS-1:0]                           tcs_state_cfg,
-    input  logic          [       PORTS-1:0][TENANTS-1:0]              tcs_state_occupied,
-    input  logic                                                       tcs_state_cmd_valid,
-    input  sched_cmd_t                                                 tcs_state_cmd,
-    input  logic                                                       tcs_state_valid_s0,
-    input  op_t                                                        tcs_state_op_s0,
-    input  logic                                                       tcs_state_take_cmd_s0,
-    input  logic                                                       tcs_state_take_deferred_s0,
-    input  round_t                                                     tcs_state_round_after_s0,
-    input  logic                                                       tcs_state_valid_s2,
-    input  op_t                                                        tcs_state_op_s2,
-    input  tag_entry_t    [       PORTS-1:0]                           tcs_state_entry_s2,
-    input  logic                                                       tcs_state_valid_s5,
-    input  op_t                                                        tcs_state_op_s5,
-    input  logic                                                       tcs_state_charge_valid_s5,
-    input  tag_t                                                       tcs_state_charge_s5,
-    input  logic                                                       tcs_state_valid_s7,
-    input  op_t                                                        tcs_state_op_s7,
-    input  decision_t                                                  tcs_state_decision_s7,
-    input  logic                                                       tcs_state_push_s7,
-    input  cal_req_t                                                   tcs_state_first_req_s7,
-    input  cal_req_t                                                   tcs_state_second_req_s7,
-    input  logic                                                       tcs_state_may_raise_s7,
-    input  logic                                                       tcs_state_round_end_s7,
-    input  logic                                                       tcs_state_continue_s7,
-    input  logic                                                       tcs_state_lookahead_s7,
-    input  logic          [     ROUND_W-1:0]                           tcs_state_length_s7,
-    input  logic          [WEIGHT_VAL_W-1:0]                           tcs_state_weight_s7,
-    input  logic                                                       tcs_state_resp_valid,
-    input  cal_resp_t                                                  tcs_state_resp,
-    input  logic          [       PORTS-1:0]                           tcs_state_in_flight,
-    output tag_t          [       PORTS-1:0][TENANTS-1:0]              state_tcs_vtime,
-    output logic          [       PORTS-1:0][TENANTS-1:0][ WSUM_W-1:0] state_tcs_weight_sum,
-    output logic          [       PORTS-1:0][TENANTS-1:0]              state_tcs_select_raise,
-    output round_t        [       PORTS-1:0][TENANTS-1:0]              state_tcs_round,
-    output logic          [       PORTS-1:0][TENANTS-1:0]              state_tcs_current_valid,
-    output current_info_t [       PORTS-1:0][TENANTS-1:0]              state_tcs_current,
-    output logic          [       PORTS-1:0][TENANTS-1:0]              state_tcs_next_valid,
-    output logic          [       PORTS-1:0][TENANTS-1:0][TCONT_W-1:0] state_tcs_next_tcont,
-    output tag_t          [       PORTS-1:0][TENANTS-1:0]              state_tcs_next_finish,
-    output logic          [       PORTS-1:0][TENANTS-1:0]              state_tcs_select_pending,
-    output logic          [       PORTS-1:0][TENANTS-1:0]              state_tcs_backlogged,
-    output logic          [       PORTS-1:0]                           state_tcs_cmd_pending,
-    output sched_cmd_t    [       PORTS-1:0]                           state_tcs_cmd_held,
-    output logic          [       PORTS-1:0]                           state_tcs_deferred_valid,
-    output cal_req_t      [       PORTS-1:0]                           state_tcs_deferred_req,
-    output outstanding_t  [       PORTS-1:0]                           state_tcs_outstanding,
-    output logic          [       PORTS-1:0]                           state_tcs_port_idle
+    input  logic                                                        clk,
+    input  logic                                                        rst_n,
+    input  port_cfg_t     [       PORTS-1:0]                            tcs_state_cfg,
+    input  logic          [       PORTS-1:0][ TENANTS-1:0]              tcs_state_occupied,
+    input  logic                                                        tcs_state_cmd_valid,
+    input  sched_cmd_t                                                  tcs_state_cmd,
+    input  logic                                                        tcs_state_valid_s0,
+    input  op_t                                                         tcs_state_op_s0,
+    input  logic                                                        tcs_state_take_cmd_s0,
+    input  logic                                                        tcs_state_take_deferred_s0,
+    input  logic                                                        tcs_state_take_follow_s0,
+    input  round_t                                                      tcs_state_round_after_s0,
+    input  logic                                                        tcs_state_valid_s2,
+    input  op_t                                                         tcs_state_op_s2,
+    input  tag_entry_t    [       PORTS-1:0]                            tcs_state_entry_s2,
+    input  logic                                                        tcs_state_valid_s5,
+    input  op_t                                                         tcs_state_op_s5,
+    input  logic                                                        tcs_state_charge_valid_s5,
+    input  tag_t                                                        tcs_state_charge_s5,
+    input  logic                                                        tcs_state_valid_s7,
+    input  op_t                                                         tcs_state_op_s7,
+    input  decision_t                                                   tcs_state_decision_s7,
+    input  logic                                                        tcs_state_push_s7,
+    input  cal_req_t                                                    tcs_state_first_req_s7,
+    input  cal_req_t                                                    tcs_state_second_req_s7,
+    input  logic                                                        tcs_state_may_raise_s7,
+    input  logic                                                        tcs_state_round_end_s7,
+    input  logic                                                        tcs_state_continue_s7,
+    input  logic                                                        tcs_state_lookahead_s7,
+    input  logic          [     ROUND_W-1:0]                            tcs_state_length_s7,
+    input  logic          [WEIGHT_VAL_W-1:0]                            tcs_state_weight_s7,
+    input  logic                                                        tcs_state_resp_valid,
+    input  cal_resp_t                                                   tcs_state_resp,
+    input  logic          [       PORTS-1:0]                            tcs_state_in_flight,
+    output tag_t          [       PORTS-1:0][ TENANTS-1:0]              state_tcs_vtime,
+    output logic          [       PORTS-1:0][ TENANTS-1:0][ WSUM_W-1:0] state_tcs_weight_sum,
+    output logic          [       PORTS-1:0][ TENANTS-1:0]              state_tcs_select_raise,
+    output round_t        [       PORTS-1:0][ TENANTS-1:0]              state_tcs_round,
+    output logic          [       PORTS-1:0][ TENANTS-1:0]              state_tcs_current_valid,
+    output current_info_t [       PORTS-1:0][ TENANTS-1:0]              state_tcs_current,
+    output logic          [       PORTS-1:0][ TENANTS-1:0]              state_tcs_next_valid,
+    output logic          [       PORTS-1:0][ TENANTS-1:0][TCONT_W-1:0] state_tcs_next_tcont,
+    output tag_t          [       PORTS-1:0][ TENANTS-1:0]              state_tcs_next_finish,
+    output logic          [       PORTS-1:0][ TENANTS-1:0]              state_tcs_select_pending,
+    output logic          [       PORTS-1:0][ TENANTS-1:0]              state_tcs_backlogged,
+    output logic          [       PORTS-1:0]                            state_tcs_cmd_pending,
+    output sched_cmd_t    [       PORTS-1:0]                            state_tcs_cmd_held,
+    output logic          [       PORTS-1:0]                            state_tcs_deferred_valid,
+    output cal_req_t      [       PORTS-1:0]                            state_tcs_deferred_req,
+    output logic          [       PORTS-1:0]                            state_tcs_follow_valid,
+    output logic          [       PORTS-1:0][TENANT_W-1:0]              state_tcs_follow_tenant,
+    output sched_take_e   [       PORTS-1:0]                            state_tcs_follow_take,
+    output outstanding_t  [       PORTS-1:0]                            state_tcs_outstanding,
+    output logic          [       PORTS-1:0]                            state_tcs_port_idle
 );
 
   // ==========================================================================
@@ -146,6 +150,31 @@ module ccd_tcont_state
       end
     end
 
+    // Take after a round end that did not continue
+    logic follow_here;
+    assign follow_here = own_s7 && tcs_state_round_end_s7 && !tcs_state_continue_s7 &&
+                         op_s7.take != TAKE_NONE;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        state_tcs_follow_valid[port] <= 1'b0;
+      end else if (follow_here) begin
+        state_tcs_follow_valid[port] <= 1'b1;
+      end else if (own_s0 && tcs_state_take_follow_s0) begin
+        state_tcs_follow_valid[port] <= 1'b0;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        state_tcs_follow_tenant[port] <= '0;
+        state_tcs_follow_take[port]   <= TAKE_NONE;
+      end else if (follow_here) begin
+        state_tcs_follow_tenant[port] <= op_s7.tenant;
+        state_tcs_follow_take[port]   <= op_s7.take;
+      end
+    end
+
     // Requests in flight
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -160,6 +189,7 @@ module ccd_tcont_state
     assign state_tcs_port_idle[port] = !(own_s0 || tcs_state_in_flight[port] ||
                                          state_tcs_cmd_pending[port] ||
                                          state_tcs_deferred_valid[port] ||
+                                         state_tcs_follow_valid[port] ||
                                          state_tcs_outstanding[port] != '0);
 
     // ========================================================================
@@ -258,6 +288,7 @@ module ccd_tcont_state
       logic charge_round_here;
       logic round_end_here;
       logic continue_here;
+      logic closing_here;
 
       assign promote_here = own_s2 && op_s2.op == OP_PROMOTE && op_s2.tenant == TENANT_W'(tenant);
       assign charge_round_here = own_tenant_s0 && tcs_state_take_cmd_s0 &&
@@ -265,12 +296,19 @@ module ccd_tcont_state
       assign round_end_here = own_s7 && tcs_state_round_end_s7 && op_s7.tenant == TENANT_W'(tenant);
       assign continue_here = round_end_here && tcs_state_continue_s7;
 
+      // A round-end dispatch closes the current T-CONT for dispatch at once,
+      // so the tenant scheduler sees it open again only with its new round.
+      assign closing_here = command_here && tcs_state_cmd.op == SCHED_DISPATCH &&
+                            tcs_state_cmd.end_round && tcs_state_cmd.tenant == TENANT_W'(tenant);
+
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           state_tcs_current_valid[port][tenant] <= 1'b0;
-        end else if (promote_here) begin
+        end else if (closing_here) begin
+          state_tcs_current_valid[port][tenant] <= 1'b0;
+        end else if (promote_here || continue_here) begin
           state_tcs_current_valid[port][tenant] <= 1'b1;
-        end else if (round_end_here && !tcs_state_continue_s7) begin
+        end else if (round_end_here) begin
           state_tcs_current_valid[port][tenant] <= 1'b0;
         end
       end
@@ -307,7 +345,9 @@ module ccd_tcont_state
               onu: state_tcs_round[port][tenant].onu,
               profile: state_tcs_round[port][tenant].profile,
               alloc_id: state_tcs_round[port][tenant].alloc_id,
-              round_left: state_tcs_round[port][tenant].round_left
+              round_left: state_tcs_round[port][tenant].round_left,
+              na: state_tcs_round[port][tenant].na,
+              be: state_tcs_round[port][tenant].be
           };
       assign state_tcs_backlogged[port][tenant] = state_tcs_current_valid[port][tenant] ||
                                                   state_tcs_next_valid[port][tenant] ||

@@ -5,30 +5,42 @@
 module ccd_tenant_sched_sva
   import ccd_pkg::*;
   import ccd_sched_pkg::*;
+  import ccd_tenant_pkg::*;
 (
-    input logic                                   clk,
-    input logic                                   rst_n,
-    input logic         [PORT_W-1:0]              seq_wheel_port,
-    input logic                                   tns_pck_alloc_valid,
-    input alloc_req_t                             tns_pck_alloc,
-    input logic                                   tns_pck_query_valid,
-    input logic         [PORT_W-1:0]              tns_pck_query_port,
-    input logic                                   tns_tcs_cmd_valid,
-    input sched_cmd_t                             tns_tcs_cmd,
-    input logic         [ PORTS-1:0]              tns_seq_done,
-    input logic                                   tns_sts_stat_valid,
-    input tenant_stat_t                           tns_sts_stat,
-    input logic         [ CAP_W-1:0]              capacity           [PORTS],
-    input logic         [ CAP_W-1:0]              charge_overhead_s5,
-    input logic         [PORT_W-1:0]              port_s0,
-    input logic         [PORT_W-1:0]              port_s3,
-    input tag_t                                   tenant_start       [PORTS][TENANTS],
-    input logic         [ PORTS-1:0][TENANTS-1:0] start_write_s7,
-    input tag_t                                   start_read_s7
+    input logic                                        clk,
+    input logic                                        rst_n,
+    input logic         [PORT_W-1:0]                   seq_wheel_port,
+    input logic                                        tns_pck_alloc_valid,
+    input alloc_req_t                                  tns_pck_alloc,
+    input logic                                        tns_pck_query_valid,
+    input logic         [PORT_W-1:0]                   tns_pck_query_port,
+    input logic                                        tns_tcs_cmd_valid,
+    input sched_cmd_t                                  tns_tcs_cmd,
+    input logic         [ PORTS-1:0]                   tns_seq_done,
+    input logic                                        tns_sts_stat_valid,
+    input tenant_stat_t                                tns_sts_stat,
+    input logic         [ PORTS-1:0]                   plc_tns_cap_valid,
+    input logic         [ PORTS-1:0]                   tcs_tns_idle,
+    input logic         [ PORTS-1:0][       CAP_W-1:0] capacity,
+    input logic         [ PORTS-1:0][RECORD_CNT_W-1:0] budget,
+    input logic         [ PORTS-1:0][RECORD_CNT_W-1:0] budget_spent,
+    input logic         [ CAP_W-1:0]                   charge_overhead_s5,
+    input logic         [PORT_W-1:0]                   port_s0,
+    input logic         [PORT_W-1:0]                   port_s3,
+    input tns_state_e                                  state_s3,
+    input tag_t         [ PORTS-1:0][     TENANTS-1:0] tenant_start,
+    input logic         [ PORTS-1:0][     TENANTS-1:0] start_write_s7,
+    input tag_t                                        start_read_s7
 );
 
   localparam logic [PORT_W-1:0] QueryOffset = PORT_W'(3);
   localparam logic [PORT_W-1:0] CommandOffset = PORT_W'(5);
+
+  // Surplus turns in a row without a dispatch while the T-CONT scheduler
+  // holds no work of the port: each tenant sitting out once, and one take
+  // or the turn that closes the phase
+  localparam int unsigned IdleTurnBound = TENANTS + 1;
+  localparam int unsigned IdleTurnW = $clog2(IdleTurnBound + 2);
 
   // ==========================================================================
   // Dispatches
@@ -48,6 +60,71 @@ module ccd_tenant_sched_sva
   assert property (@(posedge clk) disable iff (!rst_n)
     tns_pck_alloc_valid |-> tns_pck_alloc.port == tns_tcs_cmd.port &&
       tns_pck_alloc.tenant == tns_tcs_cmd.tenant && tns_pck_alloc.words == tns_tcs_cmd.words);
+
+  // ==========================================================================
+  // Surplus turns without a dispatch
+  // ==========================================================================
+
+  // A turn is judged at stage 5 from what its stage 3 saw. A turn waiting on
+  // the T-CONT scheduler or the calendar ends the run, because a selection
+  // can take any number of calendar steps.
+  logic [   PORT_W-1:0] turn_port_s4;
+  logic [   PORT_W-1:0] turn_port_s5;
+  logic                 turn_surplus_s4;
+  logic                 turn_surplus_s5;
+  logic                 turn_idle_s4;
+  logic                 turn_idle_s5;
+  logic [IdleTurnW-1:0] idle_turns      [PORTS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      turn_port_s4    <= '0;
+      turn_port_s5    <= '0;
+      turn_surplus_s4 <= 1'b0;
+      turn_surplus_s5 <= 1'b0;
+      turn_idle_s4    <= 1'b0;
+      turn_idle_s5    <= 1'b0;
+    end else begin
+      turn_port_s4    <= port_s3;
+      turn_port_s5    <= turn_port_s4;
+      turn_surplus_s4 <= state_s3 == TNS_SURPLUS;
+      turn_surplus_s5 <= turn_surplus_s4;
+      turn_idle_s4    <= tcs_tns_idle[port_s3];
+      turn_idle_s5    <= turn_idle_s4;
+    end
+  end
+
+  for (genvar port = 0; port < PORTS; port++) begin : g_idle_turns
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        idle_turns[port] <= '0;
+      end else if (turn_port_s5 == PORT_W'(port)) begin
+        if (!turn_surplus_s5 || !turn_idle_s5 || tns_pck_alloc_valid) begin
+          idle_turns[port] <= '0;
+        end else if (idle_turns[port] != '1) begin
+          idle_turns[port] <= idle_turns[port] + 1'b1;
+        end
+      end
+    end
+
+    idle_turns_bounded_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      idle_turns[port] <= IdleTurnW'(IdleTurnBound));
+
+    // ========================================================================
+    // Allocation budget
+    // ========================================================================
+
+    budget_range_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      budget[port] <= RECORD_CNT_W'(MAX_RECORDS));
+
+    budget_no_underflow_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !plc_tns_cap_valid[port] |-> budget_spent[port] <= budget[port]);
+
+  end
+
 
   surplus_not_guaranteed_a :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -100,7 +177,7 @@ module ccd_tenant_sched_sva
 
   // Unused
   logic unused_fields;
-  assign unused_fields = ^{tns_pck_alloc, tns_sts_stat};
+  assign unused_fields = ^{tns_pck_alloc, tns_sts_stat, tns_tcs_cmd.take};
 
   outputs_known_a :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
@@ -112,6 +189,30 @@ module ccd_tenant_sched_sva
         tns_sts_stat_valid
       }
   ));
+
+  // ==========================================================================
+  // Forms for the proof tools
+  // ==========================================================================
+
+  // The same properties as clocked single expressions
+`ifdef FORMAL
+  for (genvar port = 0; port < PORTS; port++) begin : g_formal
+    idle_turns_bounded_f :
+    assert property (@(posedge clk) !rst_n || idle_turns[port] <= IdleTurnW'(IdleTurnBound));
+
+    budget_range_f :
+    assert property (@(posedge clk) !rst_n || budget[port] <= RECORD_CNT_W'(MAX_RECORDS));
+
+    budget_no_underflow_f :
+    assert property (@(posedge clk)
+      !rst_n || plc_tns_cap_valid[port] || budget_spent[port] <= budget[port]);
+  end
+
+  grant_or_round_end_f :
+  assert property (@(posedge clk)
+    !rst_n || !tns_tcs_cmd_valid || tns_tcs_cmd.op != SCHED_DISPATCH ||
+    tns_tcs_cmd.words >= WORD_W'(MIN_GRANT) || tns_tcs_cmd.end_round);
+`endif
 
 endmodule
 
@@ -128,11 +229,16 @@ bind ccd_tenant_sched ccd_tenant_sched_sva u_ccd_tenant_sched_sva (
     .tns_seq_done       (tns_seq_done),
     .tns_sts_stat_valid (tns_sts_stat_valid),
     .tns_sts_stat       (tns_sts_stat),
+    .plc_tns_cap_valid  (plc_tns_cap_valid),
+    .tcs_tns_idle       (tcs_tns_idle),
     .capacity           (capacity),
+    .budget             (budget),
+    .budget_spent       (budget_spent),
     .charge_overhead_s5 (charge_s5.overhead),
     .port_s0            (port_s0),
     .port_s3            (port_s3),
+    .state_s3           (state_s3),
     .tenant_start       (tenant_start),
     .start_write_s7     (start_write_s7),
-    .start_read_s7      (tag_s7.start)
+    .start_read_s7      (start_read_s7)
 );

@@ -164,8 +164,8 @@ module ccd_tcont_sched_tb;
           end
           default: begin
             vtime_value = request.vtime;
-            calendar_answer.found = calendar[request.tenant].select_entry(
-                vtime_value, tcs_cal_req_may_raise, chosen);
+            calendar_answer.found =
+                calendar[request.tenant].select_entry(vtime_value, tcs_cal_req_may_raise, chosen);
             calendar_answer.tcont = (chosen >= 0) ? TCONT_W'(chosen) : '0;
             if (chosen >= 0) begin
               calendar_answer.key_start  = calendar[request.tenant].start[chosen];
@@ -237,7 +237,8 @@ module ccd_tcont_sched_tb;
   endtask
 
   // A command is sent when the T-CONT scheduler has finished the last one
-  task automatic send_command(sched_op_e op, int tenant, int words, bit end_round);
+  task automatic send_command(sched_op_e op, int tenant, int words, bit end_round,
+                              sched_take_e take = TAKE_NONE);
     @(negedge clk);
     while (!tcs_tns_idle[Port]) @(negedge clk);
     tns_tcs_cmd_valid = 1'b1;
@@ -246,7 +247,8 @@ module ccd_tcont_sched_tb;
         port: PORT_W'(Port),
         tenant: TENANT_W'(tenant),
         words: WORD_W'(words),
-        end_round: end_round
+        end_round: end_round,
+        take: take
     };
     @(negedge clk);
     tns_tcs_cmd_valid = 1'b0;
@@ -365,11 +367,40 @@ module ccd_tcont_sched_tb;
     end
   endfunction
 
-  // Rounds of tenant t: promote, dispatch to the end of each round, and
-  // occasionally set the next T-CONT aside
+  // Take that follows a round end: the model does it when the round does not
+  // continue, as the T-CONT scheduler must
+  function automatic sched_take_e pick_take(int t);
+    if (model.next[t] < 0) return ($urandom_range(1, 0) == 0) ? TAKE_SELECT : TAKE_NONE;
+    case ($urandom_range(
+        3, 0
+    ))
+      0: return TAKE_NONE;
+      1: return TAKE_SET_ASIDE;
+      default: return TAKE_PROMOTE;
+    endcase
+  endfunction
+
+  function automatic void model_follow(int t, sched_take_e take);
+    if (model.current[t] >= 0) return;
+    unique case (take)
+      TAKE_PROMOTE: model_promote(t);
+      TAKE_SET_ASIDE: begin
+        model.aside[t].push_back(model.next[t]);
+        model.total_weight[t] -= model.wc(model.next[t]);
+        model.next[t] = -1;
+        model.next[t] = model.select_next(t);
+      end
+      TAKE_SELECT: model.next[t] = model.select_next(t);
+      default: ;
+    endcase
+  endfunction
+
+  // Rounds of tenant t: promote, dispatch to the end of each round with a
+  // random take after it, and occasionally set the next T-CONT aside
   task automatic run_rounds(int t, int rounds);
     int q;
     bit finish;
+    sched_take_e take;
     for (int r = 0; r < rounds; r++) begin
       if (model.current[t] < 0) begin
         if (model.next[t] < 0) begin
@@ -397,8 +428,10 @@ module ccd_tcont_sched_tb;
         q = (model.round_left[t] < 48) ? model.round_left[t] : $urandom_range(48, 16);
         if (model.round_left[t] - q > 0 && model.round_left[t] - q < 16) q = model.round_left[t];
         finish = (model.round_left[t] == q) || ($urandom_range(7, 0) == 0);
+        take   = finish ? pick_take(t) : TAKE_NONE;
         model_dispatch(t, q, finish);
-        send_command(SCHED_DISPATCH, t, q, finish);
+        model_follow(t, take);
+        send_command(SCHED_DISPATCH, t, q, finish, take);
         if (finish) wait_quiet();
       end
       check_state("round end");
