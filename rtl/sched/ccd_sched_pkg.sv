@@ -8,6 +8,8 @@ package ccd_sched_pkg;
 
   localparam int unsigned ROUND_W = 16;
   localparam int unsigned INC_WORD_W = 16;
+  localparam int unsigned DEMAND_W = 28;
+  localparam int unsigned WEIGHT_TOTAL_W = 11;
 
   // Tag choice of a pass update
   typedef enum logic [2:0] {
