@@ -15,9 +15,9 @@ module ccd_tcont_bank
     input  logic                       pipe_bank_write_s7,
     input  logic         [TCONT_W-1:0] pipe_bank_write_tcont_s7,
     input  tag_entry_t                 pipe_bank_write_entry_s7,
-    input  logic                       pipe_bank_aside_push_s0,
+    input  logic                       pipe_bank_aside_push_s1,
     input  logic                       pipe_bank_aside_pop_s0,
-    input  logic         [TCONT_W-1:0] pipe_bank_aside_tcont_s0,
+    input  logic         [TCONT_W-1:0] pipe_bank_aside_tcont_s1,
     output tag_entry_t                 bank_pipe_entry_s2,
     output logic         [TCONT_W-1:0] bank_pipe_aside_tcont_s1,
     output aside_count_t               bank_pipe_aside_count
@@ -75,8 +75,8 @@ module ccd_tcont_bank
   logic         [TCONT_W-1:0] aside_tail;
   aside_count_t               aside_count;
 
-  assign aside_enable  = pipe_bank_aside_push_s0 || pipe_bank_aside_pop_s0;
-  assign aside_address = pipe_bank_aside_push_s0 ? aside_tail : aside_head;
+  assign aside_enable  = pipe_bank_aside_push_s1 || pipe_bank_aside_pop_s0;
+  assign aside_address = pipe_bank_aside_push_s1 ? aside_tail : aside_head;
 
   ccd_ram_sp #(
       .DEPTH(TCONTS),
@@ -85,9 +85,9 @@ module ccd_tcont_bank
       .clk                     (clk),
       .rst_n                   (rst_n),
       .client_ram_enable_s0    (aside_enable),
-      .client_ram_write_s0     (pipe_bank_aside_push_s0),
+      .client_ram_write_s0     (pipe_bank_aside_push_s1),
       .client_ram_address_s0   (aside_address),
-      .client_ram_write_data_s0(pipe_bank_aside_tcont_s0),
+      .client_ram_write_data_s0(pipe_bank_aside_tcont_s1),
       .ram_client_read_data_s1 (bank_pipe_aside_tcont_s1)
   );
 
@@ -97,7 +97,7 @@ module ccd_tcont_bank
       aside_tail  <= '0;
       aside_count <= '0;
     end else if (aside_enable) begin
-      if (pipe_bank_aside_push_s0) begin
+      if (pipe_bank_aside_push_s1) begin
         aside_tail  <= aside_tail + 1'b1;
         aside_count <= aside_count + 1'b1;
       end else begin

@@ -7,31 +7,31 @@ module ccd_tcont_inject
   import ccd_sched_pkg::*;
   import ccd_tcont_pkg::*;
 (
-    input  logic                                                 tcs_inject_init_busy,
-    input  logic        [ PORT_W-1:0]                            tcs_inject_port_s0,
-    input  cal_count_t                                           tcs_inject_fifo_count,
-    input  logic                                                 tcs_inject_pass_valid_s0,
-    input  pass_op_t                                             tcs_inject_pass_s0,
-    input  logic        [  PORTS-1:0]                            tcs_inject_cmd_pending,
-    input  sched_cmd_t  [  PORTS-1:0]                            tcs_inject_cmd_held,
-    input  logic        [  PORTS-1:0]                            tcs_inject_deferred_valid,
-    input  logic        [  PORTS-1:0]                            tcs_inject_follow_valid,
-    input  logic        [  PORTS-1:0][TENANT_W-1:0]              tcs_inject_follow_tenant,
-    input  sched_take_e [  PORTS-1:0]                            tcs_inject_follow_take,
-    input  phase_end_e  [  PORTS-1:0]                            tcs_inject_phase_state,
-    input  logic        [  PORTS-1:0][TENANT_W-1:0]              tcs_inject_phase_tenant,
-    input  logic                                                 tcs_inject_phase_ready_s0,
-    input  round_t      [  PORTS-1:0][ TENANTS-1:0]              tcs_inject_round,
-    input  logic        [  PORTS-1:0][ TENANTS-1:0][TCONT_W-1:0] tcs_inject_next_tcont,
-    output logic                                                 inject_tcs_valid_s0,
-    output op_t                                                  inject_tcs_op_s0,
-    output logic                                                 inject_tcs_take_cmd_s0,
-    output logic                                                 inject_tcs_take_deferred_s0,
-    output logic                                                 inject_tcs_take_phase_end_s0,
-    output logic                                                 inject_tcs_take_follow_s0,
-    output logic                                                 inject_tcs_pass_ready_s0,
-    output logic        [TCONT_W-1:0]                            inject_tcs_next_cmd_s0,
-    output round_t                                               inject_tcs_round_after_s0
+    input  logic                                                tcs_inject_init_busy,
+    input  logic        [PORT_W-1:0]                            tcs_inject_port_s0,
+    input  cal_count_t                                          tcs_inject_fifo_count,
+    input  logic                                                tcs_inject_pass_valid_s0,
+    input  pass_op_t                                            tcs_inject_pass_s0,
+    input  logic        [ PORTS-1:0]                            tcs_inject_cmd_pending,
+    input  sched_cmd_t  [ PORTS-1:0]                            tcs_inject_cmd_held,
+    input  round_t      [ PORTS-1:0]                            tcs_inject_cmd_round,
+    input  logic        [ PORTS-1:0]                            tcs_inject_deferred_valid,
+    input  logic        [ PORTS-1:0]                            tcs_inject_follow_valid,
+    input  logic        [ PORTS-1:0][TENANT_W-1:0]              tcs_inject_follow_tenant,
+    input  sched_take_e [ PORTS-1:0]                            tcs_inject_follow_take,
+    input  phase_end_e  [ PORTS-1:0]                            tcs_inject_phase_state,
+    input  logic        [ PORTS-1:0][TENANT_W-1:0]              tcs_inject_phase_tenant,
+    input  logic                                                tcs_inject_phase_ready_s0,
+    input  round_t      [ PORTS-1:0][ TENANTS-1:0]              tcs_inject_round,
+    input  logic        [ PORTS-1:0][ TENANTS-1:0][TCONT_W-1:0] tcs_inject_next_tcont,
+    output logic                                                inject_tcs_valid_s0,
+    output op_t                                                 inject_tcs_op_s0,
+    output logic                                                inject_tcs_take_cmd_s0,
+    output logic                                                inject_tcs_take_deferred_s0,
+    output logic                                                inject_tcs_take_phase_end_s0,
+    output logic                                                inject_tcs_take_follow_s0,
+    output logic                                                inject_tcs_pass_ready_s0,
+    output round_t                                              inject_tcs_round_after_s0
 );
 
   // ==========================================================================
@@ -54,7 +54,6 @@ module ccd_tcont_inject
   logic        [TENANT_W-1:0] follow_tenant_s0;
   sched_take_e                follow_take_s0;
   logic        [ TCONT_W-1:0] next_follow_s0;
-  logic                       from_follow_s0;
   logic                       take_follow_s0;
   logic                       from_phase_end_s0;
   logic                       take_pass_s0;
@@ -71,7 +70,8 @@ module ccd_tcont_inject
 
   // The rounds and next T-CONTs of the command tenant and the phase-end
   // tenant are read beside the arbitration, which only picks among them.
-  assign round_cmd_s0 = tcs_inject_round[port_s0][cmd_s0.tenant];
+  // The command's round was read when the command arrived.
+  assign round_cmd_s0 = tcs_inject_cmd_round[port_s0];
   assign round_phase_s0 = tcs_inject_round[port_s0][phase_tenant_s0];
   assign next_cmd_s0 = tcs_inject_next_tcont[port_s0][cmd_s0.tenant];
   assign next_phase_s0 = tcs_inject_next_tcont[port_s0][phase_tenant_s0];
@@ -82,8 +82,6 @@ module ccd_tcont_inject
   assign follow_tenant_s0 = tcs_inject_follow_tenant[port_s0];
   assign follow_take_s0 = tcs_inject_follow_take[port_s0];
   assign next_follow_s0 = tcs_inject_next_tcont[port_s0][follow_tenant_s0];
-  assign from_follow_s0 = !tcs_inject_deferred_valid[port_s0] &&
-                          phase_state_s0 == PHASE_END_IDLE && tcs_inject_follow_valid[port_s0];
 
   // ==========================================================================
   // Arbitration
@@ -192,7 +190,6 @@ module ccd_tcont_inject
   assign inject_tcs_take_phase_end_s0 = take_phase_end_s0;
   assign inject_tcs_take_follow_s0 = take_follow_s0;
   assign inject_tcs_pass_ready_s0 = take_pass_s0;
-  assign inject_tcs_next_cmd_s0 = from_follow_s0 ? next_follow_s0 : next_cmd_s0;
   assign inject_tcs_round_after_s0 = round_after_s0;
 
   logic unused_command;

@@ -14,7 +14,6 @@ module ccd_tcont_pipe
     input  logic         [     TCONT_W-1:0]                          tcs_pipe_init_index,
     input  logic                                                     tcs_pipe_valid_s0,
     input  op_t                                                      tcs_pipe_op_s0,
-    input  logic         [     TCONT_W-1:0]                          tcs_pipe_next_cmd_s0,
     input  tag_t         [       PORTS-1:0][TENANTS-1:0]             tcs_pipe_vtime,
     input  logic         [       PORTS-1:0][TENANTS-1:0][WSUM_W-1:0] tcs_pipe_weight_sum,
     input  logic         [       PORTS-1:0][TENANTS-1:0]             tcs_pipe_next_valid,
@@ -31,10 +30,10 @@ module ccd_tcont_pipe
     output tag_entry_t   [       PORTS-1:0]                          pipe_tcs_entry_s2,
     output logic                                                     pipe_tcs_valid_s2,
     output op_t                                                      pipe_tcs_op_s2,
-    output logic                                                     pipe_tcs_valid_s5,
-    output op_t                                                      pipe_tcs_op_s5,
-    output logic                                                     pipe_tcs_charge_valid_s5,
-    output tag_t                                                     pipe_tcs_charge_s5,
+    output logic                                                     pipe_tcs_valid_s6,
+    output op_t                                                      pipe_tcs_op_s6,
+    output logic                                                     pipe_tcs_charge_valid_s6,
+    output tag_t                                                     pipe_tcs_vtime_new_s6,
     output logic                                                     pipe_tcs_valid_s7,
     output op_t                                                      pipe_tcs_op_s7,
     output decision_t                                                pipe_tcs_decision_s7,
@@ -153,21 +152,22 @@ module ccd_tcont_pipe
     assign own_s0 = tcs_pipe_valid_s0 && op_s[0].port == PORT_W'(port);
 
     ccd_tcont_bank u_bank (
-        .clk                     (clk),
-        .rst_n                   (rst_n),
-        .pipe_bank_init_busy     (tcs_pipe_init_busy),
-        .pipe_bank_init_index    (tcs_pipe_init_index),
-        .pipe_bank_read_s1       (valid_s[1] && op_s[1].port == PORT_W'(port)),
-        .pipe_bank_read_tcont_s1 (tcont_s1),
-        .pipe_bank_write_s7      (valid_s[7] && write_s7 && op_s[7].port == PORT_W'(port)),
+        .clk(clk),
+        .rst_n(rst_n),
+        .pipe_bank_init_busy(tcs_pipe_init_busy),
+        .pipe_bank_init_index(tcs_pipe_init_index),
+        .pipe_bank_read_s1(valid_s[1] && op_s[1].port == PORT_W'(port)),
+        .pipe_bank_read_tcont_s1(tcont_s1),
+        .pipe_bank_write_s7(valid_s[7] && write_s7 && op_s[7].port == PORT_W'(port)),
         .pipe_bank_write_tcont_s7(op_s[7].tcont),
         .pipe_bank_write_entry_s7(write_entry_s7),
-        .pipe_bank_aside_push_s0 (own_s0 && op_s[0].op == OP_SET_ASIDE),
-        .pipe_bank_aside_pop_s0  (own_s0 && op_s[0].op == OP_DRAIN),
-        .pipe_bank_aside_tcont_s0(tcs_pipe_next_cmd_s0),
-        .bank_pipe_entry_s2      (entry_read_s2[port]),
+        .pipe_bank_aside_push_s1 (valid_s[1] && op_s[1].port == PORT_W'(port) &&
+                                  op_s[1].op == OP_SET_ASIDE),
+        .pipe_bank_aside_pop_s0(own_s0 && op_s[0].op == OP_DRAIN),
+        .pipe_bank_aside_tcont_s1(op_s[1].tcont),
+        .bank_pipe_entry_s2(entry_read_s2[port]),
         .bank_pipe_aside_tcont_s1(aside_read_s1[port]),
-        .bank_pipe_aside_count   (pipe_tcs_aside_count[port])
+        .bank_pipe_aside_count(pipe_tcs_aside_count[port])
     );
 
     assign pipe_tcs_entry_s2[port] = entry_read_s2[port];
@@ -282,9 +282,20 @@ module ccd_tcont_pipe
   end
 
   decision_t decision_s6;
+  logic      charge_valid_s6;
   tag_t      f_round_s6;
   tag_t      vtime_new_s6;
   tag_t      inc_length_s6;
+
+  // The charged v[t] is written from here rather than added again at every
+  // tenant register, so the sum reaches one register in its cycle.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      charge_valid_s6 <= 1'b0;
+    end else begin
+      charge_valid_s6 <= valid_s[5] && charge_done_s5;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -476,10 +487,10 @@ module ccd_tcont_pipe
 
   assign pipe_tcs_valid_s2        = valid_s[2];
   assign pipe_tcs_op_s2           = op_s[2];
-  assign pipe_tcs_valid_s5        = valid_s[5];
-  assign pipe_tcs_op_s5           = op_s[5];
-  assign pipe_tcs_charge_valid_s5 = charge_done_s5;
-  assign pipe_tcs_charge_s5       = inc_charge_s5;
+  assign pipe_tcs_valid_s6        = valid_s[6];
+  assign pipe_tcs_op_s6           = op_s[6];
+  assign pipe_tcs_charge_valid_s6 = charge_valid_s6;
+  assign pipe_tcs_vtime_new_s6    = vtime_new_s6;
   assign pipe_tcs_valid_s7        = valid_s[7];
   assign pipe_tcs_op_s7           = op_s[7];
   assign pipe_tcs_decision_s7     = decision_s7;

@@ -111,6 +111,7 @@ module ccd_tcont_sched
   // Per port control
   logic         [       PORTS-1:0]                            cmd_pending;
   sched_cmd_t   [       PORTS-1:0]                            cmd_held;
+  round_t       [       PORTS-1:0]                            cmd_round;
   logic         [       PORTS-1:0]                            deferred_valid;
   cal_req_t     [       PORTS-1:0]                            deferred_req;
   logic         [       PORTS-1:0]                            follow_valid;
@@ -131,7 +132,6 @@ module ccd_tcont_sched
   logic                                                       take_phase_end_s0;
   logic                                                       take_follow_s0;
   logic                                                       phase_end_ready_s0;
-  logic         [     TCONT_W-1:0]                            next_cmd_s0;
   round_t                                                     round_after_s0;
 
   // Pipeline
@@ -139,10 +139,10 @@ module ccd_tcont_sched
   tag_entry_t   [       PORTS-1:0]                            entry_s2;
   logic                                                       valid_s2;
   op_t                                                        op_s2;
-  logic                                                       valid_s5;
-  op_t                                                        op_s5;
-  logic                                                       charge_valid_s5;
-  tag_t                                                       charge_s5;
+  logic                                                       valid_s6;
+  op_t                                                        op_s6;
+  logic                                                       charge_valid_s6;
+  tag_t                                                       vtime_new_s6;
   logic                                                       valid_s7;
   op_t                                                        op_s7;
   decision_t                                                  decision_s7;
@@ -169,6 +169,7 @@ module ccd_tcont_sched
       .tcs_inject_pass_s0          (sla_tcs_op),
       .tcs_inject_cmd_pending      (cmd_pending),
       .tcs_inject_cmd_held         (cmd_held),
+      .tcs_inject_cmd_round        (cmd_round),
       .tcs_inject_deferred_valid   (deferred_valid),
       .tcs_inject_follow_valid     (follow_valid),
       .tcs_inject_follow_tenant    (follow_tenant),
@@ -185,7 +186,6 @@ module ccd_tcont_sched
       .inject_tcs_take_phase_end_s0(take_phase_end_s0),
       .inject_tcs_take_follow_s0   (take_follow_s0),
       .inject_tcs_pass_ready_s0    (tcs_sla_op_ready),
-      .inject_tcs_next_cmd_s0      (next_cmd_s0),
       .inject_tcs_round_after_s0   (round_after_s0)
   );
 
@@ -224,7 +224,6 @@ module ccd_tcont_sched
       .tcs_pipe_init_index     (init_index),
       .tcs_pipe_valid_s0       (valid_s0),
       .tcs_pipe_op_s0          (op_s0),
-      .tcs_pipe_next_cmd_s0    (next_cmd_s0),
       .tcs_pipe_vtime          (vtime),
       .tcs_pipe_weight_sum     (weight_sum),
       .tcs_pipe_next_valid     (next_valid),
@@ -241,10 +240,10 @@ module ccd_tcont_sched
       .pipe_tcs_entry_s2       (entry_s2),
       .pipe_tcs_valid_s2       (valid_s2),
       .pipe_tcs_op_s2          (op_s2),
-      .pipe_tcs_valid_s5       (valid_s5),
-      .pipe_tcs_op_s5          (op_s5),
-      .pipe_tcs_charge_valid_s5(charge_valid_s5),
-      .pipe_tcs_charge_s5      (charge_s5),
+      .pipe_tcs_valid_s6       (valid_s6),
+      .pipe_tcs_op_s6          (op_s6),
+      .pipe_tcs_charge_valid_s6(charge_valid_s6),
+      .pipe_tcs_vtime_new_s6   (vtime_new_s6),
       .pipe_tcs_valid_s7       (valid_s7),
       .pipe_tcs_op_s7          (op_s7),
       .pipe_tcs_decision_s7    (decision_s7),
@@ -280,10 +279,10 @@ module ccd_tcont_sched
       .tcs_state_valid_s2        (valid_s2),
       .tcs_state_op_s2           (op_s2),
       .tcs_state_entry_s2        (entry_s2),
-      .tcs_state_valid_s5        (valid_s5),
-      .tcs_state_op_s5           (op_s5),
-      .tcs_state_charge_valid_s5 (charge_valid_s5),
-      .tcs_state_charge_s5       (charge_s5),
+      .tcs_state_valid_s6        (valid_s6),
+      .tcs_state_op_s6           (op_s6),
+      .tcs_state_charge_valid_s6 (charge_valid_s6),
+      .tcs_state_vtime_new_s6    (vtime_new_s6),
       .tcs_state_valid_s7        (valid_s7),
       .tcs_state_op_s7           (op_s7),
       .tcs_state_decision_s7     (decision_s7),
@@ -312,6 +311,7 @@ module ccd_tcont_sched
       .state_tcs_backlogged      (tcs_tns_backlogged),
       .state_tcs_cmd_pending     (cmd_pending),
       .state_tcs_cmd_held        (cmd_held),
+      .state_tcs_cmd_round       (cmd_round),
       .state_tcs_deferred_valid  (deferred_valid),
       .state_tcs_deferred_req    (deferred_req),
       .state_tcs_follow_valid    (follow_valid),

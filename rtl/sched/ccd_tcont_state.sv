@@ -22,10 +22,10 @@ module ccd_tcont_state
     input  logic                                                        tcs_state_valid_s2,
     input  op_t                                                         tcs_state_op_s2,
     input  tag_entry_t    [       PORTS-1:0]                            tcs_state_entry_s2,
-    input  logic                                                        tcs_state_valid_s5,
-    input  op_t                                                         tcs_state_op_s5,
-    input  logic                                                        tcs_state_charge_valid_s5,
-    input  tag_t                                                        tcs_state_charge_s5,
+    input  logic                                                        tcs_state_valid_s6,
+    input  op_t                                                         tcs_state_op_s6,
+    input  logic                                                        tcs_state_charge_valid_s6,
+    input  tag_t                                                        tcs_state_vtime_new_s6,
     input  logic                                                        tcs_state_valid_s7,
     input  op_t                                                         tcs_state_op_s7,
     input  decision_t                                                   tcs_state_decision_s7,
@@ -54,6 +54,7 @@ module ccd_tcont_state
     output logic          [       PORTS-1:0][ TENANTS-1:0]              state_tcs_backlogged,
     output logic          [       PORTS-1:0]                            state_tcs_cmd_pending,
     output sched_cmd_t    [       PORTS-1:0]                            state_tcs_cmd_held,
+    output round_t        [       PORTS-1:0]                            state_tcs_cmd_round,
     output logic          [       PORTS-1:0]                            state_tcs_deferred_valid,
     output cal_req_t      [       PORTS-1:0]                            state_tcs_deferred_req,
     output logic          [       PORTS-1:0]                            state_tcs_follow_valid,
@@ -69,14 +70,14 @@ module ccd_tcont_state
 
   op_t       op_s0;
   op_t       op_s2;
-  op_t       op_s5;
+  op_t       op_s6;
   op_t       op_s7;
   decision_t decision_s7;
   cal_resp_t resp_r;
 
   assign op_s0       = tcs_state_op_s0;
   assign op_s2       = tcs_state_op_s2;
-  assign op_s5       = tcs_state_op_s5;
+  assign op_s6       = tcs_state_op_s6;
   assign op_s7       = tcs_state_op_s7;
   assign decision_s7 = tcs_state_decision_s7;
   assign resp_r      = tcs_state_resp;
@@ -88,7 +89,7 @@ module ccd_tcont_state
   for (genvar port = 0; port < PORTS; port++) begin : g_port
     logic own_s0;
     logic own_s2;
-    logic own_s5;
+    logic own_s6;
     logic own_s7;
     logic pushed;
     logic responded;
@@ -96,7 +97,7 @@ module ccd_tcont_state
 
     assign own_s0       = tcs_state_valid_s0 && op_s0.port == PORT_W'(port);
     assign own_s2       = tcs_state_valid_s2 && op_s2.port == PORT_W'(port);
-    assign own_s5       = tcs_state_valid_s5 && op_s5.port == PORT_W'(port);
+    assign own_s6       = tcs_state_valid_s6 && op_s6.port == PORT_W'(port);
     assign own_s7       = tcs_state_valid_s7 && op_s7.port == PORT_W'(port);
     assign pushed       = own_s7 && tcs_state_push_s7;
     assign responded    = tcs_state_resp_valid && resp_r.port == PORT_W'(port);
@@ -125,6 +126,18 @@ module ccd_tcont_state
         state_tcs_cmd_held[port] <= '0;
       end else if (command_here) begin
         state_tcs_cmd_held[port] <= tcs_state_cmd;
+      end
+    end
+
+    // The round of the command's tenant is read when the command arrives,
+    // which keeps the tenant select off the charge at stage 0. No other
+    // operation changes that round before the command is taken, because the
+    // tenant had a round open for dispatch when the command was sent.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        state_tcs_cmd_round[port] <= '0;
+      end else if (command_here) begin
+        state_tcs_cmd_round[port] <= state_tcs_round[port][tcs_state_cmd.tenant];
       end
     end
 
@@ -185,11 +198,48 @@ module ccd_tcont_state
       end
     end
 
+    // Weight change of an operation, kept one cycle in a copy per port so
+    // that the decision drives 16 tenant sums and not 128. The next read of
+    // W[t] of the port is at the stage 2 of its next operation.
+    logic                    weight_write_s8;
+    logic                    weight_add_valid_s8;
+    logic [    TENANT_W-1:0] weight_add_tenant_s8;
+    logic [WEIGHT_VAL_W-1:0] weight_add_value_s8;
+    logic                    weight_sub_valid_s8;
+    logic [    TENANT_W-1:0] weight_sub_tenant_s8;
+    logic [WEIGHT_VAL_W-1:0] weight_sub_value_s8;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        weight_write_s8     <= 1'b0;
+        weight_add_valid_s8 <= 1'b0;
+        weight_sub_valid_s8 <= 1'b0;
+      end else begin
+        weight_write_s8     <= own_s7 && op_s7.op != OP_DEFERRED;
+        weight_add_valid_s8 <= own_s7 && op_s7.op != OP_DEFERRED && decision_s7.add_valid;
+        weight_sub_valid_s8 <= own_s7 && op_s7.op != OP_DEFERRED && decision_s7.sub_valid;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        weight_add_tenant_s8 <= '0;
+        weight_add_value_s8  <= '0;
+        weight_sub_tenant_s8 <= '0;
+        weight_sub_value_s8  <= '0;
+      end else if (own_s7) begin
+        weight_add_tenant_s8 <= decision_s7.add_tenant;
+        weight_add_value_s8  <= decision_s7.add_weight;
+        weight_sub_tenant_s8 <= decision_s7.sub_tenant;
+        weight_sub_value_s8  <= decision_s7.sub_weight;
+      end
+    end
+
     // A port is idle when nothing of it is held, in flight or unanswered
     assign state_tcs_port_idle[port] = !(own_s0 || tcs_state_in_flight[port] ||
                                          state_tcs_cmd_pending[port] ||
                                          state_tcs_deferred_valid[port] ||
-                                         state_tcs_follow_valid[port] ||
+                                         state_tcs_follow_valid[port] || weight_write_s8 ||
                                          state_tcs_outstanding[port] != '0);
 
     // ========================================================================
@@ -205,7 +255,7 @@ module ccd_tcont_state
       logic [WSUM_W-1:0] weight_sub;
 
       assign own_tenant_s0 = own_s0 && op_s0.tenant == TENANT_W'(tenant);
-      assign charge_here = own_s5 && tcs_state_charge_valid_s5 && op_s5.tenant == TENANT_W'(tenant);
+      assign charge_here = own_s6 && tcs_state_charge_valid_s6 && op_s6.tenant == TENANT_W'(tenant);
       assign select_here    = responded && resp_r.op == CAL_SELECT &&
                               resp_r.tenant == TENANT_W'(tenant);
       assign lookahead_here = own_s7 && tcs_state_lookahead_s7 && op_s7.tenant == TENANT_W'(tenant);
@@ -217,7 +267,7 @@ module ccd_tcont_state
         if (!rst_n) begin
           state_tcs_vtime[port][tenant] <= '0;
         end else if (charge_here) begin
-          state_tcs_vtime[port][tenant] <= state_tcs_vtime[port][tenant] + tcs_state_charge_s5;
+          state_tcs_vtime[port][tenant] <= tcs_state_vtime_new_s6;
         end else if (select_here && state_tcs_select_raise[port][tenant]) begin
           state_tcs_vtime[port][tenant] <= resp_r.vtime;
         end
@@ -233,17 +283,15 @@ module ccd_tcont_state
       end
 
       // Total weight of the backlogged T-CONTs
-      assign weight_add = (own_s7 && decision_s7.add_valid &&
-                           decision_s7.add_tenant == TENANT_W'(tenant)) ?
-                          WSUM_W'(decision_s7.add_weight) : '0;
-      assign weight_sub = (own_s7 && decision_s7.sub_valid &&
-                           decision_s7.sub_tenant == TENANT_W'(tenant)) ?
-                          WSUM_W'(decision_s7.sub_weight) : '0;
+      assign weight_add = (weight_add_valid_s8 && weight_add_tenant_s8 == TENANT_W'(tenant)) ?
+                          WSUM_W'(weight_add_value_s8) : '0;
+      assign weight_sub = (weight_sub_valid_s8 && weight_sub_tenant_s8 == TENANT_W'(tenant)) ?
+                          WSUM_W'(weight_sub_value_s8) : '0;
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           state_tcs_weight_sum[port][tenant] <= '0;
-        end else if (own_s7 && op_s7.op != OP_DEFERRED) begin
+        end else if (weight_write_s8) begin
           state_tcs_weight_sum[port][tenant] <= state_tcs_weight_sum[port][tenant] +
                                                 weight_add - weight_sub;
         end
@@ -361,7 +409,7 @@ module ccd_tcont_state
   // ==========================================================================
 
   logic unused_fields;
-  assign unused_fields = ^{op_s0, op_s2, op_s5, op_s7, decision_s7, resp_r.key_start,
+  assign unused_fields = ^{op_s0, op_s2, op_s6, op_s7, decision_s7, resp_r.key_start,
                            tcs_state_second_req_s7, tcs_state_first_req_s7,
                            tcs_state_cfg, tcs_state_cmd};
 

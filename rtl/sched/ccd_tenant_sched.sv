@@ -166,13 +166,50 @@ module ccd_tenant_sched
   );
 
   // ==========================================================================
+  // Stage 3 operands of the port, registered at stage 2
+  // ==========================================================================
+
+  // None of these changes for a port between its stage 2 and stage 3: the
+  // port's own turns write them at stages 3 and 5, and capacity and
+  // configuration change only outside the surplus phase.
+  logic [PROFILES-1:0][ CAP_W-1:0] overhead_by_profile_s3;
+  logic [PROFILES-1:0][ CAP_W-1:0] capacity_less_by_profile_s3;
+  logic [   CAP_W-1:0]             capacity_s3;
+  logic                            capacity_low_s3;
+  logic                            take_pending_s3;
+  logic [TENANT_W-1:0]             take_tenant_s3;
+  logic [ TENANTS-1:0][WORD_W-1:0] port_tokens_s3;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      overhead_by_profile_s3      <= '0;
+      capacity_less_by_profile_s3 <= '0;
+      capacity_s3                 <= '0;
+      capacity_low_s3             <= 1'b1;
+      take_pending_s3             <= 1'b0;
+      take_tenant_s3              <= '0;
+      port_tokens_s3              <= '0;
+    end else begin
+      for (int profile = 0; profile < PROFILES; profile++) begin
+        overhead_by_profile_s3[profile] <= CAP_W'(cfg_all_profile[port_s2][profile].overhead);
+        capacity_less_by_profile_s3[profile] <=
+            capacity[port_s2] - CAP_W'(cfg_all_profile[port_s2][profile].overhead);
+      end
+      capacity_s3     <= capacity[port_s2];
+      capacity_low_s3 <= capacity[port_s2] < CAP_W'(MIN_GRANT) + CAP_W'(cfg_all_hmax[port_s2]);
+      take_pending_s3 <= take_pending[port_s2];
+      take_tenant_s3  <= take_tenant[port_s2];
+      port_tokens_s3  <= tokens[port_s2];
+    end
+  end
+
+  // ==========================================================================
   // Stage 3: port turn decision
   // ==========================================================================
 
   tns_state_e                   state_s3;
   logic          [TENANT_W-1:0] tenant_s3;
   current_info_t                current_s3;
-  logic          [   CAP_W-1:0] capacity_s3;
   logic          [   CAP_W-1:0] overhead_s3;
   logic          [   CAP_W-1:0] capacity_less_s3;
   logic          [  WORD_W-1:0] tokens_s3;
@@ -187,21 +224,18 @@ module ccd_tenant_sched
   logic                         budget_unsure_s3;
 
   assign state_s3 = state[port_s3];
-  assign take_s3 = take_pending[port_s3] || (selected_s3 && !phase_over_s3 &&
+  assign take_s3 = take_pending_s3 || (selected_s3 && !phase_over_s3 &&
                                              !tcs_tns_current_valid[port_s3][winner_index_s3]);
-  assign tenant_s3 = take_pending[port_s3] ? take_tenant[port_s3] : winner_index_s3;
+  assign tenant_s3 = take_pending_s3 ? take_tenant_s3 : winner_index_s3;
   assign settling_s3 = settling[port_s3][tenant_s3] || tcs_tns_select_pending[port_s3][tenant_s3];
   assign budget_unsure_s3 = !budget_free[port_s3] && !budget_empty[port_s3];
   assign current_s3 = tcs_tns_current[port_s3][tenant_s3];
-  assign capacity_s3 = capacity[port_s3];
-  assign overhead_s3 = CAP_W'(cfg_all_profile[port_s3][current_s3.profile].overhead);
-  assign capacity_less_s3 = capacity_s3 - overhead_s3;
-  assign tokens_s3 = tokens[port_s3][tenant_s3];
+  assign overhead_s3 = overhead_by_profile_s3[current_s3.profile];
+  assign capacity_less_s3 = capacity_less_by_profile_s3[current_s3.profile];
+  assign tokens_s3 = port_tokens_s3[tenant_s3];
   assign grain_s3 = cfg_all_port[port_s3].grain;
   assign round_s3 = current_s3.round_left;
-  assign phase_over_s3 = !winner_valid_s3 ||
-                         (capacity_s3 < CAP_W'(MIN_GRANT) + CAP_W'(cfg_all_hmax[port_s3])) ||
-                         abort_request[port_s3];
+  assign phase_over_s3 = !winner_valid_s3 || capacity_low_s3 || abort_request[port_s3];
 
   always_comb begin
     turn_s3 = '0;
@@ -243,7 +277,7 @@ module ccd_tenant_sched
       end
       TNS_SURPLUS: begin
         if (take_s3) begin
-          if (!take_pending[port_s3] && settling_s3) begin
+          if (!take_pending_s3 && settling_s3) begin
             turn_s3.turn = TURN_NONE;
           end else if (!tcs_tns_idle[port_s3]) begin
             turn_s3.turn = TURN_NONE;
@@ -256,7 +290,7 @@ module ccd_tenant_sched
           end else begin
             sit_out_s3 = 1'b1;
           end
-          turn_s3.write_vtime = selected_s3 && !take_pending[port_s3];
+          turn_s3.write_vtime = selected_s3 && !take_pending_s3;
         end else if (selected_s3 && !phase_over_s3) begin
           turn_s3.write_vtime = 1'b1;
           if (tcs_tns_cmd_ready[port_s3]) turn_s3.turn = TURN_DISPATCH;

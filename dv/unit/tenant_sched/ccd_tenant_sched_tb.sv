@@ -53,55 +53,55 @@ module ccd_tenant_sched_tb;
   // Design under test
   // ==========================================================================
 
-  phase_e        [    PORTS-1:0]                                seq_all_phase;
-  logic          [    PORTS-1:0]                                seq_all_phase_start;
-  logic          [    PORTS-1:0]                                seq_all_abort;
-  tenant_cfg_t   [    PORTS-1:0][     TENANTS-1:0]              cfg_all_tenant;
-  profile_cfg_t  [    PORTS-1:0][    PROFILES-1:0]              cfg_all_profile;
-  port_cfg_t     [    PORTS-1:0]                                cfg_all_port;
-  logic          [    PORTS-1:0][  OVERHEAD_W-1:0]              cfg_all_hmax;
-  logic          [    PORTS-1:0]                                plc_tns_cap_valid;
-  logic          [    PORTS-1:0][       CAP_W-1:0]              plc_tns_capacity;
-  logic          [    PORTS-1:0][RECORD_CNT_W-1:0]              plc_tns_budget;
-  logic                                                         sla_tns_pass_valid;
-  logic          [   PORT_W-1:0]                                sla_tns_pass_port;
-  logic          [ TENANT_W-1:0]                                sla_tns_pass_tenant;
-  logic          [   WORD_W-1:0]                                sla_tns_pass_guaranteed;
-  logic          [  SURPLUS_W:0]                                sla_tns_pass_surplus;
-  logic                                                         tns_pck_alloc_valid;
-  alloc_req_t                                                   tns_pck_alloc;
-  logic                                                         tns_pck_query_valid;
-  logic          [   PORT_W-1:0]                                tns_pck_query_port;
-  logic          [  TCONT_W-1:0]                                tns_pck_query_tcont;
-  logic          [    ONU_W-1:0]                                tns_pck_query_onu;
-  logic                                                         pck_tns_query_tcont_has;
-  logic                                                         pck_tns_query_onu_has;
-  logic                                                         tns_tcs_cmd_valid;
-  sched_cmd_t                                                   tns_tcs_cmd;
-  logic          [    PORTS-1:0]                                tcs_tns_cmd_ready;
-  logic          [    PORTS-1:0][     TENANTS-1:0]              tcs_tns_current_valid;
-  current_info_t [    PORTS-1:0][     TENANTS-1:0]              tcs_tns_current;
-  logic          [    PORTS-1:0][     TENANTS-1:0]              tcs_tns_next_valid;
-  logic          [    PORTS-1:0][     TENANTS-1:0][TCONT_W-1:0] tcs_tns_next_tcont;
-  logic          [    PORTS-1:0][     TENANTS-1:0]              tcs_tns_select_pending;
-  logic          [    PORTS-1:0][     TENANTS-1:0]              tcs_tns_backlogged;
-  logic          [    PORTS-1:0]                                tcs_tns_idle;
-  logic          [    PORTS-1:0]                                tcs_tns_phase_done;
-  logic                                                         tns_sts_stat_valid;
-  tenant_stat_t                                                 tns_sts_stat;
-  logic          [    PORTS-1:0]                                tns_seq_done;
-  logic                                                         tns_seq_init_done;
-  logic                                                         sla_tcs_op_valid;
-  logic                                                         tcs_sla_op_ready;
-  pass_op_t                                                     sla_tcs_op;
-  logic                                                         tcs_cal_req_valid;
-  logic                                                         cal_tcs_req_ready;
-  cal_req_t                                                     tcs_cal_req;
-  logic                                                         tcs_cal_req_may_raise;
-  logic                                                         cal_tcs_resp_valid;
-  cal_resp_t                                                    cal_tcs_resp;
-  logic          [    PORTS-1:0][     TENANTS-1:0]              cal_tcs_occupied;
-  logic                                                         tcs_seq_init_done;
+  phase_e        [   PORTS-1:0]                                seq_all_phase;
+  logic          [   PORTS-1:0]                                seq_all_phase_start;
+  logic          [   PORTS-1:0]                                seq_all_abort;
+  tenant_cfg_t   [   PORTS-1:0][     TENANTS-1:0]              cfg_all_tenant;
+  profile_cfg_t  [   PORTS-1:0][    PROFILES-1:0]              cfg_all_profile;
+  port_cfg_t     [   PORTS-1:0]                                cfg_all_port;
+  logic          [   PORTS-1:0][  OVERHEAD_W-1:0]              cfg_all_hmax;
+  logic          [   PORTS-1:0]                                plc_tns_cap_valid;
+  logic          [   PORTS-1:0][       CAP_W-1:0]              plc_tns_capacity;
+  logic          [   PORTS-1:0][RECORD_CNT_W-1:0]              plc_tns_budget;
+  logic                                                        sla_tns_pass_valid;
+  logic          [  PORT_W-1:0]                                sla_tns_pass_port;
+  logic          [TENANT_W-1:0]                                sla_tns_pass_tenant;
+  logic          [  WORD_W-1:0]                                sla_tns_pass_guaranteed;
+  logic          [ SURPLUS_W:0]                                sla_tns_pass_surplus;
+  logic                                                        tns_pck_alloc_valid;
+  alloc_req_t                                                  tns_pck_alloc;
+  logic                                                        tns_pck_query_valid;
+  logic          [  PORT_W-1:0]                                tns_pck_query_port;
+  logic          [ TCONT_W-1:0]                                tns_pck_query_tcont;
+  logic          [   ONU_W-1:0]                                tns_pck_query_onu;
+  logic                                                        pck_tns_query_tcont_has;
+  logic                                                        pck_tns_query_onu_has;
+  logic                                                        tns_tcs_cmd_valid;
+  sched_cmd_t                                                  tns_tcs_cmd;
+  logic          [   PORTS-1:0]                                tcs_tns_cmd_ready;
+  logic          [   PORTS-1:0][     TENANTS-1:0]              tcs_tns_current_valid;
+  current_info_t [   PORTS-1:0][     TENANTS-1:0]              tcs_tns_current;
+  logic          [   PORTS-1:0][     TENANTS-1:0]              tcs_tns_next_valid;
+  logic          [   PORTS-1:0][     TENANTS-1:0][TCONT_W-1:0] tcs_tns_next_tcont;
+  logic          [   PORTS-1:0][     TENANTS-1:0]              tcs_tns_select_pending;
+  logic          [   PORTS-1:0][     TENANTS-1:0]              tcs_tns_backlogged;
+  logic          [   PORTS-1:0]                                tcs_tns_idle;
+  logic          [   PORTS-1:0]                                tcs_tns_phase_done;
+  logic                                                        tns_sts_stat_valid;
+  tenant_stat_t                                                tns_sts_stat;
+  logic          [   PORTS-1:0]                                tns_seq_done;
+  logic                                                        tns_seq_init_done;
+  logic                                                        sla_tcs_op_valid;
+  logic                                                        tcs_sla_op_ready;
+  pass_op_t                                                    sla_tcs_op;
+  logic                                                        tcs_cal_req_valid;
+  logic                                                        cal_tcs_req_ready;
+  cal_req_t                                                    tcs_cal_req;
+  logic                                                        tcs_cal_req_may_raise;
+  logic                                                        cal_tcs_resp_valid;
+  cal_resp_t                                                   cal_tcs_resp;
+  logic          [   PORTS-1:0][     TENANTS-1:0]              cal_tcs_occupied;
+  logic                                                        tcs_seq_init_done;
 
   ccd_tcont_sched u_tcs (
       .clk                   (clk),
@@ -333,9 +333,9 @@ module ccd_tenant_sched_tb;
     bit leave;
   } tcont_plan_t;
 
-  tcont_plan_t plan[PORTS][ActiveTconts];
-  bit          had_allocation[PORTS][TCONTS];
-  longint      tcont_words[PORTS][TCONTS];
+  tcont_plan_t plan              [PORTS][ActiveTconts];
+  bit          had_allocation    [PORTS][      TCONTS];
+  longint      tcont_words       [PORTS][      TCONTS];
   int          last_dispatches;
   int          reach_budget_full;
 
@@ -523,19 +523,28 @@ module ccd_tenant_sched_tb;
   endtask
 
   // Scenario reach, summed over the ports of the model
-  int reach_aside;
-  int reach_sit_out;
-  int reach_min_win;
-  int reach_clamp;
-  int reach_tail_whole;
-  int reach_tail_end;
-  int reach_round_end;
-  int reach_token_stop;
-  int reach_tail_short;
-  int reach_select_wait;
-  int reach_continue;
-  int reach_lookahead_hold;
+  int     reach_aside;
+  int     reach_sit_out;
+  int     reach_min_win;
+  int     reach_clamp;
+  int     reach_tail_whole;
+  int     reach_tail_end;
+  int     reach_round_end;
+  int     reach_token_stop;
+  int     reach_tail_short;
+  int     reach_select_wait;
+  int     reach_continue;
+  int     reach_lookahead_hold;
   longint surplus_cycles;
+
+  // Takes sent with a round end, by kind
+  int     reach_follow         [4];
+
+  always @(posedge clk) begin
+    if (tns_tcs_cmd_valid && tns_tcs_cmd.op == SCHED_DISPATCH && tns_tcs_cmd.end_round) begin
+      reach_follow[int'(tns_tcs_cmd.take)]++;
+    end
+  end
 
   always @(posedge clk) if (u_tns.state[0] == 3'd4) surplus_cycles++;
 
@@ -899,7 +908,7 @@ module ccd_tenant_sched_tb;
     for (int frame = 0; frame < frames; frame++) begin
       plan_random(0, 16);
       for (int i = 0; i < ActiveTconts; i++) begin
-        plan[0][i].leave = 0;
+        plan[0][i].leave  = 0;
         plan[0][i].tenant = i % 16;
         if (plan[0][i].na + plan[0][i].be < 200) plan[0][i].be = 2000;
       end
@@ -977,6 +986,9 @@ module ccd_tenant_sched_tb;
              reach_token_stop, reach_select_wait);
     $display("reach: continued %0d look-ahead hold %0d budget full %0d", reach_continue,
              reach_lookahead_hold, reach_budget_full);
+    $display("reach: take with round end none %0d promote %0d set-aside %0d select %0d",
+             reach_follow[TAKE_NONE], reach_follow[TAKE_PROMOTE], reach_follow[TAKE_SET_ASIDE],
+             reach_follow[TAKE_SELECT]);
     if (scenario == "all" || scenario == "budget") require(reach_aside > 0, "a set-aside");
     if (scenario == "all" || scenario == "share") begin
       require(reach_continue > 0, "a round continued as current");
@@ -995,6 +1007,9 @@ module ccd_tenant_sched_tb;
       require(reach_tail_whole > 0, "a tail taken whole");
       require(reach_tail_end > 0, "a tail ending the round");
       require(reach_select_wait > 0, "a take waiting for a selection");
+      require(reach_follow[TAKE_PROMOTE] > 0, "a promotion sent with a round end");
+      require(reach_follow[TAKE_SET_ASIDE] > 0, "a set-aside sent with a round end");
+      require(reach_follow[TAKE_NONE] > 0, "a round end whose take waits for later turns");
     end
     $display("%0d checks, %0d errors", checks, errors);
     if (errors == 0 && checks > 0) begin
