@@ -211,60 +211,6 @@ module ccd_calendar
   // Stage 3: unlink, target list
   // ===========================================================================
 
-  typedef struct packed {
-    logic [PORT_W-1:0]   port;
-    logic [TCONT_W-1:0]  node;
-    logic                remove;
-    logic                insert;
-    logic                emptied;
-    logic                was_head;
-    logic                was_tail;
-    logic [TCONT_W-1:0]  prev_index;
-    logic [TCONT_W-1:0]  next_index;
-    logic                merge;
-    logic                rewrite_old;
-    logic                front;
-    logic [TENANT_W-1:0] old_tenant;
-    cal_sel_e            old_calendar;
-    list_t               old_list;
-    logic [TENANT_W-1:0] target_tenant;
-    cal_sel_e            target_calendar;
-    list_t               target_list;
-    logic                target_occupied;
-    logic                base_write;
-    logic [BASE_W-1:0]   base;
-    node_info_t          info;
-    logic                respond;
-    cal_resp_t           response;
-  } stage4_t;
-
-  typedef struct packed {
-    logic [PORT_W-1:0]  port;
-    logic [TCONT_W-1:0] node;
-    logic               remove;
-    logic               insert;
-    node_info_t         info;
-    logic               respond;
-    cal_resp_t          response;
-  } stage6_t;
-
-  typedef struct packed {
-    stage6_t                link;
-    logic                   was_head;
-    logic                   was_tail;
-    logic [TCONT_W-1:0]     prev_index;
-    logic [TCONT_W-1:0]     next_index;
-    logic                   merge;
-    logic                   rewrite_old;
-    logic                   front;
-    logic [LIST_ADDR_W-1:0] old_address;
-    list_entry_t            old_entry;
-    logic [TENANT_W-1:0]    target_tenant;
-    cal_sel_e               target_calendar;
-    list_t                  target_list;
-    logic                   target_occupied;
-  } stage5_t;
-
   uop_t                             uop_s3;
   logic                             walk_moves_s3;
   logic                             remove_s3;
@@ -285,9 +231,9 @@ module ccd_calendar
   logic                             merge_s3;
   logic                             rewrite_old_s3;
   logic           [LIST_ADDR_W-1:0] old_list_address_s3;
-  stage4_t                          stage_s4_next;
+  link_stage_t                      stage_s4_next;
   logic                             valid_s4;
-  stage4_t                          stage_s4;
+  link_stage_t                      stage_s4;
   logic                             ready_empty_s3;
   logic                             move_taken_s3;
   logic                             front_s3;
@@ -472,178 +418,37 @@ module ccd_calendar
   end
 
   // ===========================================================================
-  // Stage 4: calendar registers, target list read
+  // Stages 4 to 7: list words, node links, response
   // ===========================================================================
 
-  state_update_t                   pipe_state_update_s4;
-  logic          [LIST_ADDR_W-1:0] target_list_address_s4;
-  logic                            append_s4;
-  logic                            valid_s5;
-  stage5_t                         stage_s5;
+  state_update_t pipe_state_update_s4;
+  list_access_t  link_list_access_s4;
+  link_access_t  link_next_access_s4;
+  list_access_t  link_list_access_s5;
+  list_access_t  link_list_access_s6;
+  link_access_t  link_next_access_s6;
+  link_access_t  link_prev_access_s6;
+  info_access_t  link_info_access_s6;
+  link_access_t  link_prev_access_s7;
 
-  assign target_list_address_s4 = list_address(
-      stage_s4.target_tenant, stage_s4.target_calendar, stage_s4.target_list
+  ccd_calendar_link u_link (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .pipe_link_valid_s4  (valid_s4),
+      .pipe_link_stage_s4  (stage_s4),
+      .list_link_read_data (list_read_data),
+      .link_state_update_s4(pipe_state_update_s4),
+      .link_list_access_s4 (link_list_access_s4),
+      .link_next_access_s4 (link_next_access_s4),
+      .link_list_access_s5 (link_list_access_s5),
+      .link_list_access_s6 (link_list_access_s6),
+      .link_next_access_s6 (link_next_access_s6),
+      .link_prev_access_s6 (link_prev_access_s6),
+      .link_info_access_s6 (link_info_access_s6),
+      .link_prev_access_s7 (link_prev_access_s7),
+      .cal_tcs_resp_valid  (cal_tcs_resp_valid),
+      .cal_tcs_resp        (cal_tcs_resp)
   );
-  assign append_s4 = stage_s4.insert && stage_s4.target_occupied;
-
-  always_comb begin
-    pipe_state_update_s4                 = '0;
-    pipe_state_update_s4.valid           = valid_s4;
-    pipe_state_update_s4.port            = stage_s4.port;
-    pipe_state_update_s4.clear           = stage_s4.remove && stage_s4.emptied;
-    pipe_state_update_s4.clear_tenant    = stage_s4.old_tenant;
-    pipe_state_update_s4.clear_calendar  = stage_s4.old_calendar;
-    pipe_state_update_s4.clear_list      = stage_s4.old_list;
-    pipe_state_update_s4.set             = stage_s4.insert;
-    pipe_state_update_s4.base_write      = stage_s4.base_write;
-    pipe_state_update_s4.target_tenant   = stage_s4.target_tenant;
-    pipe_state_update_s4.target_calendar = stage_s4.target_calendar;
-    pipe_state_update_s4.target_list     = stage_s4.target_list;
-    pipe_state_update_s4.target_base     = stage_s4.base;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      valid_s5 <= 1'b0;
-    end else begin
-      valid_s5 <= valid_s4;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (valid_s4) begin
-      stage_s5.link.port <= stage_s4.port;
-      stage_s5.link.node <= stage_s4.node;
-      stage_s5.link.remove <= stage_s4.remove;
-      stage_s5.link.insert <= stage_s4.insert;
-      stage_s5.link.info <= stage_s4.info;
-      stage_s5.link.respond <= stage_s4.respond;
-      stage_s5.link.response <= stage_s4.response;
-      stage_s5.was_head <= stage_s4.was_head;
-      stage_s5.was_tail <= stage_s4.was_tail;
-      stage_s5.prev_index <= stage_s4.prev_index;
-      stage_s5.next_index <= stage_s4.next_index;
-      stage_s5.merge <= stage_s4.merge;
-      stage_s5.rewrite_old <= stage_s4.rewrite_old;
-      stage_s5.front <= stage_s4.front;
-      stage_s5.old_address <= list_address(
-          stage_s4.old_tenant, stage_s4.old_calendar, stage_s4.old_list
-      );
-      stage_s5.old_entry <= list_read_data[stage_s4.port];
-      stage_s5.target_tenant <= stage_s4.target_tenant;
-      stage_s5.target_calendar <= stage_s4.target_calendar;
-      stage_s5.target_list <= stage_s4.target_list;
-      stage_s5.target_occupied <= stage_s4.target_occupied;
-    end
-  end
-
-  // ===========================================================================
-  // Stage 5: old list word, neighbour in the target list
-  // ===========================================================================
-
-  list_entry_t                   target_entry_s5;
-  list_entry_t                   old_entry_after_s5;
-  logic        [    TCONT_W-1:0] target_head_s5;
-  logic        [    TCONT_W-1:0] target_tail_s5;
-  link_t                         neighbour_s5;
-  list_entry_t                   new_entry_s5;
-  link_t                         neighbour_s6;
-  logic                          front_s6;
-  list_entry_t                   new_entry_s6;
-  logic        [LIST_ADDR_W-1:0] target_list_address_s6;
-  logic                          valid_s6;
-  stage6_t                       stage_s6;
-
-  assign target_entry_s5 = list_read_data[stage_s5.link.port];
-
-  assign old_entry_after_s5.head = stage_s5.was_head ? stage_s5.next_index :
-      stage_s5.old_entry.head;
-  assign old_entry_after_s5.tail = stage_s5.was_tail ? stage_s5.prev_index :
-      stage_s5.old_entry.tail;
-
-  // The target word was read before the unlink of a move within one list.
-  assign target_head_s5 = (stage_s5.merge && stage_s5.was_head) ? stage_s5.next_index :
-      target_entry_s5.head;
-  assign target_tail_s5 = (stage_s5.merge && stage_s5.was_tail) ? stage_s5.prev_index :
-      target_entry_s5.tail;
-
-  // New list word and the entry that the node is linked to
-  always_comb begin
-    neighbour_s5.valid = stage_s5.link.insert && stage_s5.target_occupied;
-    neighbour_s5.index = stage_s5.front ? target_head_s5 : target_tail_s5;
-    new_entry_s5.head  = stage_s5.link.node;
-    new_entry_s5.tail  = stage_s5.link.node;
-    if (stage_s5.target_occupied && stage_s5.front) begin
-      new_entry_s5.tail = target_tail_s5;
-    end else if (stage_s5.target_occupied) begin
-      new_entry_s5.head = target_head_s5;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      valid_s6 <= 1'b0;
-    end else begin
-      valid_s6 <= valid_s5;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (valid_s5) begin
-      stage_s6 <= stage_s5.link;
-      neighbour_s6 <= neighbour_s5;
-      front_s6 <= stage_s5.front;
-      new_entry_s6 <= new_entry_s5;
-      target_list_address_s6 <= list_address(
-          stage_s5.target_tenant, stage_s5.target_calendar, stage_s5.target_list
-      );
-    end
-  end
-
-  // ===========================================================================
-  // Stage 6: link the node, response
-  // ===========================================================================
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cal_tcs_resp_valid <= 1'b0;
-    end else begin
-      cal_tcs_resp_valid <= valid_s6 && stage_s6.respond;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cal_tcs_resp <= '0;
-    end else if (valid_s6 && stage_s6.respond) begin
-      cal_tcs_resp <= stage_s6.response;
-    end
-  end
-
-  // ===========================================================================
-  // Stage 7: old head behind a node filed in front of it
-  // ===========================================================================
-
-  logic               head_link_s7;
-  logic [ PORT_W-1:0] head_link_port_s7;
-  logic [TCONT_W-1:0] head_link_node_s7;
-  logic [TCONT_W-1:0] head_link_next_s7;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      head_link_s7 <= 1'b0;
-    end else begin
-      head_link_s7 <= valid_s6 && front_s6 && neighbour_s6.valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (valid_s6) begin
-      head_link_port_s7 <= stage_s6.port;
-      head_link_node_s7 <= stage_s6.node;
-      head_link_next_s7 <= neighbour_s6.index;
-    end
-  end
 
   // ===========================================================================
   // RAM clients
@@ -698,63 +503,15 @@ module ccd_calendar
     };
     list_access[0] = '{rewrite_old_s3, 1'b0, uop_s3.port, old_list_address_s3, '0};
 
-    // Stage 4 end of list, target list read
-    next_access[2] = '{
-        valid_s4 && stage_s4.insert && !(stage_s4.front && stage_s4.target_occupied),
-        1'b1,
-        stage_s4.port,
-        stage_s4.node,
-        '0
-    };
-    list_access[1] = '{valid_s4 && append_s4, 1'b0, stage_s4.port, target_list_address_s4, '0};
-
-    // Stage 5 old list word
-    list_access[2] = '{
-        valid_s5 && stage_s5.rewrite_old,
-        1'b1,
-        stage_s5.link.port,
-        stage_s5.old_address,
-        old_entry_after_s5
-    };
-
-    // Stage 6 target list word, link behind the old tail, node entry
-    list_access[3] = '{
-        valid_s6 && stage_s6.insert,
-        1'b1,
-        stage_s6.port,
-        target_list_address_s6,
-        new_entry_s6
-    };
-    next_access[3] = '{
-        valid_s6 && neighbour_s6.valid,
-        1'b1,
-        stage_s6.port,
-        front_s6 ? stage_s6.node : neighbour_s6.index,
-        '{1'b1, front_s6 ? neighbour_s6.index : stage_s6.node}
-    };
-    prev_access[2] = '{
-        valid_s6 && stage_s6.insert,
-        1'b1,
-        stage_s6.port,
-        stage_s6.node,
-        front_s6 ? '0 : neighbour_s6
-    };
-
-    // Stage 7 old head behind a node filed in front of it
-    prev_access[3] = '{
-        head_link_s7,
-        1'b1,
-        head_link_port_s7,
-        head_link_next_s7,
-        '{1'b1, head_link_node_s7}
-    };
-    info_access[1] = '{
-        valid_s6 && (stage_s6.insert || stage_s6.remove),
-        1'b1,
-        stage_s6.port,
-        stage_s6.node,
-        stage_s6.info
-    };
+    // Stages 4 to 7 list words and links
+    next_access[2] = link_next_access_s4;
+    list_access[1] = link_list_access_s4;
+    list_access[2] = link_list_access_s5;
+    list_access[3] = link_list_access_s6;
+    next_access[3] = link_next_access_s6;
+    prev_access[2] = link_prev_access_s6;
+    info_access[1] = link_info_access_s6;
+    prev_access[3] = link_prev_access_s7;
 
     // Planner head read
     list_access[4] = '{plan_list_enable_l3, 1'b0, plan_list_port_l3, plan_list_address_l3, '0};

@@ -172,6 +172,34 @@ package ccd_calendar_pkg;
     logic [BASE_W-1:0]   target_base;
   } state_update_t;
 
+  // Unlink result handed to the link stages
+  typedef struct packed {
+    logic [PORT_W-1:0]   port;
+    logic [TCONT_W-1:0]  node;
+    logic                remove;
+    logic                insert;
+    logic                emptied;
+    logic                was_head;
+    logic                was_tail;
+    logic [TCONT_W-1:0]  prev_index;
+    logic [TCONT_W-1:0]  next_index;
+    logic                merge;
+    logic                rewrite_old;
+    logic                front;
+    logic [TENANT_W-1:0] old_tenant;
+    cal_sel_e            old_calendar;
+    list_t               old_list;
+    logic [TENANT_W-1:0] target_tenant;
+    cal_sel_e            target_calendar;
+    list_t               target_list;
+    logic                target_occupied;
+    logic                base_write;
+    logic [BASE_W-1:0]   base;
+    node_info_t          info;
+    logic                respond;
+    cal_resp_t           response;
+  } link_stage_t;
+
   // Select context update from the pipeline
   typedef struct packed {
     logic               valid;
