@@ -42,8 +42,10 @@ module ccd_calendar_issue
   uop_t              issue_uop_s0;
 
   // Each port holds one accepted request until its issue cycle. A request
-  // that arrives in the issue cycle of an idle port goes straight in.
-  assign cal_tcs_req_ready = init_done && !held_valid[tcs_cal_req.port];
+  // that arrives in the issue cycle of an idle port goes straight in. Ready
+  // looks at the port field only under valid, because the field is unknown
+  // while the request FIFO is empty.
+  assign cal_tcs_req_ready = init_done && !(tcs_cal_req_valid && held_valid[tcs_cal_req.port]);
   assign request_accept_s0 = tcs_cal_req_valid && cal_tcs_req_ready;
 
   assign offered_s0.request = tcs_cal_req;
