@@ -16,13 +16,139 @@ module ccd_axis_slice_sva #(
     input logic             downstream_slice_tready
 );
 
-  logic upstream_transfer;
-  logic downstream_transfer;
+  localparam int unsigned HeldWidth = 2;
+  localparam logic [15:0] WatchSeed = 16'hACE1;
+
+  logic                 upstream_transfer;
+  logic                 downstream_transfer;
+  logic [HeldWidth-1:0] held;
 
   assign upstream_transfer   = upstream_slice_tvalid && slice_upstream_tready;
   assign downstream_transfer = slice_downstream_tvalid && downstream_slice_tready;
 
-  // Stream rules on both sides
+  // Beats inside the slice
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held <= '0;
+    end else if (upstream_transfer != downstream_transfer) begin
+      held <= upstream_transfer ? held + 1'b1 : held - 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // Occupancy
+  // ===========================================================================
+
+  // At most two beats are held, ready is up whenever one or none is, and the
+  // output is valid whenever one is held
+  occupancy_a :
+  assert property (@(posedge clk) disable iff (!rst_n) held <= HeldWidth'(2));
+
+  ready_when_room_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (held == HeldWidth'(2)) || slice_upstream_tready);
+
+  valid_when_held_a :
+  assert property (@(posedge clk) disable iff (!rst_n) slice_downstream_tvalid == (held != '0));
+
+  // ===========================================================================
+  // Output stream rule
+  // ===========================================================================
+
+  logic             stalled;
+  logic [WIDTH-1:0] stalled_data;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stalled <= 1'b0;
+    end else begin
+      stalled <= slice_downstream_tvalid && !downstream_slice_tready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    stalled_data <= slice_downstream_tdata;
+  end
+
+  downstream_held_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !stalled || (slice_downstream_tvalid && (slice_downstream_tdata == stalled_data)));
+
+  // ===========================================================================
+  // Watched beat
+  // ===========================================================================
+
+  // One accepted beat, chosen freely, must reach the output unchanged after
+  // exactly the beats that were ahead of it. The choice is free under proof
+  // and pseudo-random in simulation.
+  logic                 watch_pick;
+  logic                 watch_start;
+  logic                 watch_leave;
+  logic                 watch_active;
+  logic [    WIDTH-1:0] watch_data;
+  logic [HeldWidth-1:0] watch_ahead;
+
+`ifdef FORMAL
+  (* anyseq *) logic watch_choice;
+  assign watch_pick = watch_choice;
+`else
+  logic [15:0] watch_lfsr;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      watch_lfsr <= WatchSeed;
+    end else begin
+      watch_lfsr <= {
+        watch_lfsr[14:0], watch_lfsr[15] ^ watch_lfsr[13] ^ watch_lfsr[12] ^ watch_lfsr[10]
+      };
+    end
+  end
+
+  assign watch_pick = watch_lfsr[0];
+`endif
+
+  assign watch_start = upstream_transfer && watch_pick && !watch_active;
+  assign watch_leave = watch_active && downstream_transfer && (watch_ahead == '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      watch_active <= 1'b0;
+    end else if (watch_start) begin
+      watch_active <= 1'b1;
+    end else if (watch_leave) begin
+      watch_active <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      watch_ahead <= '0;
+    end else if (watch_start) begin
+      watch_ahead <= held - HeldWidth'(downstream_transfer);
+    end else if (watch_active && downstream_transfer && (watch_ahead != '0)) begin
+      watch_ahead <= watch_ahead - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (watch_start) begin
+      watch_data <= upstream_slice_tdata;
+    end
+  end
+
+  watch_inside_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !watch_active || (watch_ahead < held));
+
+  watch_in_order_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !watch_active || (watch_ahead != '0) ||
+      (slice_downstream_tvalid && (slice_downstream_tdata == watch_data)));
+
+`ifndef FORMAL
+  // ===========================================================================
+  // Input stream rule and data, simulation only
+  // ===========================================================================
+
   upstream_valid_holds_a :
   assert property (@(posedge clk) disable iff (!rst_n)
     upstream_slice_tvalid && !slice_upstream_tready |=> upstream_slice_tvalid);
@@ -31,16 +157,6 @@ module ccd_axis_slice_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
     upstream_slice_tvalid && !slice_upstream_tready |=> $stable(
       upstream_slice_tdata
-  ));
-
-  downstream_valid_holds_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    slice_downstream_tvalid && !downstream_slice_tready |=> slice_downstream_tvalid);
-
-  downstream_data_stable_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    slice_downstream_tvalid && !downstream_slice_tready |=> $stable(
-      slice_downstream_tdata
   ));
 
   handshake_known_a :
@@ -53,14 +169,9 @@ module ccd_axis_slice_sva #(
       }
   ));
 
-  // At most two beats are held, and ready is up whenever one or none is
+  // Every beat against a shadow queue
   logic [WIDTH-1:0] shadow[$];
 
-  ready_when_room_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (shadow.size() < 2) |-> slice_upstream_tready);
-
-  // Data order against a shadow queue
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       shadow.delete();
@@ -74,8 +185,8 @@ module ccd_axis_slice_sva #(
       if (upstream_transfer) begin
         shadow.push_back(upstream_slice_tdata);
       end
-      occupancy_a : assert (shadow.size() <= 2);
     end
   end
+`endif
 
 endmodule
