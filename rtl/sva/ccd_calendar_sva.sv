@@ -13,6 +13,7 @@ module ccd_calendar_sva
     input logic                             cal_seq_init_done,
     input logic                             tcs_cal_req_valid,
     input cal_req_t                         tcs_cal_req,
+    input logic                             tcs_cal_req_may_raise,
     input logic                             cal_tcs_req_ready,
     input logic                             cal_tcs_resp_valid,
     input cal_resp_t                        cal_tcs_resp,
@@ -38,7 +39,7 @@ module ccd_calendar_sva
     input cal_sel_e                         target_calendar_s4,
     input list_t                            target_list_s4,
     input state_update_t                    pipe_state_update_s4,
-    input tenant_state_t                    tenant_state        [PORTS][TENANTS],
+    input tenant_state_t                    tenant_state         [PORTS][TENANTS],
     input info_access_t  [INFO_CLIENTS-1:0] info_access,
     input link_access_t  [PREV_CLIENTS-1:0] prev_access,
     input link_access_t  [NEXT_CLIENTS-1:0] next_access,
@@ -106,6 +107,72 @@ module ccd_calendar_sva
   response_matches_request_a :
   assert property (@(posedge clk) disable iff (!rst_n)
     cal_tcs_resp_valid |-> (outstanding[cal_tcs_resp.port] >= 1));
+
+  // ===========================================================================
+  // Membership seen at the responses
+  // ===========================================================================
+
+  // The same rules are proved at reduced sizes by the calendar proof harness.
+  bit                  raise_queue     [PORTS][     $];
+  logic                response_linked [PORTS][TCONTS];
+  logic [TENANT_W-1:0] response_owner  [PORTS][TCONTS];
+  logic                update_response;
+  logic                select_response;
+  logic                response_raise;
+  logic                tenant_has_node;
+
+  assign update_response = cal_tcs_resp_valid && (cal_tcs_resp.op != CAL_SELECT);
+  assign select_response = cal_tcs_resp_valid && (cal_tcs_resp.op == CAL_SELECT);
+  assign response_raise  = (raise_queue[cal_tcs_resp.port].size() != 0) &&
+      raise_queue[cal_tcs_resp.port][0];
+
+  always_comb begin
+    tenant_has_node = 1'b0;
+    for (int node = 0; node < TCONTS; node++) begin
+      tenant_has_node |= response_linked[cal_tcs_resp.port][node] &&
+          (response_owner[cal_tcs_resp.port][node] == cal_tcs_resp.tenant);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      foreach (raise_queue[port]) raise_queue[port].delete();
+      foreach (response_linked[port, node]) response_linked[port][node] <= 1'b0;
+    end else begin
+      if (cal_tcs_resp_valid && (raise_queue[cal_tcs_resp.port].size() != 0)) begin
+        void'(raise_queue[cal_tcs_resp.port].pop_front());
+      end
+      if (request_accept_s0) begin
+        raise_queue[tcs_cal_req.port].push_back(tcs_cal_req_may_raise);
+      end
+      if (cal_tcs_resp_valid && (cal_tcs_resp.op inside {CAL_INSERT, CAL_REINSERT})) begin
+        response_linked[cal_tcs_resp.port][cal_tcs_resp.tcont] <= 1'b1;
+        response_owner[cal_tcs_resp.port][cal_tcs_resp.tcont]  <= cal_tcs_resp.tenant;
+      end else if (cal_tcs_resp_valid && cal_tcs_resp.found) begin
+        response_linked[cal_tcs_resp.port][cal_tcs_resp.tcont] <= 1'b0;
+      end
+    end
+  end
+
+  update_finds_member_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    update_response |->
+        (cal_tcs_resp.found == response_linked[cal_tcs_resp.port][cal_tcs_resp.tcont]));
+
+  remove_from_own_tenant_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (update_response && (cal_tcs_resp.op == CAL_REMOVE) && cal_tcs_resp.found) |->
+        (response_owner[cal_tcs_resp.port][cal_tcs_resp.tcont] == cal_tcs_resp.tenant));
+
+  select_takes_member_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (select_response && cal_tcs_resp.found) |->
+        (response_linked[cal_tcs_resp.port][cal_tcs_resp.tcont] &&
+         (response_owner[cal_tcs_resp.port][cal_tcs_resp.tcont] == cal_tcs_resp.tenant)));
+
+  raising_select_finds_node_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (select_response && response_raise) |-> (cal_tcs_resp.found == tenant_has_node));
 
   // ===========================================================================
   // One client per bank and cycle
@@ -285,40 +352,41 @@ module ccd_calendar_sva
 endmodule
 
 bind ccd_calendar ccd_calendar_sva u_ccd_calendar_sva (
-    .clk                 (clk),
-    .rst_n               (rst_n),
-    .seq_wheel_port      (seq_wheel_port),
-    .cal_seq_init_done   (cal_seq_init_done),
-    .tcs_cal_req_valid   (tcs_cal_req_valid),
-    .tcs_cal_req         (tcs_cal_req),
-    .cal_tcs_req_ready   (cal_tcs_req_ready),
-    .cal_tcs_resp_valid  (cal_tcs_resp_valid),
-    .cal_tcs_resp        (cal_tcs_resp),
-    .request_accept_s0   (tcs_cal_req_valid && cal_tcs_req_ready),
-    .request_issue_s0    (request_issue_s0),
-    .request_op_s0       (request_s0.request.op),
-    .request_port_s0     (request_s0.request.port),
-    .plan_issue_busy     (plan_issue_busy),
-    .plan_issue_valid_s0 (plan_issue_valid_s0),
-    .plan_issue_uop_s0   (plan_issue_uop_s0),
-    .valid_s3            (valid_s3),
-    .uop_s3              (uop_s3),
-    .info_s3             (stage_s3.info),
-    .prev_s3             (stage_s3.prev),
-    .next_s3             (stage_s3.next),
-    .target_calendar_s3  (stage_s3.target_calendar),
-    .remove_s3           (remove_s3),
-    .valid_s4            (valid_s4),
-    .insert_s4           (stage_s4.insert),
-    .port_s4             (stage_s4.port),
-    .node_s4             (stage_s4.node),
-    .target_tenant_s4    (stage_s4.target_tenant),
-    .target_calendar_s4  (stage_s4.target_calendar),
-    .target_list_s4      (stage_s4.target_list),
-    .pipe_state_update_s4(pipe_state_update_s4),
-    .tenant_state        (u_state.tenant_state),
-    .info_access         (info_access),
-    .prev_access         (prev_access),
-    .next_access         (next_access),
-    .list_access         (list_access)
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .seq_wheel_port       (seq_wheel_port),
+    .cal_seq_init_done    (cal_seq_init_done),
+    .tcs_cal_req_valid    (tcs_cal_req_valid),
+    .tcs_cal_req          (tcs_cal_req),
+    .tcs_cal_req_may_raise(tcs_cal_req_may_raise),
+    .cal_tcs_req_ready    (cal_tcs_req_ready),
+    .cal_tcs_resp_valid   (cal_tcs_resp_valid),
+    .cal_tcs_resp         (cal_tcs_resp),
+    .request_accept_s0    (tcs_cal_req_valid && cal_tcs_req_ready),
+    .request_issue_s0     (request_issue_s0),
+    .request_op_s0        (request_s0.request.op),
+    .request_port_s0      (request_s0.request.port),
+    .plan_issue_busy      (plan_issue_busy),
+    .plan_issue_valid_s0  (plan_issue_valid_s0),
+    .plan_issue_uop_s0    (plan_issue_uop_s0),
+    .valid_s3             (valid_s3),
+    .uop_s3               (uop_s3),
+    .info_s3              (stage_s3.info),
+    .prev_s3              (stage_s3.prev),
+    .next_s3              (stage_s3.next),
+    .target_calendar_s3   (stage_s3.target_calendar),
+    .remove_s3            (remove_s3),
+    .valid_s4             (valid_s4),
+    .insert_s4            (stage_s4.insert),
+    .port_s4              (stage_s4.port),
+    .node_s4              (stage_s4.node),
+    .target_tenant_s4     (stage_s4.target_tenant),
+    .target_calendar_s4   (stage_s4.target_calendar),
+    .target_list_s4       (stage_s4.target_list),
+    .pipe_state_update_s4 (pipe_state_update_s4),
+    .tenant_state         (u_state.tenant_state),
+    .info_access          (info_access),
+    .prev_access          (prev_access),
+    .next_access          (next_access),
+    .list_access          (list_access)
 );
