@@ -6,28 +6,29 @@
 module ccd_packer_sva
   import ccd_pkg::*;
 (
-    input logic                    clk,
-    input logic                    rst_n,
-    input logic       [PORT_W-1:0] seq_wheel_port,
-    input logic       [PORT_W-1:0] wheel_port,
-    input phase_e     [ PORTS-1:0] seq_all_phase,
-    input logic       [ PORTS-1:0] seq_all_abort,
-    input logic                    sla_pck_alloc_valid,
-    input alloc_req_t              sla_pck_alloc,
-    input logic                    tns_pck_alloc_valid,
-    input alloc_req_t              tns_pck_alloc,
-    input logic                    pck_map_rec_valid,
-    input map_rec_t                pck_map_rec,
-    input logic                    pck_map_rec_ready,
-    input logic       [ PORTS-1:0] pck_seq_done,
-    input logic                    commit_s1,
-    input logic                    overflow_s1,
-    input logic       [ PORTS-1:0] table_intake_push,
-    input logic       [ PORTS-1:0] table_queue_ready,
-    input logic                    table_op_valid_s2,
-    input logic       [PORT_W-1:0] table_op_port_s2,
-    input logic                    table_engine_node_read_s2,
-    input logic       [PORT_W-1:0] table_engine_node_port_s2
+    input logic                                    clk,
+    input logic                                    rst_n,
+    input logic         [PORT_W-1:0]               seq_wheel_port,
+    input logic         [PORT_W-1:0]               wheel_port,
+    input phase_e       [ PORTS-1:0]               seq_all_phase,
+    input logic         [ PORTS-1:0]               seq_all_abort,
+    input profile_cfg_t [ PORTS-1:0][PROFILES-1:0] cfg_all_profile,
+    input logic                                    sla_pck_alloc_valid,
+    input alloc_req_t                              sla_pck_alloc,
+    input logic                                    tns_pck_alloc_valid,
+    input alloc_req_t                              tns_pck_alloc,
+    input logic                                    pck_map_rec_valid,
+    input map_rec_t                                pck_map_rec,
+    input logic                                    pck_map_rec_ready,
+    input logic         [ PORTS-1:0]               pck_seq_done,
+    input logic                                    commit_s1,
+    input logic                                    overflow_s1,
+    input logic         [ PORTS-1:0]               table_intake_push,
+    input logic         [ PORTS-1:0]               table_queue_ready,
+    input logic                                    table_op_valid_s2,
+    input logic         [PORT_W-1:0]               table_op_port_s2,
+    input logic                                    table_engine_node_read_s2,
+    input logic         [PORT_W-1:0]               table_engine_node_port_s2
 );
 
   localparam int RecordCountWidth = $clog2(MAX_RECORDS + 2);
@@ -122,6 +123,14 @@ module ccd_packer_sva
     transfer && (record.kind != GRANT_EMPTY)
     |-> ((WORD_W + 1)'(record.start) >= map_end[record.port]));
 
+  // The first allocation of a burst leaves its profile's overhead after the
+  // previous record of the map
+  burst_carries_overhead_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    transfer && (record.kind == GRANT_ALLOC) && record.first
+    |-> ((WORD_W + 1)'(record.start) >= map_end[record.port] +
+         (WORD_W + 1)'(cfg_all_profile[record.port][record.profile].overhead)));
+
   empty_record_alone_a :
   assert property (@(posedge clk) disable iff (!rst_n)
     transfer && (record.kind == GRANT_EMPTY) |-> (map_records[record.port] == '0));
@@ -173,6 +182,7 @@ bind ccd_packer ccd_packer_sva u_ccd_packer_sva (
     .wheel_port               (wheel_port),
     .seq_all_phase            (seq_all_phase),
     .seq_all_abort            (seq_all_abort),
+    .cfg_all_profile          (cfg_all_profile),
     .sla_pck_alloc_valid      (sla_pck_alloc_valid),
     .sla_pck_alloc            (sla_pck_alloc),
     .tns_pck_alloc_valid      (tns_pck_alloc_valid),
