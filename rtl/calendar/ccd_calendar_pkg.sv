@@ -15,7 +15,8 @@ package ccd_calendar_pkg;
   localparam int unsigned BASE_W = TAG_W - BUCKET_SHIFT;
   localparam int unsigned LIST_DEPTH = TENANTS * CALENDARS * (BUCKETS + 1);
   localparam int unsigned LIST_ADDR_W = $clog2(LIST_DEPTH);
-  localparam int unsigned GROUPS = 8;
+  // Eight groups of the occupancy map, fewer below 16 buckets
+  localparam int unsigned GROUPS = (BUCKETS >= 16) ? 8 : BUCKETS / 2;
   localparam int unsigned GROUP_W = BUCKETS / GROUPS;
   localparam int unsigned GROUP_IDX_W = $clog2(GROUPS);
   localparam int unsigned MEMBER_W = $clog2(GROUP_W);
