@@ -3,6 +3,59 @@
 # Proofs at small sizes
 # =============================================================================
 
+# One SymbiYosys job per unit, dv/formal/ccd_NAME.sby. A job passes only when
+# every task in it ends as it expects: a proof proved, a bounded check clean
+# to its depth, and a reach check failing within its depth. A task that ends
+# otherwise, crashes or runs past the time limit fails the target.
+FORMAL_PROOFS     := fifo axis_slice calendar
+FORMAL_TIME       := 1200
+FORMAL_TASK_JOBS  := 2
+REQUIRED_TOOLS    += sby yosys yosys-abc
+
+# Reduced sizes of the calendar proof, written into a copy of the package
+FORMAL_SIZES := TCONTS=4 TENANTS=2 TCONT_W=2 TENANT_W=1 TAG_W=7 BUCKET_SHIFT=2 \
+  BUCKETS=8 BUCKET_IDX_W=3
+
 .PHONY: formal
 formal:
-	@echo "ERROR: no proof is set up"; exit 1
+	@rm -rf build/formal
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(FORMAL_PROOFS:%=build/formal/%/result); \
+	passed=0; failed=0; \
+	for proof in $(FORMAL_PROOFS); do \
+	  result=$$(cat build/formal/$$proof/result 2> /dev/null || echo "FAIL no result"); \
+	  echo "$$proof: $$result"; \
+	  case $$result in PASS*) passed=$$((passed + 1)) ;; *) failed=$$((failed + 1)) ;; esac; \
+	done; \
+	echo "$$passed passed, $$failed failed"; \
+	test $$failed -eq 0
+
+build/formal/sizes/ccd_pkg.sv: rtl/ccd_pkg.sv
+	@mkdir -p $(@D)
+	@cp $< $@.tmp
+	@for size in $(FORMAL_SIZES); do \
+	  name=$${size%=*}; value=$${size#*=}; \
+	  grep -qE "localparam int unsigned $$name +=" $@.tmp || \
+	    { echo "ERROR: $$name is not a size of $<"; rm -f $@.tmp; exit 1; }; \
+	  sed -i -E "s/(localparam int unsigned $$name +=) [0-9]+;/\1 $$value;/" $@.tmp; \
+	done
+	@mv $@.tmp $@
+
+build/formal/calendar/result: build/formal/sizes/ccd_pkg.sv
+
+build/formal/%/result: FORCE
+	@rm -rf build/formal/$*
+	@mkdir -p build/formal/$*
+	@tasks=$$(sed -n '/^\[tasks\]/,/^\[/{/^\[/d;/^ *$$/d;p}' dv/formal/ccd_$*.sby | wc -l); \
+	((tasks > 0)) || tasks=1; \
+	timeout $(FORMAL_TIME) sby -f -j $(FORMAL_TASK_JOBS) --prefix build/formal/$*/run \
+	  dv/formal/ccd_$*.sby > build/formal/$*/sby.log 2>&1; \
+	code=$$?; \
+	ended=$$(grep -cE 'DONE \((PASS|FAIL), rc=0\)' build/formal/$*/sby.log); \
+	if ((code != 0)); then \
+	  verdict="FAIL exit code $$code (see build/formal/$*/sby.log)"; \
+	elif ((ended != tasks)); then \
+	  verdict="FAIL $$ended of $$tasks tasks as expected (see build/formal/$*/sby.log)"; \
+	else \
+	  verdict="PASS $$ended of $$tasks tasks as expected"; \
+	fi; \
+	echo "$$verdict" > build/formal/$*/result

@@ -1,0 +1,50 @@
+[tasks]
+bounded
+reach_select
+reach_remove
+reach_empty
+reach_move
+reach_retenant
+
+[options]
+mode bmc
+aigsmt none
+bounded: depth 30
+reach_select: depth 30
+reach_remove: depth 30
+reach_empty: depth 30
+reach_move: depth 30
+reach_retenant: depth 30
+reach_select: expect fail
+reach_remove: expect fail
+reach_empty: expect fail
+reach_move: expect fail
+reach_retenant: expect fail
+
+[engines]
+abc bmc3
+
+[script]
+bounded: read_slang -DFORMAL -GREACH=0 ccd_reset_sync.sv ccd_init_sweep.sv ccd_ram_sp.sv ccd_ram_1r1w.sv ccd_pkg.sv ccd_calendar_pkg.sv ccd_calendar_bank.sv ccd_calendar_memory.sv ccd_calendar_state.sv ccd_calendar_issue.sv ccd_calendar_plan.sv ccd_calendar_link.sv ccd_calendar.sv ccd_calendar_formal.sv --top ccd_calendar_formal
+reach_select: read_slang -DFORMAL -GREACH=1 ccd_reset_sync.sv ccd_init_sweep.sv ccd_ram_sp.sv ccd_ram_1r1w.sv ccd_pkg.sv ccd_calendar_pkg.sv ccd_calendar_bank.sv ccd_calendar_memory.sv ccd_calendar_state.sv ccd_calendar_issue.sv ccd_calendar_plan.sv ccd_calendar_link.sv ccd_calendar.sv ccd_calendar_formal.sv --top ccd_calendar_formal
+reach_remove: read_slang -DFORMAL -GREACH=2 ccd_reset_sync.sv ccd_init_sweep.sv ccd_ram_sp.sv ccd_ram_1r1w.sv ccd_pkg.sv ccd_calendar_pkg.sv ccd_calendar_bank.sv ccd_calendar_memory.sv ccd_calendar_state.sv ccd_calendar_issue.sv ccd_calendar_plan.sv ccd_calendar_link.sv ccd_calendar.sv ccd_calendar_formal.sv --top ccd_calendar_formal
+reach_empty: read_slang -DFORMAL -GREACH=3 ccd_reset_sync.sv ccd_init_sweep.sv ccd_ram_sp.sv ccd_ram_1r1w.sv ccd_pkg.sv ccd_calendar_pkg.sv ccd_calendar_bank.sv ccd_calendar_memory.sv ccd_calendar_state.sv ccd_calendar_issue.sv ccd_calendar_plan.sv ccd_calendar_link.sv ccd_calendar.sv ccd_calendar_formal.sv --top ccd_calendar_formal
+reach_move: read_slang -DFORMAL -GREACH=4 ccd_reset_sync.sv ccd_init_sweep.sv ccd_ram_sp.sv ccd_ram_1r1w.sv ccd_pkg.sv ccd_calendar_pkg.sv ccd_calendar_bank.sv ccd_calendar_memory.sv ccd_calendar_state.sv ccd_calendar_issue.sv ccd_calendar_plan.sv ccd_calendar_link.sv ccd_calendar.sv ccd_calendar_formal.sv --top ccd_calendar_formal
+reach_retenant: read_slang -DFORMAL -GREACH=5 ccd_reset_sync.sv ccd_init_sweep.sv ccd_ram_sp.sv ccd_ram_1r1w.sv ccd_pkg.sv ccd_calendar_pkg.sv ccd_calendar_bank.sv ccd_calendar_memory.sv ccd_calendar_state.sv ccd_calendar_issue.sv ccd_calendar_plan.sv ccd_calendar_link.sv ccd_calendar.sv ccd_calendar_formal.sv --top ccd_calendar_formal
+prep -top ccd_calendar_formal
+
+[files]
+rtl/common/ccd_reset_sync.sv
+rtl/common/ccd_init_sweep.sv
+rtl/common/ccd_ram_sp.sv
+rtl/common/ccd_ram_1r1w.sv
+build/formal/sizes/ccd_pkg.sv
+rtl/calendar/ccd_calendar_pkg.sv
+rtl/calendar/ccd_calendar_bank.sv
+rtl/calendar/ccd_calendar_memory.sv
+rtl/calendar/ccd_calendar_state.sv
+rtl/calendar/ccd_calendar_issue.sv
+rtl/calendar/ccd_calendar_plan.sv
+rtl/calendar/ccd_calendar_link.sv
+rtl/calendar/ccd_calendar.sv
+dv/formal/ccd_calendar_formal.sv

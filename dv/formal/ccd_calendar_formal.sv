@@ -1,0 +1,345 @@
+// =============================================================================
+// ccd_calendar_formal.sv
+// Proof harness of the calendar lists at reduced sizes
+// =============================================================================
+
+module ccd_calendar_formal
+  import ccd_pkg::*;
+  import ccd_calendar_pkg::*;
+#(
+    parameter int REACH        = 0,
+    parameter int REQUEST_PORT = 4
+) (
+    input logic     clk,
+    input logic     rst_n,
+    input logic     tcs_cal_req_valid,
+    input cal_req_t tcs_cal_req,
+    input logic     tcs_cal_req_may_raise
+);
+
+  logic      [PORT_W-1:0]              seq_wheel_port;
+  logic                                cal_seq_init_done;
+  logic                                cal_tcs_req_ready;
+  logic                                cal_tcs_resp_valid;
+  cal_resp_t                           cal_tcs_resp;
+  logic      [ PORTS-1:0][TENANTS-1:0] cal_tcs_occupied;
+
+  ccd_calendar u_dut (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .seq_wheel_port       (seq_wheel_port),
+      .cal_seq_init_done    (cal_seq_init_done),
+      .tcs_cal_req_valid    (tcs_cal_req_valid),
+      .tcs_cal_req          (tcs_cal_req),
+      .tcs_cal_req_may_raise(tcs_cal_req_may_raise),
+      .cal_tcs_req_ready    (cal_tcs_req_ready),
+      .cal_tcs_resp_valid   (cal_tcs_resp_valid),
+      .cal_tcs_resp         (cal_tcs_resp),
+      .cal_tcs_occupied     (cal_tcs_occupied)
+  );
+
+  // ===========================================================================
+  // Reset and port wheel
+  // ===========================================================================
+
+  logic started = 1'b0;
+
+  always_ff @(posedge clk) begin
+    started <= 1'b1;
+  end
+
+  always_comb begin
+    if (!started) begin
+      assume (!rst_n);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_wheel_port <= '0;
+    end else begin
+      seq_wheel_port <= seq_wheel_port + 1'b1;
+    end
+  end
+
+  // Requests on one port only, the others stay idle. The sweep ends in the
+  // issue cycle of port 4, so that port gets the most operations within a
+  // given depth.
+  always_comb begin
+    if (tcs_cal_req_valid) begin
+      assume (tcs_cal_req.port == PORT_W'(REQUEST_PORT));
+    end
+  end
+
+  // ===========================================================================
+  // Membership shadow
+  // ===========================================================================
+
+  // Responses of one port come back in request order, so the raise flag of
+  // each accepted select is queued beside it.
+  localparam int unsigned Outstanding = 2;
+  localparam int unsigned CountWidth = $clog2(Outstanding + 1);
+
+  logic                                 request_accept;
+  logic                                 update_response;
+  logic                                 select_response;
+  logic [  PORT_W-1:0]                  response_port;
+  logic [ TCONT_W-1:0]                  response_node;
+  logic [   PORTS-1:0][ CountWidth-1:0] raise_count;
+  logic [   PORTS-1:0][Outstanding-1:0] raise_queue;
+  logic [   PORTS-1:0][     TCONTS-1:0] linked;
+  logic [TENANT_W-1:0]                  owner           [PORTS][TCONTS];
+  logic                                 tenant_linked;
+
+  assign request_accept  = tcs_cal_req_valid && cal_tcs_req_ready;
+  assign update_response = cal_tcs_resp_valid && (cal_tcs_resp.op != CAL_SELECT);
+  assign select_response = cal_tcs_resp_valid && (cal_tcs_resp.op == CAL_SELECT);
+  assign response_port   = cal_tcs_resp.port;
+  assign response_node   = cal_tcs_resp.tcont;
+
+  for (genvar port = 0; port < PORTS; port++) begin : g_port
+    logic accept;
+    logic respond;
+
+    assign accept  = request_accept && (tcs_cal_req.port == PORT_W'(port));
+    assign respond = cal_tcs_resp_valid && (response_port == PORT_W'(port));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        raise_count[port] <= '0;
+      end else if (accept != respond) begin
+        raise_count[port] <= accept ? raise_count[port] + 1'b1 : raise_count[port] - 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (respond) begin
+        raise_queue[port] <= raise_queue[port] >> 1;
+      end
+      if (accept) begin
+        raise_queue[port][raise_count[port]-CountWidth'(respond)] <= tcs_cal_req_may_raise;
+      end
+    end
+  end
+
+  always_comb begin
+    tenant_linked = 1'b0;
+    for (int node = 0; node < TCONTS; node++) begin
+      tenant_linked |= linked[response_port][node] &&
+          (owner[response_port][node] == cal_tcs_resp.tenant);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      linked <= '0;
+    end else if (cal_tcs_resp_valid) begin
+      if ((cal_tcs_resp.op == CAL_INSERT) || (cal_tcs_resp.op == CAL_REINSERT)) begin
+        linked[response_port][response_node] <= 1'b1;
+      end else if (cal_tcs_resp.found) begin
+        linked[response_port][response_node] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cal_tcs_resp_valid &&
+        ((cal_tcs_resp.op == CAL_INSERT) || (cal_tcs_resp.op == CAL_REINSERT))) begin
+      owner[response_port][response_node] <= cal_tcs_resp.tenant;
+    end
+  end
+
+  // ===========================================================================
+  // Properties
+  // ===========================================================================
+
+  always_comb begin
+    if (rst_n && started && (REACH == 0)) begin
+      // At most one request held and one in flight per port
+      for (int port = 0; port < PORTS; port++) begin
+        assert (raise_count[port] <= CountWidth'(Outstanding));
+      end
+
+      // An insert or remove finds the node exactly when it is in a list, and
+      // a removed node was in a list of its own tenant
+      if (update_response) begin
+        assert (cal_tcs_resp.found == linked[response_port][response_node]);
+      end
+      if (update_response && (cal_tcs_resp.op == CAL_REMOVE) && cal_tcs_resp.found) begin
+        assert (owner[response_port][response_node] == cal_tcs_resp.tenant);
+      end
+
+      // A selected node is in a list of the tenant, so it was neither lost
+      // nor left behind in a second list
+      if (select_response && cal_tcs_resp.found) begin
+        assert (linked[response_port][response_node] &&
+                (owner[response_port][response_node] == cal_tcs_resp.tenant));
+      end
+
+      // A select that may raise the virtual time finds a node whenever the
+      // tenant has one
+      if (select_response && raise_queue[response_port][0]) begin
+        assert (cal_tcs_resp.found == tenant_linked);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // List shadow inside the pipeline
+  // ===========================================================================
+
+  // Membership follows the unlink at stage 3 and the link at stage 4. Every
+  // node, neighbour and list end that the pipeline reads must agree with it,
+  // which finds a broken link at its first use rather than at a response.
+  localparam int unsigned ListIdWidth = TENANT_W + 2 + BUCKET_IDX_W;
+
+  typedef logic [ListIdWidth-1:0] list_id_t;
+
+  function automatic list_id_t list_id(logic [TENANT_W-1:0] tenant, logic calendar, logic overflow,
+                                       logic [BUCKET_IDX_W-1:0] bucket);
+    return {tenant, calendar, overflow, overflow ? '0 : bucket};
+  endfunction
+
+  logic     [  PORTS-1:0][TCONTS-1:0] member;
+  list_id_t                           member_list        [PORTS][TCONTS];
+
+  logic                               valid_s3;
+  logic     [ PORT_W-1:0]             port_s3;
+  logic     [TCONT_W-1:0]             node_s3;
+  logic                               node_read_s3;
+  logic                               remove_s3;
+  logic                               info_linked_s3;
+  list_id_t                           info_list_s3;
+  logic                               prev_valid_s3;
+  logic     [TCONT_W-1:0]             prev_index_s3;
+  logic                               next_valid_s3;
+  logic     [TCONT_W-1:0]             next_index_s3;
+  logic                               head_step_s3;
+  logic                               insert_s4;
+  logic     [ PORT_W-1:0]             port_s4;
+  logic     [TCONT_W-1:0]             node_s4;
+  list_id_t                           target_list_s4;
+  logic                               neighbour_valid_s5;
+  logic     [ PORT_W-1:0]             port_s5;
+  logic     [TCONT_W-1:0]             neighbour_s5;
+  list_id_t                           target_list_s5;
+
+  assign valid_s3 = u_dut.valid_s3;
+  assign port_s3 = u_dut.uop_s3.port;
+  assign node_s3 = u_dut.uop_s3.node;
+  assign node_read_s3 = valid_s3 && u_dut.uop_s3.node_valid && (u_dut.uop_s3.kind != UOP_START);
+  assign remove_s3 = u_dut.remove_s3;
+  assign info_linked_s3 = u_dut.stage_s3.info.linked;
+  assign info_list_s3 = list_id(
+      u_dut.stage_s3.info.tenant,
+      u_dut.stage_s3.info.calendar,
+      u_dut.stage_s3.info.list.overflow,
+      u_dut.stage_s3.info.list.bucket
+  );
+  assign prev_valid_s3 = u_dut.stage_s3.prev.valid;
+  assign prev_index_s3 = u_dut.stage_s3.prev.index;
+  assign next_valid_s3 = u_dut.stage_s3.next.valid;
+  assign next_index_s3 = u_dut.stage_s3.next.index;
+
+  // Pops and wait moves take the first node of a list
+  assign head_step_s3 = valid_s3 && ((u_dut.uop_s3.kind == UOP_MOVE) || (u_dut.uop_s3.kind == UOP_POP));
+
+  assign insert_s4 = u_dut.valid_s4 && u_dut.stage_s4.insert;
+  assign port_s4 = u_dut.stage_s4.port;
+  assign node_s4 = u_dut.stage_s4.node;
+  assign target_list_s4 = list_id(
+      u_dut.stage_s4.target_tenant,
+      u_dut.stage_s4.target_calendar,
+      u_dut.stage_s4.target_list.overflow,
+      u_dut.stage_s4.target_list.bucket
+  );
+
+  assign neighbour_valid_s5 = u_dut.u_link.valid_s5 && u_dut.u_link.neighbour_s5.valid;
+  assign port_s5 = u_dut.u_link.stage_s5.link.port;
+  assign neighbour_s5 = u_dut.u_link.neighbour_s5.index;
+  assign target_list_s5 = list_id(
+      u_dut.u_link.stage_s5.target_tenant,
+      u_dut.u_link.stage_s5.target_calendar,
+      u_dut.u_link.stage_s5.target_list.overflow,
+      u_dut.u_link.stage_s5.target_list.bucket
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      member <= '0;
+    end else begin
+      if (remove_s3) begin
+        member[port_s3][node_s3] <= 1'b0;
+      end
+      if (insert_s4) begin
+        member[port_s4][node_s4] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (insert_s4) begin
+      member_list[port_s4][node_s4] <= target_list_s4;
+    end
+  end
+
+  always_comb begin
+    if (rst_n && started && (REACH == 0)) begin
+      // The node entry read at stage 1 matches the shadow
+      if (node_read_s3) begin
+        assert (info_linked_s3 == member[port_s3][node_s3]);
+      end
+      if (node_read_s3 && info_linked_s3) begin
+        assert (info_list_s3 == member_list[port_s3][node_s3]);
+      end
+
+      // Only a listed node is unlinked, and its neighbours are on its list
+      if (remove_s3) begin
+        assert (member[port_s3][node_s3]);
+      end
+      if (remove_s3 && prev_valid_s3) begin
+        assert (member[port_s3][prev_index_s3] && (prev_index_s3 != node_s3) &&
+                (member_list[port_s3][prev_index_s3] == member_list[port_s3][node_s3]));
+      end
+      if (remove_s3 && next_valid_s3) begin
+        assert (member[port_s3][next_index_s3] && (next_index_s3 != node_s3) &&
+                (member_list[port_s3][next_index_s3] == member_list[port_s3][node_s3]));
+      end
+      if (head_step_s3) begin
+        assert (!prev_valid_s3);
+      end
+
+      // A node is linked only once, and the end it is linked to is on the
+      // target list
+      if (insert_s4) begin
+        assert (!member[port_s4][node_s4]);
+      end
+      if (neighbour_valid_s5) begin
+        assert (member[port_s5][neighbour_s5] &&
+                (member_list[port_s5][neighbour_s5] == target_list_s5));
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Reach
+  // ===========================================================================
+
+  // A reach run sets REACH to one of the cases below and turns the proof off.
+  // Its assertion must fail within the depth, which shows the case reachable.
+  logic [4:0] reach_case;
+
+  assign reach_case[0] = select_response && cal_tcs_resp.found;
+  assign reach_case[1] = update_response && (cal_tcs_resp.op == CAL_REMOVE) && cal_tcs_resp.found;
+  assign reach_case[2] = select_response && !cal_tcs_resp.found && raise_queue[response_port][0];
+  assign reach_case[3] = update_response && (cal_tcs_resp.op == CAL_REINSERT) && cal_tcs_resp.found;
+  assign reach_case[4] = update_response && cal_tcs_resp.found &&
+      (owner[response_port][response_node] != cal_tcs_resp.tenant);
+
+  always_comb begin
+    if (rst_n && started && (REACH != 0)) begin
+      assert (!reach_case[(REACH==0)?0 : REACH-1]);
+    end
+  end
+
+endmodule
