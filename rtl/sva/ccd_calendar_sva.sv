@@ -118,13 +118,14 @@ module ccd_calendar_sva
   logic [TENANT_W-1:0] response_owner  [PORTS][TCONTS];
   logic                update_response;
   logic                select_response;
+  logic [   PORTS-1:0] raise_head;
   logic                response_raise;
   logic                tenant_has_node;
 
   assign update_response = cal_tcs_resp_valid && (cal_tcs_resp.op != CAL_SELECT);
   assign select_response = cal_tcs_resp_valid && (cal_tcs_resp.op == CAL_SELECT);
-  assign response_raise  = (raise_queue[cal_tcs_resp.port].size() != 0) &&
-      raise_queue[cal_tcs_resp.port][0];
+
+  assign response_raise  = raise_head[cal_tcs_resp.port];
 
   always_comb begin
     tenant_has_node = 1'b0;
@@ -137,6 +138,7 @@ module ccd_calendar_sva
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       foreach (raise_queue[port]) raise_queue[port].delete();
+      raise_head <= '0;
       foreach (response_linked[port, node]) response_linked[port][node] <= 1'b0;
     end else begin
       if (cal_tcs_resp_valid && (raise_queue[cal_tcs_resp.port].size() != 0)) begin
@@ -144,6 +146,9 @@ module ccd_calendar_sva
       end
       if (request_accept_s0) begin
         raise_queue[tcs_cal_req.port].push_back(tcs_cal_req_may_raise);
+      end
+      foreach (raise_head[port]) begin
+        raise_head[port] <= (raise_queue[port].size() != 0) && raise_queue[port][0];
       end
       if (cal_tcs_resp_valid && (cal_tcs_resp.op inside {CAL_INSERT, CAL_REINSERT})) begin
         response_linked[cal_tcs_resp.port][cal_tcs_resp.tcont] <= 1'b1;

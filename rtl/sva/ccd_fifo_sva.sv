@@ -117,8 +117,13 @@ module ccd_fifo_sva #(
   // Transfers and data, simulation only
   // ===========================================================================
 
+  // The attempt that starts in the release cycle is not disabled, because
+  // disable iff reads the current reset, so the step is checked only from
+  // the second cycle out of reset.
   count_tracks_transfers_a :
-  assert property (@(posedge clk) disable iff (!rst_n) ##1 int'(fifo_count) == int'($past(
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> int'(fifo_count) == int'($past(
       fifo_count
   )) + int'($past(
       push
