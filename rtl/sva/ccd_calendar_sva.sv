@@ -43,7 +43,13 @@ module ccd_calendar_sva
     input info_access_t  [INFO_CLIENTS-1:0] info_access,
     input link_access_t  [PREV_CLIENTS-1:0] prev_access,
     input link_access_t  [NEXT_CLIENTS-1:0] next_access,
-    input list_access_t  [LIST_CLIENTS-1:0] list_access
+    input list_access_t  [LIST_CLIENTS-1:0] list_access,
+    input logic                             valid_s5,
+    input link_t                            neighbour_s5,
+    input logic          [      PORT_W-1:0] port_s5,
+    input logic          [    TENANT_W-1:0] target_tenant_s5,
+    input cal_sel_e                         target_calendar_s5,
+    input list_t                            target_list_s5
 );
 
   localparam int Unlinked = -1;
@@ -278,6 +284,21 @@ module ccd_calendar_sva
   assert property (@(posedge clk) disable iff (!rst_n)
     (valid_s4 && insert_s4) |-> (member_s4 == Unlinked));
 
+  // The neighbours of an unlinked node and the list end that a node is
+  // linked to are on the same list
+  unlink_neighbours_on_list_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    remove_s3 |-> (!prev_s3.valid || (member_of[uop_s3.port][prev_s3.index] == member_s3)) &&
+                  (!next_s3.valid || (member_of[uop_s3.port][next_s3.index] == member_s3)));
+
+  list_end_on_target_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (valid_s5 && neighbour_s5.valid) |->
+        (member_of[port_s5][neighbour_s5.index] ==
+         list_id(
+      target_tenant_s5, target_calendar_s5, target_list_s5
+  )));
+
   // The head of a list has no predecessor
   head_has_no_prev_a :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -393,5 +414,11 @@ bind ccd_calendar ccd_calendar_sva u_ccd_calendar_sva (
     .info_access          (info_access),
     .prev_access          (prev_access),
     .next_access          (next_access),
-    .list_access          (list_access)
+    .list_access          (list_access),
+    .valid_s5             (u_link.valid_s5),
+    .neighbour_s5         (u_link.neighbour_s5),
+    .port_s5              (u_link.stage_s5.link.port),
+    .target_tenant_s5     (u_link.stage_s5.target_tenant),
+    .target_calendar_s5   (u_link.stage_s5.target_calendar),
+    .target_list_s5       (u_link.stage_s5.target_list)
 );
