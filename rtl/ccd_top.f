@@ -22,6 +22,7 @@ rtl/calendar/ccd_calendar_memory.sv
 rtl/calendar/ccd_calendar_state.sv
 rtl/calendar/ccd_calendar_issue.sv
 rtl/calendar/ccd_calendar_plan.sv
+rtl/calendar/ccd_calendar_link.sv
 rtl/calendar/ccd_calendar.sv
 rtl/sched/ccd_sched_pkg.sv
 rtl/sched/ccd_tcont_pkg.sv
@@ -34,7 +35,12 @@ rtl/sched/ccd_tcont_decide.sv
 rtl/sched/ccd_tcont_pipe.sv
 rtl/sched/ccd_tcont_state.sv
 rtl/sched/ccd_tcont_sched.sv
+rtl/sched/ccd_tenant_pkg.sv
 rtl/sched/ccd_tenant_select.sv
+rtl/sched/ccd_tenant_grant.sv
+rtl/sched/ccd_tenant_budget.sv
+rtl/sched/ccd_tenant_tags.sv
+rtl/sched/ccd_tenant_accounts.sv
 rtl/sched/ccd_tenant_sched.sv
 rtl/backend/ccd_frame_seq.sv
 rtl/backend/ccd_hint_store.sv
