@@ -3,6 +3,7 @@ dv/model/ccd_model_waivers.vlt
 dv/tb/ccd_tb_waivers.vlt
 -f rtl/ccd_macros_sim.f
 -f rtl/ccd_top.f
+-f rtl/ccd_top_sva.f
 +incdir+dv/model
 +incdir+dv/tb
 dv/model/ccd_gps_pkg.sv

@@ -27,7 +27,9 @@ module ccd_frame_seq_sva
 );
 
   wheel_steps_a :
-  assert property (@(posedge clk) disable iff (!rst_n) ##1 seq_wheel_port == $past(
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> seq_wheel_port == $past(
       seq_wheel_port
   ) + 1'b1);
 
