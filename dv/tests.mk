@@ -29,6 +29,7 @@ TEST.top_weight_raise         := ccd_tb_top dv/tb/ccd_tb.f +test=weight_raise +s
 TEST.top_small_demand         := ccd_tb_top dv/tb/ccd_tb.f +test=small_demand +seed=1 +frames=16
 TEST.top_worst_case           := ccd_tb_top dv/tb/ccd_tb.f +test=worst_case +seed=1 +frames=3
 TEST.top_stats_snapshot       := ccd_tb_top dv/tb/ccd_tb.f +test=stats_snapshot +seed=1 +frames=3
+TEST.top_stats_snapshot_stall := ccd_tb_top dv/tb/ccd_tb.f +test=stats_snapshot +seed=1 +stall +frames=3
 
 # -----------------------------------------------------------------------------
 # Full-length runs, outside CI
@@ -54,6 +55,7 @@ LONG_TEST.top_merge_frame_end_long      := ccd_tb_top dv/tb/ccd_tb.f +test=merge
 LONG_TEST.top_weight_raise_long         := ccd_tb_top dv/tb/ccd_tb.f +test=weight_raise +seed=1 +frames=30
 LONG_TEST.top_worst_case_long           := ccd_tb_top dv/tb/ccd_tb.f +test=worst_case +seed=1 +frames=64
 LONG_TEST.top_stats_snapshot_long       := ccd_tb_top dv/tb/ccd_tb.f +test=stats_snapshot +seed=1 +frames=64
+LONG_TEST.top_stats_snapshot_stall_long := ccd_tb_top dv/tb/ccd_tb.f +test=stats_snapshot +seed=1 +stall +frames=16
 
 # -----------------------------------------------------------------------------
 # Known failures of these tests, run and reported without failing CI

@@ -56,8 +56,11 @@ module ccd_map_checker
   int     splits_seen;
   int     end_gap_min;
 
-  // Words of every grant record queued since reset, by the tenant of the map
+  // Words of every grant record queued since reset, by the tenant of the map,
+  // and of each map, by frame * TENANTS + tenant
   longint tenant_granted       [PORTS] [TENANTS];
+  int     map_tenant_words     [PORTS] [int];
+  int     last_done_frame      [PORTS];
 
   // Words of one T-CONT in every map, by frame
   int     marker_tcont;
@@ -142,6 +145,7 @@ module ccd_map_checker
       max_build_cycles[p]  = -1;
       maps_late[p]         = 0;
       model_open[p]        = 1'b0;
+      last_done_frame[p]   = -1;
       open[p]              = 1'b0;
     end
     foreach (tenant_granted[p, t]) tenant_granted[p][t] = 0;
@@ -164,6 +168,8 @@ module ccd_map_checker
       touched[p].delete();
       hint_regions[p].delete();
       foreach (tenant_granted[p][t]) tenant_granted[p][t] = 0;
+      map_tenant_words[p].delete();
+      last_done_frame[p] = -1;
       model_open[p] = 1'b0;
     end
   end
@@ -218,8 +224,24 @@ module ccd_map_checker
            m_axis_grant_tlast);
   end
 
+  // Words of one tenant in the map of a frame, as transferred so far
+  function automatic int map_words(int p, int frame, int t);
+    int key;
+    key = frame * TENANTS + t;
+    return map_tenant_words[p].exists(key) ? map_tenant_words[p][key] : 0;
+  endfunction
+
   function automatic void start_map(int p, int frame);
     open[p]      = 1'b1;
+    begin
+      int old[$];
+      foreach (map_tenant_words[p][key]) begin
+        int age;
+        age = frame_diff(frame, key / TENANTS);
+        if (age > 8 || age < 0) old.push_back(key);
+      end
+      foreach (old[n]) map_tenant_words[p].delete(old[n]);
+    end
     cur_frame[p] = frame;
     cur_cfg[p]   = mirror.at_frame(p, frame);
     got[p].delete();
@@ -336,6 +358,12 @@ module ccd_map_checker
         prev_onu[p] = cfg.tcont[i].onu;
         grant_words[p] += size;
         tenant_granted[p][cfg.tcont[i].tenant] += size;
+        begin
+          int key;
+          key = cur_frame[p] * TENANTS + int'(cfg.tcont[i].tenant);
+          if (map_tenant_words[p].exists(key)) map_tenant_words[p][key] += size;
+          else map_tenant_words[p][key] = size;
+        end
         if (grant_sum[p][i] == 0) touched[p].push_back(i);
         grant_sum[p][i] += size;
         granted_ever[p][i] = 1'b1;
@@ -381,6 +409,7 @@ module ccd_map_checker
     e = (expq[p].size() > 0) ? expq[p][0] : null;
     maps_checked++;
     maps_done[p]++;
+    last_done_frame[p] = cur_frame[p];
     later_build = expq[p].size() > 1;
 
     if (e != null) begin

@@ -1601,18 +1601,16 @@ module ccd_tb_tests;
     min_maps = PORTS * n;
   endtask
 
+  typedef logic [31:0] stats_rows_t[TENANTS+1][4];
+
   // Every word of the snapshot rows against the model, and the words the
   // testbench can count itself against its own counts at the same sync
-  task automatic snapshot_compare(input int p, input int k, input longint granted[TENANTS],
-                                  input int counted[4], inout int words, inout int differ);
+  function automatic void snapshot_compare(int p, int k, stats_rows_t got, longint granted[TENANTS],
+                                           int counted[5], inout int words, inout int differ);
     for (int row = 0; row <= TENANTS; row++) begin
-      logic [31:0] got[4];
       logic [31:0] want[4];
       logic [31:0] own[4];
       bit          known[4];
-      host_take();
-      host.stats_row(p, 1'b1, row, got);
-      host_give();
       model.stats(p, 1'b1, row, want);
       foreach (known[w]) begin
         known[w] = 1'b0;
@@ -1626,16 +1624,16 @@ module ccd_tb_tests;
         own[1] = {16'(counted[1]), 16'(counted[0])};
         own[2] = {want[2][31:16], 16'(counted[2])};
         own[3] = {8'(counted[3]), want[3][23:16], 8'(mirror.commits_rejected[p]),
-                  8'(mirror.commits_accepted[p] - 1)};
+                  8'(counted[4])};
         foreach (known[w]) known[w] = 1'b1;
       end
       for (int w = 0; w < 4; w++) begin
         words++;
-        if (got[w] != want[w] || (known[w] && got[w] != own[w])) begin
+        if (got[row][w] != want[w] || (known[w] && got[row][w] != own[w])) begin
           differ++;
           fail($sformatf(
                "snapshot of port %0d at frame %0d row %0d DATA%0d reads 0x%08h, model 0x%08h%s",
-               p, k, row, w, got[w], want[w],
+               p, k, row, w, got[row][w], want[w],
                known[w] ? $sformatf(", counted 0x%08h", own[w]) : ""));
         end else if (known[w] && want[w] != own[w]) begin
           fail($sformatf("model snapshot of port %0d row %0d DATA%0d is 0x%08h, counted 0x%08h",
@@ -1643,64 +1641,117 @@ module ccd_tb_tests;
         end
       end
     end
+  endfunction
+
+  task automatic snapshot_read(input int p, output stats_rows_t rows);
+    for (int row = 0; row <= TENANTS; row++) begin
+      logic [31:0] data[4];
+      host_take();
+      host.stats_row(p, 1'b1, row, data);
+      host_give();
+      foreach (data[w]) rows[row][w] = data[w];
+    end
   endtask
 
+  // Counted events in the frame of a commit
+  task automatic snapshot_events(input int p, input int step, input int stamp);
+    result_e res;
+    ccd_tb_top.u_framer.inject(p, step % 4, 16 + step);
+    ccd_tb_top.u_hint.post(p, 7, 100, 1);
+    ccd_tb_top.u_hint.post(p, 7, 100, 3);
+    if (step % 4 == 1) begin
+      host_take();
+      host.quiet(p, stamp + 2, 400, 200 + p, res);
+      host_give();
+      if (res != RESULT_OK) fail($sformatf("quiet request of port %0d refused with %s", p, res.name()));
+    end
+  endtask
+
+  // The next commit is made once the snapshot is read, so that it falls in
+  // the frame after the last one even when a stalled map is still draining
   task automatic snapshot_port(input int p, input int n, inout int words, inout int differ,
                                inout int snapshots);
+    int stamp, next_stamp;
+    host.settle(p);
+    swap_commit(p, 0, stamp);
+    commit_stamps[p].push_back(stamp);
     for (int step = 0; step < n; step++) begin
-      int      stamp;
-      result_e res;
-      longint  granted[TENANTS];
-      int      counted[4];
-      longint  flip_cycle, settled_cycle, commit_cycle;
-      commit_cycle = cycle_now;
-      host.settle(p);
-      swap_commit(p, step, stamp);
-      if (step < 2)
-        note($sformatf("port %0d commit of frame %0d took %0d cycles with its settle", p, stamp,
-                       cycle_now - commit_cycle));
+      stats_rows_t rows;
+      longint      granted[TENANTS];
+      int          map_before[TENANTS];
+      int          counted[5];
+      longint      flip_cycle, read_cycle;
+      snapshot_events(p, step, stamp);
 
-      // Events counted in the frame of the commit
-      ccd_tb_top.u_framer.inject(p, step % 4, 16 + step);
-      ccd_tb_top.u_hint.post(p, 7, 100, 1);
-      ccd_tb_top.u_hint.post(p, 7, 100, 3);
-      if (step % 4 == 1) begin
-        host_take();
-        host.quiet(p, stamp + 2, 400, 200 + p, res);
-        host_give();
-        if (res != RESULT_OK) fail($sformatf("quiet request of port %0d refused with %s", p, res.name()));
-      end
-
-      // The sync that takes the commit, then its snapshot. A read while the
-      // rows are copied may see old or new words and no register tells when
-      // that copy ends, so the rows are read once copy-forward is done.
+      // The sync that takes the commit and the counts at it
       while (ccd_tb_top.sync_frame[p] < 0 || frame_diff(ccd_tb_top.sync_frame[p], stamp + 1) < 0)
         @(posedge ccd_tb_top.clk);
       if (frame_diff(ccd_tb_top.sync_frame[p], stamp + 1) != 0)
         fail($sformatf("port %0d commit of frame %0d waited past its sync", p, stamp));
       granted    = ccd_tb_top.sync_granted[p];
+      map_before = ccd_tb_top.sync_map[p];
       counted[0] = ccd_tb_top.sync_aborts[p];
       counted[1] = ccd_tb_top.sync_late[p];
       counted[2] = ccd_tb_top.sync_dropped[p];
       counted[3] = ccd_tb_top.sync_quiet[p];
+      counted[4] = 1 + step;
       flip_cycle = cycle_now;
+
+      // A read while the rows are copied may see old or new words and no
+      // register tells when that copy ends, so the rows are read once
+      // copy-forward is done
       host.settle(p);
-      settled_cycle = cycle_now;
-      snapshot_compare(p, stamp + 1, granted, counted, words, differ);
+      snapshot_read(p, rows);
+      read_cycle = cycle_now;
+      if (step + 1 < n) begin
+        swap_commit(p, step + 1, next_stamp);
+        commit_stamps[p].push_back(next_stamp);
+      end
+
+      // Every record of a map cut by this sync was queued before it, and
+      // records so queued may still be waiting for TREADY
+      while (frame_diff(ccd_tb_top.u_checker.last_done_frame[p], stamp + 1) < 0)
+        @(posedge ccd_tb_top.clk);
+      foreach (granted[t])
+        granted[t] += ccd_tb_top.u_checker.map_words(p, stamp + 1, t) - map_before[t];
+      snapshot_compare(p, stamp + 1, rows, granted, counted, words, differ);
       if (step < 2)
-        note($sformatf("port %0d snapshot of frame %0d: sync at cycle %0d, copy done %0d later, read in %0d",
-                       p, stamp + 1, flip_cycle, settled_cycle - flip_cycle, cycle_now - settled_cycle));
-      commit_stamps[p].push_back(stamp);
+        note($sformatf("port %0d snapshot of frame %0d: sync at cycle %0d, read %0d later, map done %0d later",
+                       p, stamp + 1, flip_cycle, read_cycle - flip_cycle, cycle_now - flip_cycle));
       snapshots++;
+      stamp = next_stamp;
     end
   endtask
+
+  localparam int STALL_STEP = 1_000;
+  localparam int STALL_FROM = 10_000;
 
   task automatic test_stats_snapshot(output int min_maps);
     int n, words[PORTS], differ[PORTS], snapshots[PORTS], total_words, total_differ, total_snapshots;
     int gaps;
+    bit stall;
     n = frames(64, 3);
     watchdog(longint'(n + 60) * FRAME_CYCLES);
+    stall = $test$plusargs("stall");
+    if (stall) for (int p = 0; p < PORTS; p++) ccd_tb_top.sync_phase[p] = 100 + p * STALL_STEP;
     full_load_start(ccd_plan::full());
+
+    // With +stall the syncs of the ports are close together and the grant
+    // stream stops before the first packing phase until after the last next
+    // sync, so every port's next sync, which takes a commit, cuts a map whose
+    // queued records are sent after it
+    if (stall) begin
+      if (n < 3) fail("a stalled run needs 3 frames");
+      fork
+        begin
+          wait_frames(0, 2);
+          cycles(STALL_FROM);
+          ccd_tb_top.ready_mode = ccd_tb_top.READY_LOW;
+          cycles(FRAME_CYCLES - STALL_FROM + PORTS * STALL_STEP);
+          ccd_tb_top.ready_mode = ccd_tb_top.READY_ALWAYS;
+        end
+      join_none
+    end
     for (int p = 0; p < PORTS; p++) begin
       automatic int port = p;
       commit_stamps[p].delete();
@@ -1727,6 +1778,13 @@ module ccd_tb_tests;
     $display("FIGURE stats_snapshot: %0d snapshots of %0d rows read, %0d of %0d words differ, %0d frames without a commit",
              total_snapshots, TENANTS + 1, total_differ, total_words, gaps);
     if (total_snapshots != PORTS * n) fail("fewer snapshots read than commits made");
+    if (stall) begin
+      int cut;
+      cut = 0;
+      for (int p = 0; p < PORTS; p++) cut += ccd_tb_top.u_checker.aborts[p];
+      $display("FIGURE stats_snapshot_stalled: %0d maps cut by a sync that took a commit", cut);
+      if (cut < PORTS) fail("the stall cut fewer maps than there are ports");
+    end
     if (gaps > 0) fail($sformatf("%0d frames passed without a commit", gaps));
     final_checks();
     min_maps = PORTS * n;

@@ -305,6 +305,7 @@ module ccd_tb_top;
   int     sync_late   [PORTS];
   int     sync_dropped[PORTS];
   int     sync_quiet  [PORTS];
+  int     sync_map    [PORTS][TENANTS];
   bit     sync_seen   [PORTS];
 
   initial
@@ -325,7 +326,10 @@ module ccd_tb_top;
         if (!sync_seen[p]) continue;
         sync_seen[p]  = 1'b0;
         sync_frame[p] = int'(tb_frame_count[p]);
-        foreach (sync_granted[p][t]) sync_granted[p][t] = u_checker.tenant_granted[p][t];
+        foreach (sync_granted[p][t]) begin
+          sync_granted[p][t] = u_checker.tenant_granted[p][t];
+          sync_map[p][t]     = u_checker.map_words(p, sync_frame[p], t);
+        end
         sync_aborts[p]  = u_checker.aborts[p];
         sync_late[p]    = u_hint.late[p];
         sync_dropped[p] = u_framer.dropped_sent[p] + u_hint.dropped[p];
