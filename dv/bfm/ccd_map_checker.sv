@@ -27,27 +27,27 @@ module ccd_map_checker
   int     maps_mismatched;
   int     records_checked;
   int     records_mismatched;
-  int     aborts               [PORTS];
-  int     maps_done            [PORTS];
+  int     aborts                [PORTS];
+  int     maps_done             [PORTS];
   int     bound_checked;
   int     polls_seen;
   int     model_checks_skipped;
   int     placements_checked;
   int     hints_checked;
-  longint last_build_cycles    [PORTS];
-  longint max_build_cycles     [PORTS];
+  longint last_build_cycles     [PORTS];
+  longint max_build_cycles      [PORTS];
   real    utilization_min;
   int     measured_maps;
-  longint tenant_surplus       [PORTS] [TENANTS];
-  bit     granted_ever         [PORTS] [ TCONTS];
-  int     maps_late            [PORTS];
+  longint tenant_surplus        [PORTS] [TENANTS];
+  bit     granted_ever          [PORTS] [ TCONTS];
+  int     maps_late             [PORTS];
   int     maps_unpredicted;
 
   // A build cut by the next sync with the stream never stalled may have been
   // cut in its surplus phase, after which the specification leaves the
   // scheduler state open. Later maps of the port are then checked by the
   // rules only.
-  bit     model_open           [PORTS];
+  bit     model_open            [PORTS];
   int     bound_tight;
   int     fixed_checked;
   int     predicted_records_min;
@@ -58,13 +58,13 @@ module ccd_map_checker
 
   // Words of every grant record queued since reset, by the tenant of the map,
   // and of each map, by frame * TENANTS + tenant
-  longint tenant_granted       [PORTS] [TENANTS];
-  int     map_tenant_words     [PORTS] [int];
-  int     last_done_frame      [PORTS];
+  longint tenant_granted        [PORTS] [TENANTS];
+  int     map_tenant_words      [PORTS] [int];
+  int     last_done_frame       [PORTS];
 
   // Words of one T-CONT in every map, by frame
   int     marker_tcont;
-  int     marker_log           [PORTS] [int];
+  int     marker_log            [PORTS] [int];
 
   // Words of a few watched T-CONTs in every map of one port
   typedef struct {
@@ -113,30 +113,30 @@ module ccd_map_checker
   int                      touched         [PORTS] [     $];
 
   initial begin
-    maps_checked         = 0;
-    maps_compared        = 0;
-    maps_mismatched      = 0;
-    records_checked      = 0;
-    records_mismatched   = 0;
-    bound_checked        = 0;
-    polls_seen           = 0;
-    model_checks_skipped = 0;
-    placements_checked   = 0;
-    hints_checked        = 0;
-    utilization_min      = 100.0;
-    measured_maps        = 0;
-    assured_checked      = 0;
-    maps_unpredicted     = 0;
-    bound_tight          = 0;
-    fixed_checked        = 0;
+    maps_checked          = 0;
+    maps_compared         = 0;
+    maps_mismatched       = 0;
+    records_checked       = 0;
+    records_mismatched    = 0;
+    bound_checked         = 0;
+    polls_seen            = 0;
+    model_checks_skipped  = 0;
+    placements_checked    = 0;
+    hints_checked         = 0;
+    utilization_min       = 100.0;
+    measured_maps         = 0;
+    assured_checked       = 0;
+    maps_unpredicted      = 0;
+    bound_tight           = 0;
+    fixed_checked         = 0;
     predicted_records_min = MAX_RECORDS + 1;
-    disabled_checked     = 0;
-    splits_seen          = 0;
-    end_gap_min          = FRAME_WORDS;
-    marker_tcont         = -1;
-    not_ready_cycle      = -1;
-    sync_pending         = '0;
-    watch_port           = -1;
+    disabled_checked      = 0;
+    splits_seen           = 0;
+    end_gap_min           = FRAME_WORDS;
+    marker_tcont          = -1;
+    not_ready_cycle       = -1;
+    sync_pending          = '0;
+    watch_port            = -1;
     foreach (watch_tcont[n]) watch_tcont[n] = 0;
     foreach (aborts[p]) begin
       aborts[p]            = 0;
@@ -232,7 +232,7 @@ module ccd_map_checker
   endfunction
 
   function automatic void start_map(int p, int frame);
-    open[p]      = 1'b1;
+    open[p] = 1'b1;
     begin
       int old[$];
       foreach (map_tenant_words[p][key]) begin
@@ -534,7 +534,7 @@ module ccd_map_checker
     ccd_port_cfg cfg;
     cfg = cur_cfg[p];
     foreach (cfg.tcont[i])
-      if (cfg.tcont[i].enable && !cfg.tenant[cfg.tcont[i].tenant].enable) disabled_checked++;
+    if (cfg.tcont[i].enable && !cfg.tenant[cfg.tcont[i].tenant].enable) disabled_checked++;
   endfunction
 
   // Allocations split around a region, and the room left before a region
@@ -551,7 +551,9 @@ module ccd_map_checker
         if (pieces[int'(r.tcont)] == 1) splits_seen++;
         pieces[int'(r.tcont)]++;
       end else pieces[int'(r.tcont)] = 1;
-      if (int'(r.start) + int'(r.size) == FRAME_WORDS && cur_cfg[p].placement_of(r.tcont) >= 0) begin
+      if (int'(r.start) + int'(r.size) == FRAME_WORDS && cur_cfg[p].placement_of(
+              r.tcont
+          ) >= 0) begin
         int gap;
         gap = int'(r.start) - cur_cfg[p].overhead_of(r.tcont) - burst_end;
         if (gap < end_gap_min) end_gap_min = gap;
@@ -733,7 +735,8 @@ module ccd_map_checker
     if (maps_unpredicted > 0)
       $display(
           "map checker: %0d maps checked by the rules only, after a build cut before its surplus phase may have ended",
-          maps_unpredicted);
+          maps_unpredicted
+      );
   endfunction
 
 endmodule

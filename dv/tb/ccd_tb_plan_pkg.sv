@@ -82,7 +82,7 @@ package ccd_tb_plan_pkg;
     // makes the most dispatches and spends the whole allocation budget
     static function ccd_port_cfg worst();
       ccd_port_cfg c;
-      c = full();
+      c                = full();
       c.port.grain     = 16'(GRAIN_MIN);
       c.port.max_alloc = 16'(MAX_ALLOC_MIN);
       return c;
@@ -98,7 +98,7 @@ package ccd_tb_plan_pkg;
       ccd_port_cfg c;
       int          weights[TENANTS];
       int          members[TENANTS];
-      int          weight_sum, given, next;
+      int weight_sum, given, next;
       weights = '{1, 64, 2, 32, 3, 16, 5, 8, 7, 12, 20, 40, 48, 56, 63, 4};
       c = full();
       c.port.max_alloc = 16'(max_alloc);
@@ -129,7 +129,7 @@ package ccd_tb_plan_pkg;
     // Words per frame owed to the T-CONT with the smallest share of the surplus
     static function real least_share(ccd_port_cfg c);
       real capacity, least;
-      int  weight_sum, members[TENANTS], assured;
+      int weight_sum, members[TENANTS], assured;
       weight_sum = 0;
       assured    = 0;
       foreach (members[t]) members[t] = 0;
@@ -138,8 +138,8 @@ package ccd_tb_plan_pkg;
         members[c.tcont[i].tenant]++;
         assured += c.tcont[i].fixed + c.tcont[i].assured;
       end
-      foreach (c.tenant[t]) if (c.tenant[t].enable && members[t] > 0)
-        weight_sum += int'(c.tenant[t].weight) + 1;
+      foreach (c.tenant[t])
+      if (c.tenant[t].enable && members[t] > 0) weight_sum += int'(c.tenant[t].weight) + 1;
 
       // Every record of the budget is charged a burst overhead, which is pessimistic
       capacity = real'(FRAME_WORDS - assured - MAX_RECORDS * c.hmax());

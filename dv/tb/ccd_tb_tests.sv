@@ -22,11 +22,11 @@ module ccd_tb_tests;
   longint  init_low_ar_cycle;
   longint  forced_cycle;
   bit      reading;
-  int      commits_accepted[PORTS];
-  int      commits_rejected[PORTS];
-  int      commit_stamps   [PORTS] [$];
+  int      commits_accepted  [PORTS];
+  int      commits_rejected  [PORTS];
+  int      commit_stamps     [PORTS] [$];
   bit      host_busy = 1'b0;
-  int      init_frame      [PORTS];
+  int      init_frame        [PORTS];
 
   // ==========================================================================
   // Plumbing
@@ -48,7 +48,8 @@ module ccd_tb_tests;
   function automatic int frames(int wanted, int least);
     int n;
     n = (frames_arg > 0) ? frames_arg : wanted;
-    if (n < least) fail($sformatf("%0d frames are too few for this test, which needs %0d", n, least));
+    if (n < least)
+      fail($sformatf("%0d frames are too few for this test, which needs %0d", n, least));
     return n;
   endfunction
 
@@ -532,9 +533,9 @@ module ccd_tb_tests;
     limit = cycle_now + 64;
     forever begin
       while (ccd_tb_top.u_framer.queued() < 2)
-        void'(ccd_tb_top.u_framer.post(
-            0, ccd_tb_top.u_framer.occupancy(count(0), 16, population.queue[0][16])
-        ));
+      void'(ccd_tb_top.u_framer.post(
+          0, ccd_tb_top.u_framer.occupancy(count(0), 16, population.queue[0][16])
+      ));
       while (ccd_tb_top.u_hint.queued() < 2) ccd_tb_top.u_hint.post(0, 5, 100, 3);
       if (ccd_tb_top.m_axis_grant_tvalid && ccd_tb_top.s_axis_report_tvalid &&
           ccd_tb_top.s_axis_hint_tvalid && host.read_open)
@@ -715,14 +716,33 @@ module ccd_tb_tests;
       maps += ccd_tb_top.u_checker.maps_done[p];
     end
     if (late == 0)
-      $display("FIGURE %s: %0d cycles, latest of %0d maps at a round of %0d words (target at most %0d)",
-               name, worst, maps, round, DEADLINE);
+      $display(
+          "FIGURE %s: %0d cycles, latest of %0d maps at a round of %0d words (target at most %0d)",
+          name,
+          worst,
+          maps,
+          round,
+          DEADLINE
+      );
     else if (worst < 0)
-      $display("FIGURE %s: %0d of %0d maps at a round of %0d words cut by the next sync, none finished (target at most %0d cycles)",
-               name, late, maps, round, DEADLINE);
+      $display(
+          "FIGURE %s: %0d of %0d maps at a round of %0d words cut by the next sync, none finished (target at most %0d cycles)",
+          name,
+          late,
+          maps,
+          round,
+          DEADLINE
+      );
     else
-      $display("FIGURE %s: %0d of %0d maps at a round of %0d words late or cut, latest finished %0d cycles (target at most %0d)",
-               name, late, maps, round, worst, DEADLINE);
+      $display(
+          "FIGURE %s: %0d of %0d maps at a round of %0d words late or cut, latest finished %0d cycles (target at most %0d)",
+          name,
+          late,
+          maps,
+          round,
+          worst,
+          DEADLINE
+      );
     return (late > 0) ? longint'(DEADLINE) + 1 : worst;
   endfunction
 
@@ -808,8 +828,9 @@ module ccd_tb_tests;
     // is only printed, because one round is a large part of a light tenant's
     // share over a few frames.
     if (n >= SHARE_FRAMES) begin
-      $display("FIGURE full_load_share_error: %0.3f%% largest over %0d ports and %0d tenants in %0d frames (target at most 1%%)",
-               share_error, PORTS, TENANTS, n);
+      $display(
+          "FIGURE full_load_share_error: %0.3f%% largest over %0d ports and %0d tenants in %0d frames (target at most 1%%)",
+          share_error, PORTS, TENANTS, n);
       if (share_error > 1.0) fail("weighted share target missed");
     end else
       note($sformatf(
@@ -863,8 +884,8 @@ module ccd_tb_tests;
       fail($sformatf("%0d backlogged T-CONTs not granted in %0d frames", missing, n));
     if (checked != PORTS * TCONTS)
       fail($sformatf("%0d backlogged T-CONTs checked, %0d planned", checked, PORTS * TCONTS));
-    $display("FIGURE all_granted_backlogged_granted: %0d of %0d T-CONTs in %0d frames", checked - missing,
-             checked, n);
+    $display("FIGURE all_granted_backlogged_granted: %0d of %0d T-CONTs in %0d frames",
+             checked - missing, checked, n);
     quiesce();
     void'(build_figure("all_granted_last_record", round));
     final_checks();
@@ -966,25 +987,44 @@ module ccd_tb_tests;
     foreach (marker_steps[p][m]) begin
       int s, first_map, second_map;
       s = marker_steps[p][m].stamp;
-      if (!ccd_tb_top.u_checker.marker_log[p].exists(16'(s + 1)) ||
-          !ccd_tb_top.u_checker.marker_log[p].exists(16'(s + 2))) begin
-        fail($sformatf("port %0d maps of frames %0d and %0d after the commit of frame %0d not seen",
-                       p, s + 1, s + 2, s));
+      if (!ccd_tb_top.u_checker.marker_log[p].exists(
+              16'(s + 1)
+          ) || !ccd_tb_top.u_checker.marker_log[p].exists(
+              16'(s + 2)
+          )) begin
+        fail($sformatf(
+             "port %0d maps of frames %0d and %0d after the commit of frame %0d not seen",
+             p,
+             s + 1,
+             s + 2,
+             s
+             ));
         continue;
       end
-      first_map = ccd_tb_top.u_checker.marker_log[p][16'(s+1)];
+      first_map  = ccd_tb_top.u_checker.marker_log[p][16'(s+1)];
       second_map = ccd_tb_top.u_checker.marker_log[p][16'(s+2)];
       if (marker_steps[p][m].accepted) begin
         if (first_map != governing || second_map != marker_steps[p][m].words)
           fail($sformatf(
                "port %0d commit of frame %0d: marker granted %0d then %0d words, expected %0d then %0d",
-               p, s, first_map, second_map, governing, marker_steps[p][m].words));
+               p,
+               s,
+               first_map,
+               second_map,
+               governing,
+               marker_steps[p][m].words
+               ));
         else if (first_map != second_map) checked++;
         governing = marker_steps[p][m].words;
       end else if (first_map != governing || second_map != governing)
         fail($sformatf(
              "port %0d rejected commit of frame %0d: marker granted %0d then %0d words, old generation gives %0d",
-             p, s, first_map, second_map, governing));
+             p,
+             s,
+             first_map,
+             second_map,
+             governing
+             ));
     end
     return checked;
   endfunction
@@ -1032,14 +1072,14 @@ module ccd_tb_tests;
 
     // Every step ran, one in 25 of them a rejected commit
     for (int p = 0; p < PORTS; p++)
-    if (commits_rejected[p] != (n + 21) / 25 || commits_accepted[p] != n - (n + 21) / 25)
-      fail($sformatf(
-           "port %0d ran %0d accepted and %0d rejected commits in %0d steps",
-           p,
-           commits_accepted[p],
-           commits_rejected[p],
-           n
-           ));
+      if (commits_rejected[p] != (n + 21) / 25 || commits_accepted[p] != n - (n + 21) / 25)
+        fail($sformatf(
+             "port %0d ran %0d accepted and %0d rejected commits in %0d steps",
+             p,
+             commits_accepted[p],
+             commits_rejected[p],
+             n
+             ));
 
     // The four conditions, each counted
     governed = 0;
@@ -1048,21 +1088,25 @@ module ccd_tb_tests;
     accepted = 0;
     for (int p = 0; p < PORTS; p++) begin
       governed += marker_checks(p, 16);
-      gaps     += commit_gaps(p);
+      gaps += commit_gaps(p);
       rejected += commits_rejected[p];
       accepted += commits_accepted[p];
     end
-    $display("FIGURE reconfig_commit_governs_second_frame: %0d of %0d accepted commits checked, %0d frames without a commit",
-             governed, accepted, gaps);
+    $display(
+        "FIGURE reconfig_commit_governs_second_frame: %0d of %0d accepted commits checked, %0d frames without a commit",
+        governed, accepted, gaps);
     $display("FIGURE reconfig_assured_service: %0d T-CONT maps checked for fixed and assured words",
              ccd_tb_top.u_checker.assured_checked);
-    $display("FIGURE reconfig_no_disabled_grant: %0d maps of T-CONTs under a deleted tenant checked",
-             ccd_tb_top.u_checker.disabled_checked);
-    $display("FIGURE reconfig_rejected_commit: %0d rejected with the old generation kept", rejected);
+    $display(
+        "FIGURE reconfig_no_disabled_grant: %0d maps of T-CONTs under a deleted tenant checked",
+        ccd_tb_top.u_checker.disabled_checked);
+    $display("FIGURE reconfig_rejected_commit: %0d rejected with the old generation kept",
+             rejected);
     if (governed != accepted) fail("not every accepted commit was seen to govern its second frame");
     if (gaps > 0) fail($sformatf("%0d frames passed without a commit", gaps));
     if (ccd_tb_top.u_checker.assured_checked == 0) fail("no assured service was checked");
-    if (ccd_tb_top.u_checker.disabled_checked == 0) fail("no tenant was deleted while its T-CONTs were enabled");
+    if (ccd_tb_top.u_checker.disabled_checked == 0)
+      fail("no tenant was deleted while its T-CONTs were enabled");
     if (rejected == 0) fail("no oversubscribed commit was made");
     final_checks();
     min_maps = PORTS * (n - 4);
@@ -1074,7 +1118,7 @@ module ccd_tb_tests;
 
 
   task automatic test_fronthaul(output int min_maps);
-    int          n, late;
+    int n, late;
     logic [31:0] row[4];
     n = frames(40, 8);
     watchdog(longint'(n + 40) * FRAME_CYCLES);
@@ -1130,11 +1174,17 @@ module ccd_tb_tests;
              ccd_tb_top.u_checker.hints_checked);
     $display("FIGURE fronthaul_late_hints: %0d sent, each counted", late);
     if (ccd_tb_top.u_checker.fixed_checked < 4 * (n - 4))
-      fail($sformatf("%0d fixed placements checked, at least %0d due", ccd_tb_top.u_checker.fixed_checked,
-                     4 * (n - 4)));
+      fail($sformatf(
+           "%0d fixed placements checked, at least %0d due",
+           ccd_tb_top.u_checker.fixed_checked,
+           4 * (n - 4)
+           ));
     if (ccd_tb_top.u_checker.hints_checked < 4 * (n - 4))
-      fail($sformatf("%0d timely hints checked, at least %0d sent", ccd_tb_top.u_checker.hints_checked,
-                     4 * (n - 4)));
+      fail($sformatf(
+           "%0d timely hints checked, at least %0d sent",
+           ccd_tb_top.u_checker.hints_checked,
+           4 * (n - 4)
+           ));
     final_checks();
     min_maps = PORTS * (n - 4);
   endtask
@@ -1275,8 +1325,8 @@ module ccd_tb_tests;
     start(8'h01, 1'b1);
     check_guaranteed = 1'b1;
     measure_from = count(0) + 1;
-    measure_to   = measure_from + n;
-    measure_on   = 1'b1;
+    measure_to = measure_from + n;
+    measure_on = 1'b1;
     wait_all_frames(n, 8'h01);
     measure_on = 1'b0;
     quiesce();
@@ -1285,21 +1335,22 @@ module ccd_tb_tests;
     // frames here. Rounds reach the overflow list from the first frame, so a
     // shorter run still exercises it and only reports the wrap as missed.
     for (int t = 0; t < 2; t++)
-    if (ccd_tb_top.u_checker.tenant_surplus[0][t] < longint'(1) << (TAG_W - TAG_FRAC)) begin
-      string message;
-      message = $sformatf(
-          "tenant %0d served %0d surplus words in %0d frames, too few for its start tag to wrap",
-          t,
-          ccd_tb_top.u_checker.tenant_surplus[0][t],
-          n
-      );
-      if (n >= WRAP_FRAMES) fail(message);
-      else note({message, ", not judged under ", $sformatf("%0d frames", WRAP_FRAMES)});
-    end
+      if (ccd_tb_top.u_checker.tenant_surplus[0][t] < longint'(1) << (TAG_W - TAG_FRAC)) begin
+        string message;
+        message = $sformatf(
+            "tenant %0d served %0d surplus words in %0d frames, too few for its start tag to wrap",
+            t,
+            ccd_tb_top.u_checker.tenant_surplus[0][t],
+            n
+        );
+        if (n >= WRAP_FRAMES) fail(message);
+        else note({message, ", not judged under ", $sformatf("%0d frames", WRAP_FRAMES)});
+      end
 
     // Events of the model, whose maps matched the design's bit for bit
-    $display("FIGURE calendar_wrap: %0d overflow insertions, %0d bucket wheel wraps, %0d start tag wraps in %0d frames",
-             model.events(0, "overflow"), model.events(0, "base_wrap"), model.events(0, "tag_wrap"), n);
+    $display(
+        "FIGURE calendar_wrap: %0d overflow insertions, %0d bucket wheel wraps, %0d start tag wraps in %0d frames",
+        model.events(0, "overflow"), model.events(0, "base_wrap"), model.events(0, "tag_wrap"), n);
     if (model.events(0, "overflow") == 0) fail("no T-CONT was filed in an overflow list");
     if (model.events(0, "base_wrap") == 0) fail("no calendar base wrapped past its last bucket");
     if (n >= WRAP_FRAMES && model.events(0, "tag_wrap") == 0) fail("no tenant start tag wrapped");
@@ -1347,8 +1398,9 @@ module ccd_tb_tests;
     wait_all_frames(n, 8'h01);
     quiesce();
     returned_words = ccd_tb_top.u_checker.tenant_granted[0][DELETED] - mark;
-    $display("FIGURE tenant_delete: %0d T-CONTs queued at the deletion, %0d words while deleted, %0d words after its return",
-             queued, deleted_words, returned_words);
+    $display(
+        "FIGURE tenant_delete: %0d T-CONTs queued at the deletion, %0d words while deleted, %0d words after its return",
+        queued, deleted_words, returned_words);
     if (queued == 0) fail("no T-CONT of the deleted tenant was in the scheduler at its deletion");
     if (deleted_words != 0) fail("the deleted tenant was granted words");
     if (returned_words == 0) fail("the tenant was not served again after its return");
@@ -1404,11 +1456,12 @@ module ccd_tb_tests;
       served_before = ccd_tb_top.u_checker.marker_log[0].exists(16'(flip)) ?
           ccd_tb_top.u_checker.marker_log[0][16'(flip)] : -1;
       foreach (after_move[m])
-        after_move[m] = ccd_tb_top.u_checker.marker_log[0].exists(16'(flip + 1 + m)) ?
-            ccd_tb_top.u_checker.marker_log[0][16'(flip+1+m)] : -1;
-      $display("FIGURE move_report: T-CONT %0d granted %0d words in frame %0d, then %0d and %0d after its move, %0d stale",
-               MOVER, served_before, flip, after_move[0], after_move[1],
-               fget(row[2], "STATS_PORT_D2_STALE"));
+      after_move[m] = ccd_tb_top.u_checker.marker_log[0].exists(16'(flip + 1 + m)) ?
+          ccd_tb_top.u_checker.marker_log[0][16'(flip+1+m)] : -1;
+      $display(
+          "FIGURE move_report: T-CONT %0d granted %0d words in frame %0d, then %0d and %0d after its move, %0d stale",
+          MOVER, served_before, flip, after_move[0], after_move[1], fget(row[2],
+                                                                         "STATS_PORT_D2_STALE"));
       if (served_before <= 0) fail("the moving T-CONT was not served before its move");
       if (after_move[0] != 0 || after_move[1] != 0)
         fail("the moving T-CONT was granted words from reports of before its move");
@@ -1420,7 +1473,7 @@ module ccd_tb_tests;
   // A placement ending on the last word, so merged bursts meet the frame end
   task automatic test_merge_frame_end(output int min_maps);
     ccd_port_cfg c;
-    int          n, h;
+    int n, h;
     n = frames(24, 6);
     watchdog(longint'(n + 40) * FRAME_CYCLES);
     bring_up();
@@ -1457,12 +1510,15 @@ module ccd_tb_tests;
     // that capacity keeps for two regions and the end of the surplus phase,
     // and an allocation is split around a placement
     h = mirror.active[0].hmax();
-    $display("FIGURE merge_frame_end: %0d words least room before the placement on the last word, %0d split allocations, %0d placements checked",
-             ccd_tb_top.u_checker.end_gap_min, ccd_tb_top.u_checker.splits_seen,
-             ccd_tb_top.u_checker.fixed_checked);
+    $display(
+        "FIGURE merge_frame_end: %0d words least room before the placement on the last word, %0d split allocations, %0d placements checked",
+        ccd_tb_top.u_checker.end_gap_min, ccd_tb_top.u_checker.splits_seen,
+        ccd_tb_top.u_checker.fixed_checked);
     if (ccd_tb_top.u_checker.end_gap_min > 2 * (h + SPLIT_SLACK) + MIN_GRANT + h)
-      fail($sformatf("bursts stopped %0d words short of the placement at the frame end",
-                     ccd_tb_top.u_checker.end_gap_min));
+      fail($sformatf(
+           "bursts stopped %0d words short of the placement at the frame end",
+           ccd_tb_top.u_checker.end_gap_min
+           ));
     if (ccd_tb_top.u_checker.splits_seen == 0) fail("no allocation was split around a placement");
     final_checks();
     min_maps = PORTS * (n - 4);
@@ -1474,7 +1530,7 @@ module ccd_tb_tests;
     int stamp, writes, n, leader, frame;
     longint lead, words_before[4], words_after[4], total;
     real share;
-    bit admits;
+    bit  admits;
     n = frames(30, 6);
     watchdog(longint'(n + 40) * FRAME_CYCLES);
     bring_up();
@@ -1519,8 +1575,9 @@ module ccd_tb_tests;
     share = (total > 0) ? real'(words_after[leader]) / real'(total) : 0.0;
     wait_all_frames(n, 8'h01);
     quiesce();
-    $display("FIGURE weight_raise: tenant %0d led V by %0d tag units and took %0.1f%% of the next three maps",
-             leader, lead, 100.0 * share);
+    $display(
+        "FIGURE weight_raise: tenant %0d led V by %0d tag units and took %0.1f%% of the next three maps",
+        leader, lead, 100.0 * share);
     if (lead <= 0) fail("no tenant start tag led the virtual time when the weight was raised");
     if (share < 0.5) fail("the raised tenant did not take most of the frame");
     final_checks();
@@ -1535,13 +1592,13 @@ module ccd_tb_tests;
   // every commit changes the active generation
   task automatic swap_commit(input int p, input int step, output int stamp);
     ccd_port_cfg plan;
-    logic [5:0]  weight;
+    logic [5:0] weight;
     int writes, a, b;
     bit admits;
-    plan   = mirror.shadow[p].copy();
-    a      = step % TENANTS;
-    b      = (step + 5) % TENANTS;
-    weight = plan.tenant[a].weight;
+    plan                  = mirror.shadow[p].copy();
+    a                     = step % TENANTS;
+    b                     = (step + 5) % TENANTS;
+    weight                = plan.tenant[a].weight;
     plan.tenant[a].weight = plan.tenant[b].weight;
     plan.tenant[b].weight = weight;
     host_take();
@@ -1588,12 +1645,13 @@ module ccd_tb_tests;
     for (int p = 0; p < PORTS; p++) begin
       commits += commit_stamps[p].size();
       for (int m = 1; m < commit_stamps[p].size(); m++)
-        gaps += frame_diff(commit_stamps[p][m], commit_stamps[p][m-1]) - 1;
+      gaps += frame_diff(commit_stamps[p][m], commit_stamps[p][m-1]) - 1;
     end
     void'(build_figure("worst_case_last_record", MAX_ALLOC_MIN));
-    $display("FIGURE worst_case_load: %0d records in the smallest predicted map, %0d commits, %0d frames without a commit, %0d set-asides and %0d dispatches on port 0",
-             ccd_tb_top.u_checker.predicted_records_min, commits, gaps, model.events(0, "aside"),
-             model.events(0, "dispatch"));
+    $display(
+        "FIGURE worst_case_load: %0d records in the smallest predicted map, %0d commits, %0d frames without a commit, %0d set-asides and %0d dispatches on port 0",
+        ccd_tb_top.u_checker.predicted_records_min, commits, gaps, model.events(0, "aside"),
+        model.events(0, "dispatch"));
     if (ccd_tb_top.u_checker.predicted_records_min != MAX_RECORDS)
       fail("a measured map was planned with fewer than 256 allocations");
     if (gaps > 0) fail($sformatf("%0d frames passed without a commit", gaps));
@@ -1608,8 +1666,8 @@ module ccd_tb_tests;
   function automatic void snapshot_compare(int p, int k, stats_rows_t got, longint granted[TENANTS],
                                            int counted[5], inout int words, inout int differ);
     for (int row = 0; row <= TENANTS; row++) begin
-      logic [31:0] want[4];
-      logic [31:0] own[4];
+      logic [31:0] want [4];
+      logic [31:0] own  [4];
       bit          known[4];
       model.stats(p, 1'b1, row, want);
       foreach (known[w]) begin
@@ -1623,8 +1681,7 @@ module ccd_tb_tests;
         own[0] = 32'((k - 1) - init_frame[p]);
         own[1] = {16'(counted[1]), 16'(counted[0])};
         own[2] = {want[2][31:16], 16'(counted[2])};
-        own[3] = {8'(counted[3]), want[3][23:16], 8'(mirror.commits_rejected[p]),
-                  8'(counted[4])};
+        own[3] = {8'(counted[3]), want[3][23:16], 8'(mirror.commits_rejected[p]), 8'(counted[4])};
         foreach (known[w]) known[w] = 1'b1;
       end
       for (int w = 0; w < 4; w++) begin
@@ -1633,11 +1690,25 @@ module ccd_tb_tests;
           differ++;
           fail($sformatf(
                "snapshot of port %0d at frame %0d row %0d DATA%0d reads 0x%08h, model 0x%08h%s",
-               p, k, row, w, got[row][w], want[w],
-               known[w] ? $sformatf(", counted 0x%08h", own[w]) : ""));
+               p,
+               k,
+               row,
+               w,
+               got[row][w],
+               want[w],
+               known[w] ? $sformatf(
+                   ", counted 0x%08h", own[w]
+               ) : ""
+               ));
         end else if (known[w] && want[w] != own[w]) begin
-          fail($sformatf("model snapshot of port %0d row %0d DATA%0d is 0x%08h, counted 0x%08h",
-                         p, row, w, want[w], own[w]));
+          fail($sformatf(
+               "model snapshot of port %0d row %0d DATA%0d is 0x%08h, counted 0x%08h",
+               p,
+               row,
+               w,
+               want[w],
+               own[w]
+               ));
         end
       end
     end
@@ -1663,7 +1734,8 @@ module ccd_tb_tests;
       host_take();
       host.quiet(p, stamp + 2, 400, 200 + p, res);
       host_give();
-      if (res != RESULT_OK) fail($sformatf("quiet request of port %0d refused with %s", p, res.name()));
+      if (res != RESULT_OK)
+        fail($sformatf("quiet request of port %0d refused with %s", p, res.name()));
     end
   endtask
 
@@ -1677,15 +1749,17 @@ module ccd_tb_tests;
     commit_stamps[p].push_back(stamp);
     for (int step = 0; step < n; step++) begin
       stats_rows_t rows;
-      longint      granted[TENANTS];
+      longint      granted   [TENANTS];
       int          map_before[TENANTS];
-      int          counted[5];
-      longint      flip_cycle, read_cycle;
+      int          counted   [      5];
+      longint flip_cycle, read_cycle;
       snapshot_events(p, step, stamp);
 
       // The sync that takes the commit and the counts at it
-      while (ccd_tb_top.sync_frame[p] < 0 || frame_diff(ccd_tb_top.sync_frame[p], stamp + 1) < 0)
-        @(posedge ccd_tb_top.clk);
+      while (ccd_tb_top.sync_frame[p] < 0 || frame_diff(
+          ccd_tb_top.sync_frame[p], stamp + 1
+      ) < 0)
+      @(posedge ccd_tb_top.clk);
       if (frame_diff(ccd_tb_top.sync_frame[p], stamp + 1) != 0)
         fail($sformatf("port %0d commit of frame %0d waited past its sync", p, stamp));
       granted    = ccd_tb_top.sync_granted[p];
@@ -1710,14 +1784,22 @@ module ccd_tb_tests;
 
       // Every record of a map cut by this sync was queued before it, and
       // records so queued may still be waiting for TREADY
-      while (frame_diff(ccd_tb_top.u_checker.last_done_frame[p], stamp + 1) < 0)
-        @(posedge ccd_tb_top.clk);
+      while (frame_diff(
+          ccd_tb_top.u_checker.last_done_frame[p], stamp + 1
+      ) < 0)
+      @(posedge ccd_tb_top.clk);
       foreach (granted[t])
-        granted[t] += ccd_tb_top.u_checker.map_words(p, stamp + 1, t) - map_before[t];
+      granted[t] += ccd_tb_top.u_checker.map_words(p, stamp + 1, t) - map_before[t];
       snapshot_compare(p, stamp + 1, rows, granted, counted, words, differ);
       if (step < 2)
-        note($sformatf("port %0d snapshot of frame %0d: sync at cycle %0d, read %0d later, map done %0d later",
-                       p, stamp + 1, flip_cycle, read_cycle - flip_cycle, cycle_now - flip_cycle));
+        note($sformatf(
+             "port %0d snapshot of frame %0d: sync at cycle %0d, read %0d later, map done %0d later",
+             p,
+             stamp + 1,
+             flip_cycle,
+             read_cycle - flip_cycle,
+             cycle_now - flip_cycle
+             ));
       snapshots++;
       stamp = next_stamp;
     end
@@ -1727,7 +1809,14 @@ module ccd_tb_tests;
   localparam int STALL_FROM = 10_000;
 
   task automatic test_stats_snapshot(output int min_maps);
-    int n, words[PORTS], differ[PORTS], snapshots[PORTS], total_words, total_differ, total_snapshots;
+    int
+        n,
+        words[PORTS],
+        differ[PORTS],
+        snapshots[PORTS],
+        total_words,
+        total_differ,
+        total_snapshots;
     int gaps;
     bit stall;
     n = frames(64, 3);
@@ -1773,10 +1862,11 @@ module ccd_tb_tests;
       total_differ += differ[p];
       total_snapshots += snapshots[p];
       for (int m = 1; m < commit_stamps[p].size(); m++)
-        gaps += frame_diff(commit_stamps[p][m], commit_stamps[p][m-1]) - 1;
+      gaps += frame_diff(commit_stamps[p][m], commit_stamps[p][m-1]) - 1;
     end
-    $display("FIGURE stats_snapshot: %0d snapshots of %0d rows read, %0d of %0d words differ, %0d frames without a commit",
-             total_snapshots, TENANTS + 1, total_differ, total_words, gaps);
+    $display(
+        "FIGURE stats_snapshot: %0d snapshots of %0d rows read, %0d of %0d words differ, %0d frames without a commit",
+        total_snapshots, TENANTS + 1, total_differ, total_words, gaps);
     if (total_snapshots != PORTS * n) fail("fewer snapshots read than commits made");
     if (stall) begin
       int cut;
@@ -1837,10 +1927,13 @@ module ccd_tb_tests;
     // Reporting T-CONT polled within the interval once its report is in use
     from  = stamp + 2;
     first = -1;
-    while (first < 0 && frame_diff(count(0), from + interval + 2) <= 0) begin
+    while (first < 0 && frame_diff(
+        count(0), from + interval + 2
+    ) <= 0) begin
       wait_map(0);
-      if (frame_diff(ccd_tb_top.u_checker.watch_log[$].frame, from) >= 0 &&
-          ccd_tb_top.u_checker.watch_log[$].words[0] != 0)
+      if (frame_diff(
+              ccd_tb_top.u_checker.watch_log[$].frame, from
+          ) >= 0 && ccd_tb_top.u_checker.watch_log[$].words[0] != 0)
         first = ccd_tb_top.u_checker.watch_log[$].frame;
     end
     if (first < 0 || frame_diff(first, from) > interval)
@@ -1857,10 +1950,10 @@ module ccd_tb_tests;
       wait_frames(0, population.rtt[0][SMALL] + 2);
       answered = 0;
       foreach (population.sent[0][SMALL][m])
-        if (population.sent[0][SMALL][m].frame == first) answered++;
+      if (population.sent[0][SMALL][m].frame == first) answered++;
       if (answered != 1)
-        fail($sformatf("%0d reports of T-CONT %0d answer its poll in frame %0d", answered, SMALL,
-                       first));
+        fail($sformatf(
+             "%0d reports of T-CONT %0d answer its poll in frame %0d", answered, SMALL, first));
     end
 
     wait_all_frames(n, 8'h01);
@@ -1880,8 +1973,13 @@ module ccd_tb_tests;
         continue;
       end
       if (w != MIN_GRANT)
-        fail($sformatf("T-CONT %0d granted %0d words in frame %0d, a poll of %0d expected", SMALL,
-                       w, f, MIN_GRANT));
+        fail($sformatf(
+             "T-CONT %0d granted %0d words in frame %0d, a poll of %0d expected",
+             SMALL,
+             w,
+             f,
+             MIN_GRANT
+             ));
       last = f;
       polls++;
     end
@@ -1889,7 +1987,7 @@ module ccd_tb_tests;
 
     // Non-reporting T-CONT: polled from a zero estimate, then granted the
     // estimate of a fully used poll, u + u / 2 + 16 words
-    poll  = -1;
+    poll = -1;
     raise = -1;
     estimate = MIN_GRANT + MIN_GRANT / 2 + 16;
     foreach (ccd_tb_top.u_checker.watch_log[m]) begin

@@ -300,12 +300,12 @@ module ccd_tb_top;
   // ==========================================================================
 
   int     sync_frame  [PORTS];
-  longint sync_granted[PORTS][TENANTS];
+  longint sync_granted[PORTS] [TENANTS];
   int     sync_aborts [PORTS];
   int     sync_late   [PORTS];
   int     sync_dropped[PORTS];
   int     sync_quiet  [PORTS];
-  int     sync_map    [PORTS][TENANTS];
+  int     sync_map    [PORTS] [TENANTS];
   bit     sync_seen   [PORTS];
 
   initial
