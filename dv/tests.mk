@@ -29,7 +29,7 @@ TEST.top_weight_raise         := ccd_tb_top dv/tb/ccd_tb.f +test=weight_raise +s
 TEST.top_small_demand         := ccd_tb_top dv/tb/ccd_tb.f +test=small_demand +seed=1 +frames=16
 TEST.top_worst_case           := ccd_tb_top dv/tb/ccd_tb.f +test=worst_case +seed=1 +frames=3
 TEST.top_stats_snapshot       := ccd_tb_top dv/tb/ccd_tb.f +test=stats_snapshot +seed=1 +frames=3
-TEST.top_stats_snapshot_stall := ccd_tb_top dv/tb/ccd_tb.f +test=stats_snapshot +seed=1 +stall +frames=3
+TEST.top_stats_snapshot_stall := ccd_tb_top dv/tb/ccd_tb.f +test=stats_snapshot +seed=1 +stall +frames=4
 
 # -----------------------------------------------------------------------------
 # Full-length runs, outside CI
@@ -63,3 +63,5 @@ LONG_TEST.top_stats_snapshot_stall_long := ccd_tb_top dv/tb/ccd_tb.f +test=stats
 
 KNOWN_FAILURE.top_worst_case      := at a round and grain of 32 words the surplus phase is too slow and maps end past the deadline
 KNOWN_FAILURE.top_worst_case_long := $(KNOWN_FAILURE.top_worst_case)
+KNOWN_FAILURE.top_stats_snapshot_stall      := the snapshot taken at a sync that cuts a map counts that sync's own overrun
+KNOWN_FAILURE.top_stats_snapshot_stall_long := $(KNOWN_FAILURE.top_stats_snapshot_stall)

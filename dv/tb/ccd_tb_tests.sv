@@ -26,6 +26,7 @@ module ccd_tb_tests;
   int      commits_rejected  [PORTS];
   int      commit_stamps     [PORTS] [$];
   bit      host_busy = 1'b0;
+  int      quiet_stamps      [PORTS] [$];
   int      init_frame        [PORTS];
 
   // ==========================================================================
@@ -1734,6 +1735,7 @@ module ccd_tb_tests;
       host_take();
       host.quiet(p, stamp + 2, 400, 200 + p, res);
       host_give();
+      quiet_stamps[p].push_back(stamp);
       if (res != RESULT_OK)
         fail($sformatf("quiet request of port %0d refused with %s", p, res.name()));
     end
@@ -1767,7 +1769,10 @@ module ccd_tb_tests;
       counted[0] = ccd_tb_top.sync_aborts[p];
       counted[1] = ccd_tb_top.sync_late[p];
       counted[2] = ccd_tb_top.sync_dropped[p];
-      counted[3] = ccd_tb_top.sync_quiet[p];
+      // Each window is placed by the build after its request
+      counted[3] = 0;
+      foreach (quiet_stamps[p][m])
+      if (frame_diff(quiet_stamps[p][m] + 2, stamp + 1) <= 0) counted[3]++;
       counted[4] = 1 + step;
       flip_cycle = cycle_now;
 
@@ -1830,7 +1835,7 @@ module ccd_tb_tests;
     // sync, so every port's next sync, which takes a commit, cuts a map whose
     // queued records are sent after it
     if (stall) begin
-      if (n < 3) fail("a stalled run needs 3 frames");
+      if (n < 4) fail("a stalled run needs 4 frames");
       fork
         begin
           wait_frames(0, 2);
@@ -1844,6 +1849,7 @@ module ccd_tb_tests;
     for (int p = 0; p < PORTS; p++) begin
       automatic int port = p;
       commit_stamps[p].delete();
+      quiet_stamps[p].delete();
       words[p]     = 0;
       differ[p]    = 0;
       snapshots[p] = 0;

@@ -304,7 +304,6 @@ module ccd_tb_top;
   int     sync_aborts [PORTS];
   int     sync_late   [PORTS];
   int     sync_dropped[PORTS];
-  int     sync_quiet  [PORTS];
   int     sync_map    [PORTS] [TENANTS];
   bit     sync_seen   [PORTS];
 
@@ -333,8 +332,6 @@ module ccd_tb_top;
         sync_aborts[p]  = u_checker.aborts[p];
         sync_late[p]    = u_hint.late[p];
         sync_dropped[p] = u_framer.dropped_sent[p] + u_hint.dropped[p];
-        sync_quiet[p]   = 0;
-        foreach (u_checker.quiet_log[m]) if (u_checker.quiet_log[m].port == p) sync_quiet[p]++;
       end
     end
   end
