@@ -109,7 +109,9 @@ def main():
     rows = candidates()
     next_id = 1
     if TABLE.exists():
-        next_id = len(TABLE.read_text().splitlines())
+        # Numbers of rows that left the table are not reused
+        ids = [int(row.split("\t")[0][1:]) for row in TABLE.read_text().splitlines()[1:]]
+        next_id = max(ids, default=0) + 1
     else:
         print("id\tfile\tline\tkind\told\tnew\ttest")
     for kind in ("control", "data"):
