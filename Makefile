@@ -6,6 +6,17 @@
 SHELL := bash
 JOBS  ?= $(shell nproc)
 
+# One job server for every step, parallel unless the caller gave -j
+ifeq ($(filter -j%,$(MAKEFLAGS)),)
+  MAKEFLAGS += -j$(JOBS)
+endif
+MAKEFLAGS += --output-sync=target
+
+# Compiler cache of the simulation builds, shared with the mutant copies
+export CCACHE_DIR ?= $(CURDIR)/build/ccache
+export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
+export CCACHE_NOHASHDIR := 1
+
 # -----------------------------------------------------------------------------
 # Shipped builds
 # BUILD.name := top file-list [-Gparameter=value ...]
@@ -59,7 +70,10 @@ TEST.calendar_soak   := ccd_calendar_tb    dv/unit/calendar/ccd_calendar_tb.f +o
 TEST.tag_inc         := ccd_tag_inc_tb      dv/unit/tcont_sched/ccd_tag_inc_tb.f
 TEST.tcont_sched     := ccd_tcont_sched_tb  dv/unit/tcont_sched/ccd_tcont_sched_tb.f
 TEST.tenant_sched    := ccd_tenant_sched_tb dv/unit/tenant_sched/ccd_tenant_sched_tb.f
-TEST.host            := ccd_host_tb        dv/unit/host/ccd_host_tb.f
+# The host run takes seconds, so its build leaves out the gate optimization,
+# which takes ten minutes on this testbench, and compiles the model without
+# C++ optimization, which makes its compile four times cheaper.
+TEST.host            := ccd_host_tb        dv/unit/host/ccd_host_tb.f -fno-gate -CFLAGS -O0
 TEST.model           := ccd_model_tb       dv/unit/model/ccd_model_tb.f +frames=600
 TEST.model_share     := ccd_model_tb       dv/unit/model/ccd_model_tb.f +share
 TEST.model_budget    := ccd_model_tb       dv/unit/model/ccd_model_tb.f +budget
@@ -128,22 +142,55 @@ lint.%: FORCE
 	@slang --quiet -f rtl/ccd_macros_sim.f -f $(call build_list,$*) \
 	  --top $(call build_top,$*) $(call build_options,$*)
 
-test:
-	@rm -rf build/test/_build $(TESTS:%=build/test/%/result)
-	@$(MAKE) --no-print-directory -j$(JOBS) $(TESTS:%=build/test/%/result)
+# -----------------------------------------------------------------------------
+# Simulation builds and tests
+# -----------------------------------------------------------------------------
+
+# Tests with the same top, file list and build options share one build in
+# build/sim, named after them. Each make run builds it once.
+space := $(subst ,, )
+test_build_words = $(filter-out +%,$(TEST.$1))
+test_plusargs    = $(filter +%,$(TEST.$1))
+test_build       = $(subst =,_,$(subst $(space),,$(word 1,$(TEST.$1)).$(basename \
+  $(notdir $(word 2,$(TEST.$1))))$(wordlist 3,99,$(call test_build_words,$1))))
+$(foreach test,$(TESTS) $(LONG_TESTS),\
+  $(eval SIM.$(call test_build,$(test)) := $(call test_build_words,$(test))))
+
+# Longest first: the builds of the top level and the host units, then the
+# top-level runs
+TEST_ORDER := $(filter top_%,$(TESTS)) $(filter host,$(TESTS)) $(filter-out top_% host,$(TESTS))
+
+test: $(TEST_ORDER:%=build/test/%/result)
 	@dv/run_test.sh --summary $(TESTS)
 
 # Full-length runs, outside CI because of their simulation time
-test-long:
-	@rm -rf build/test/_build $(LONG_TESTS:%=build/test/%/result)
-	@$(MAKE) --no-print-directory -j$(JOBS) $(LONG_TESTS:%=build/test/%/result)
+test-long: $(LONG_TESTS:%=build/test/%/result)
 	@dv/run_test.sh --summary $(LONG_TESTS)
 
-build/test/%/result: FORCE
-	@SHARE_BUILD=1 KNOWN_FAILURE="$(KNOWN_FAILURE.$*)" dv/run_test.sh $* $(TEST.$*)
+build/sim/%/sim: FORCE
+	+@dv/run_test.sh --build $* $(SIM.$*)
 
-mutants:
-	@MUTANT_TESTS="$(MUTANT_TESTS)" MUTANT_LISTED="$(MUTANT_LISTED)" dv/mutants/run.sh
+.SECONDEXPANSION:
+build/test/%/result: build/sim/$$(call test_build,$$*)/sim FORCE
+	@KNOWN_FAILURE="$(KNOWN_FAILURE.$*)" dv/run_test.sh --run $* $(call test_build,$*) \
+	  $(call test_plusargs,$*)
+
+# Each mutant runs on a copy once the clean build of its test has filled the
+# compiler cache
+MUTANT_TABLE := dv/mutants/mutants.tsv
+$(foreach row,$(shell awk -F'\t' 'NR > 1 { print $$1 ":" $$7 }' $(MUTANT_TABLE)),\
+  $(eval MUTANT_TEST.$(word 1,$(subst :, ,$(row))) := $(word 2,$(subst :, ,$(row)))))
+MUTANT_IDS ?= $(sort $(foreach id,$(patsubst MUTANT_TEST.%,%,$(filter MUTANT_TEST.%,$(.VARIABLES))),\
+  $(if $(filter $(MUTANT_TEST.$(id)),$(MUTANT_TESTS)),$(id))))
+mutant_slow  = $(filter top_% host,$(MUTANT_TEST.$1))
+MUTANT_ORDER := $(foreach id,$(MUTANT_IDS),$(if $(call mutant_slow,$(id)),$(id))) \
+  $(foreach id,$(MUTANT_IDS),$(if $(call mutant_slow,$(id)),,$(id)))
+
+mutants: $(MUTANT_ORDER:%=build/mutants/%/verdict)
+	@MUTANT_LISTED="$(MUTANT_LISTED)" dv/mutants/run.sh --summary $(MUTANT_IDS)
+
+build/mutants/%/verdict: build/sim/$$(call test_build,$$(MUTANT_TEST.$$*))/sim FORCE
+	+@dv/mutants/run.sh --one $*
 
 elab: $(addprefix elab.,$(BUILDS))
 elab.%: FORCE

@@ -1,17 +1,23 @@
 #!/usr/bin/env bash
 # =============================================================================
 # run_test.sh
-# Build, run and judge one simulation test
+# Build, run and judge simulation tests
 # =============================================================================
 #
-# dv/run_test.sh NAME TOP FILE_LIST [-build-option ...] [+plusarg ...]
-# dv/run_test.sh --summary NAME ...
+# dv/run_test.sh --build NAME TOP FILE_LIST [-build-option ...]
+# dv/run_test.sh --run TEST NAME [+plusarg ...]
+# dv/run_test.sh --summary TEST ...
 
 set -uo pipefail
 
+mode=$1
+shift
+
+# -----------------------------------------------------------------------------
 # Summary of results already written
-if [[ $1 == --summary ]]; then
-  shift
+# -----------------------------------------------------------------------------
+
+if [[ $mode == --summary ]]; then
   passed=0
   failed=0
   status=0
@@ -29,43 +35,69 @@ if [[ $1 == --summary ]]; then
   exit $status
 fi
 
+# -----------------------------------------------------------------------------
+# Build into build/sim/NAME
+# -----------------------------------------------------------------------------
+
+# Verilation, then the generated makefile under the caller's job server, one
+# object a file so that the compiler cache misses only what changed. The
+# construction code is compiled without optimization. A failed build leaves no
+# sim binary, which its tests report.
+if [[ $mode == --build ]]; then
+  name=$1
+  top=$2
+  list=$3
+  shift 3
+  dir=build/sim/$name
+  rm -rf "$dir"
+  mkdir -p "$dir"
+  # With line coverage the simulator reports a combinational loop through a
+  # packed struct that the build without it does not; make lint judges the
+  # same code
+  coverage=(--coverage-line --coverage-user -Wno-UNOPTFLAT)
+  if [[ ${COVERAGE:-1} == 0 ]]; then
+    coverage=()
+  else
+    touch "$dir/coverage"
+  fi
+  objcache=
+  command -v ccache > /dev/null && objcache=ccache
+  {
+    echo "build $name: $top $list $* ${coverage[*]}"
+    verilator --cc --exe --main --timing --assert --x-assign unique --x-initial unique \
+      --timescale 1ns/1ps "${coverage[@]}" -f "$list" --top-module "$top" "$@" \
+      --Mdir "$dir" -o sim &&
+      ${MAKE:-make} --no-print-directory -C "$dir" -f "V$top.mk" OBJCACHE="$objcache" \
+        OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+  } > "$dir/build.log" 2>&1 || rm -f "$dir/sim"
+  exit 0
+fi
+
+# -----------------------------------------------------------------------------
+# Run one test on its build and judge it
+# -----------------------------------------------------------------------------
+
+[[ $mode == --run ]] || {
+  echo "ERROR: unknown mode $mode"
+  exit 1
+}
 name=$1
-top=$2
-list=$3
-shift 3
+build=build/sim/$2
+shift 2
 dir=build/test/$name
-build_options=()
-plusargs=()
-for word in "$@"; do
-  case $word in
-    +*) plusargs+=("$word") ;;
-    *) build_options+=("$word") ;;
-  esac
-done
 rm -rf "$dir"
 mkdir -p "$dir"
+cp "$build/build.log" "$dir/build.log" 2> /dev/null
 
-# Tests that share a top, a file list and build options share one build
-# (only under make, which clears them at the start of every run)
-key=$(printf '%s\n' "$top" "$list" "${build_options[@]}" | sha1sum | cut -c1-12)
-shared=build/test/_build/$key
-[[ -n ${SHARE_BUILD:-} ]] || shared=$dir/build
-mkdir -p "$shared"
+coverage=()
+[[ -e $build/coverage ]] && coverage=("+verilator+coverage+file+$dir/coverage.dat")
 
-# Build and run
 verdict=PASS
-if ! flock "$shared/lock" bash -c '
-  if [[ -e $1/done ]]; then [[ -x $1/sim ]]; exit; fi
-  touch "$1/done"
-  verilator --binary --timing --assert --x-assign unique --x-initial unique \
-    --timescale 1ns/1ps -CFLAGS -O1 -j 0 -f "$2" --top-module "$3" "${@:4}" \
-    --Mdir "$1" -o sim > "$1/build.log" 2>&1' _ "$shared" "$list" "$top" "${build_options[@]}"; then
-  cp "$shared/build.log" "$dir/build.log" 2> /dev/null
+if [[ ! -x $build/sim ]]; then
   verdict="FAIL build (see $dir/build.log)"
 else
-  cp "$shared/build.log" "$dir/build.log"
-  timeout 900 "$shared/sim" +verilator+rand+reset+2 +verilator+seed+1 "${plusargs[@]}" \
-    > "$dir/run.log" 2>&1
+  timeout "${SIM_TIMEOUT:-900}" "$build/sim" +verilator+rand+reset+2 +verilator+seed+1 \
+    "${coverage[@]}" "$@" > "$dir/run.log" 2>&1
   code=$?
   if ((code != 0)); then
     verdict="FAIL exit code $code (see $dir/run.log)"
@@ -73,6 +105,8 @@ else
     verdict="FAIL error in $dir/run.log"
   elif ! grep -q 'TEST PASSED' "$dir/run.log"; then
     verdict="FAIL no pass line in $dir/run.log"
+  elif ((${#coverage[@]})) && [[ ! -s $dir/coverage.dat ]]; then
+    verdict="FAIL no coverage data in $dir/coverage.dat"
   fi
 fi
 
