@@ -96,7 +96,6 @@ MUTANT_TESTS := ram_sp_rows ram_1r1w_grid fifo axis_slice reset_sync calendar \
 # Survivors reported but not failing the run, each with its reason
 MUTANT_WAIVED.M07 := exchanges the flop and macro builds of one memory, which no test can tell apart by function
 MUTANT_WAIVED.M25 := changes only the cost that ranks macro tilings, so the behaviour is unchanged
-MUTANT_KNOWN.M19  := per-ONU guaranteed count increment, a directed host test is owed
 MUTANT_LISTED := $(patsubst MUTANT_WAIVED.%,%,$(filter MUTANT_WAIVED.%,$(.VARIABLES))) \
   $(patsubst MUTANT_KNOWN.%,%,$(filter MUTANT_KNOWN.%,$(.VARIABLES)))
 

@@ -1343,6 +1343,132 @@ module ccd_host_tb;
     expect_entry(hdr("CCD_TABLE_ONU"), port, 10, 1'b1, '0, "ONU 10 active");
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Admission sums of the frame words, computed apart from the design
+  // ---------------------------------------------------------------------------
+
+  localparam int FrameWords = 38_880;
+  localparam int SmallTconts = 4;
+  localparam int SmallOnus = 4;
+
+  // A few T-CONTs on a few ONUs, no placements
+  typedef struct {
+    int fixed[SmallTconts];
+    int assured[SmallTconts];
+    int onu[SmallTconts];
+    bit enable[SmallTconts];
+    int onu_profile[SmallOnus];
+    int overhead[4];
+    int poll_budget;
+    int min_rate;
+  } small_config_t;
+
+  function automatic int effective_assured(int assured);
+    if (assured == 0) return 0;
+    return (assured > 16) ? assured : 16;
+  endfunction
+
+  // GW + OW + PW + MW
+  function automatic int frame_words_used(small_config_t setup);
+    int gw;
+    int ow;
+    int hmax;
+    bit holds_guaranteed[SmallOnus];
+    gw = 0;
+    ow = 0;
+    hmax = 0;
+    foreach (holds_guaranteed[onu]) holds_guaranteed[onu] = 1'b0;
+    for (int tcont = 0; tcont < SmallTconts; tcont++) begin
+      if (!setup.enable[tcont]) continue;
+      gw += setup.fixed[tcont] + effective_assured(setup.assured[tcont]);
+      if (setup.fixed[tcont] > 0 || setup.assured[tcont] > 0)
+        holds_guaranteed[setup.onu[tcont]] = 1'b1;
+    end
+    for (int onu = 0; onu < SmallOnus; onu++) begin
+      if (holds_guaranteed[onu]) ow += setup.overhead[setup.onu_profile[onu]];
+    end
+    foreach (setup.overhead[profile]) begin
+      if (setup.overhead[profile] > hmax) hmax = setup.overhead[profile];
+    end
+    return gw + ow + setup.poll_budget * (16 + hmax) + setup.min_rate;
+  endfunction
+
+  // The ONUs of the small configuration sit at ONU 20 onwards and its
+  // T-CONTs at T-CONT 30 onwards
+  task automatic write_small_tcont(input int port, input small_config_t setup, input int tcont);
+    ind_write_ok(hdr("CCD_TABLE_TCONT"), port, 30 + tcont, guaranteed_tcont(
+                 setup.fixed[tcont], setup.assured[tcont], 20 + setup.onu[tcont],
+                 setup.enable[tcont]));
+  endtask
+
+  // Commit with tenant 0 taking the frame words left plus extra, and check
+  // acceptance against the independent sum
+  task automatic commit_small(input int port, input small_config_t setup, input int extra,
+                              input string what);
+    int result;
+    bit accept;
+    setup.min_rate = 0;
+    setup.min_rate = FrameWords - frame_words_used(setup) + extra;
+    accept = frame_words_used(setup) <= FrameWords;
+    ind_write_ok(hdr("CCD_TABLE_TENANT"), port, 0, tenant_words(1'b1, 0, setup.min_rate, 0));
+    clear_irq();
+    command(hdr("CCD_OP_COMMIT"), port, result);
+    check(result == int'(hdr("CCD_RESULT_OK")), {what, ": commit taken"});
+    sync_port(port);
+    expect_irq_bits(hdr("CCD_IRQ_COMMIT_DONE"), accept, {what, ": COMMIT_DONE"});
+    expect_irq_bits(hdr("CCD_IRQ_COMMIT_REJECTED"), !accept, {what, ": COMMIT_REJECTED"});
+    if (accept) wait_copy_done(port);
+  endtask
+
+  // OW counts an ONU only while it holds a guaranteed T-CONT, so moving or
+  // disabling its last one takes the ONU's overhead out of the sum
+  task automatic test_onu_guaranteed_count(input int port);
+    small_config_t setup;
+
+    check(hdr("CCD_FRAME_WORDS") == FrameWords, "header frame words");
+    setup.poll_budget = 4;
+    setup.overhead = '{0, 200, 120, 0};
+    setup.onu_profile = '{1, 0, 2, 0};
+    setup.fixed = '{16, 0, 0, 0};
+    setup.assured = '{0, 10, 0, 0};
+    setup.onu = '{0, 0, 0, 0};
+    setup.enable = '{1'b1, 1'b1, 1'b0, 1'b0};
+    ind_write_ok(hdr("CCD_TABLE_PROFILE"), port, 1, one_word(setup.overhead[1]));
+    ind_write_ok(hdr("CCD_TABLE_PROFILE"), port, 2, one_word(setup.overhead[2]));
+    for (int onu = 0; onu < SmallOnus; onu++) begin
+      ind_write_ok(hdr("CCD_TABLE_ONU"), port, 20 + onu, one_word(setup.onu_profile[onu]));
+    end
+
+    // Two guaranteed T-CONTs on ONU 0 of profile 1: 32 + 200 + 4 * 216 = 1,096
+    write_small_tcont(port, setup, 0);
+    write_small_tcont(port, setup, 1);
+    check(frame_words_used(setup) == 1_096, "independent sum of two T-CONTs on one ONU");
+    commit_small(port, setup, 0, "two T-CONTs on one ONU at the limit");
+
+    // One moves to ONU 1 of profile 0, so ONU 0 keeps its overhead
+    setup.onu[0] = 1;
+    write_small_tcont(port, setup, 0);
+    commit_small(port, setup, 1, "one T-CONT moved, one word over");
+    commit_small(port, setup, 0, "one T-CONT moved, at the limit");
+
+    // The last one of ONU 0 is disabled: 16 + 0 + 864 = 880
+    setup.enable[1] = 1'b0;
+    write_small_tcont(port, setup, 1);
+    check(frame_words_used(setup) == 880, "independent sum after ONU 0 emptied");
+    commit_small(port, setup, 1, "ONU 0 emptied, one word over");
+    commit_small(port, setup, 0, "ONU 0 emptied, at the limit");
+
+    // ONU 0 moves to profile 2 while empty, then takes its T-CONT back:
+    // 32 + 120 + 864 = 1,016
+    setup.onu_profile[0] = 2;
+    ind_write_ok(hdr("CCD_TABLE_ONU"), port, 20, one_word(setup.onu_profile[0]));
+    setup.enable[1] = 1'b1;
+    write_small_tcont(port, setup, 1);
+    check(frame_words_used(setup) == 1_016, "independent sum after ONU 0 refilled");
+    commit_small(port, setup, 1, "ONU 0 refilled on profile 2, one word over");
+    commit_small(port, setup, 0, "ONU 0 refilled on profile 2, at the limit");
+  endtask
+
   // A commit written in the cycle of its port's sync flips at that sync
   task automatic test_commit_with_sync(input int port);
     int result;
@@ -1561,6 +1687,7 @@ module ccd_host_tb;
     test_commit_with_sync(7);
     test_stats(1);
     test_reset_in_traffic();
+    test_onu_guaranteed_count(5);
 
     if (errors == 0 && checks > 300) begin
       $display("TEST PASSED: %0d checks", checks);
