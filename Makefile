@@ -91,7 +91,7 @@ include dv/coverage/coverage.mk
 
 MUTANT_TESTS := ram_sp_rows ram_1r1w_grid fifo axis_slice reset_sync calendar \
   tag_inc tcont_sched tenant_sched packer host top_guaranteed top_fronthaul \
-  top_small_demand
+  top_small_demand top_backpressure_overrun
 
 # Survivors reported but not failing the run, each with its reason
 MUTANT_WAIVED.M07 := exchanges the flop and macro builds of one memory, which no test can tell apart by function
