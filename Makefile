@@ -163,6 +163,7 @@ test: $(TEST_ORDER:%=build/test/%/result)
 	@dv/run_test.sh --summary $(TESTS)
 
 # Full-length runs, outside CI because of their simulation time
+test-long: export SIM_TIMEOUT := 14400
 test-long: $(LONG_TESTS:%=build/test/%/result)
 	@dv/run_test.sh --summary $(LONG_TESTS)
 

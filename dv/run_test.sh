@@ -62,13 +62,16 @@ if [[ $mode == --build ]]; then
   fi
   objcache=
   command -v ccache > /dev/null && objcache=ccache
+  TIMEFORMAT="build time: %R s wall, %U s user, %S s system"
   {
     echo "build $name: $top $list $* ${coverage[*]}"
-    verilator --cc --exe --main --timing --assert --x-assign unique --x-initial unique \
-      --timescale 1ns/1ps "${coverage[@]}" -f "$list" --top-module "$top" "$@" \
-      --Mdir "$dir" -o sim &&
-      ${MAKE:-make} --no-print-directory -C "$dir" -f "V$top.mk" OBJCACHE="$objcache" \
-        OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+    time {
+      verilator --cc --exe --main --timing --assert --x-assign unique --x-initial unique \
+        --timescale 1ns/1ps "${coverage[@]}" -f "$list" --top-module "$top" "$@" \
+        --Mdir "$dir" -o sim &&
+        ${MAKE:-make} --no-print-directory -C "$dir" -f "V$top.mk" OBJCACHE="$objcache" \
+          OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+    }
   } > "$dir/build.log" 2>&1 || rm -f "$dir/sim"
   exit 0
 fi
@@ -96,8 +99,11 @@ verdict=PASS
 if [[ ! -x $build/sim ]]; then
   verdict="FAIL build (see $dir/build.log)"
 else
-  timeout "${SIM_TIMEOUT:-900}" "$build/sim" +verilator+rand+reset+2 +verilator+seed+1 \
-    "${coverage[@]}" "$@" > "$dir/run.log" 2>&1
+  TIMEFORMAT="run time: %R s wall, %U s user, %S s system"
+  {
+    time timeout "${SIM_TIMEOUT:-900}" "$build/sim" +verilator+rand+reset+2 +verilator+seed+1 \
+      "${coverage[@]}" "$@" > "$dir/run.log" 2>&1
+  } 2> "$dir/time.log"
   code=$?
   if ((code != 0)); then
     verdict="FAIL exit code $code (see $dir/run.log)"

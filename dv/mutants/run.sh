@@ -91,7 +91,10 @@ PY
 fi
 
 # The copy's build reuses the compiler cache of the clean build
-${MAKE:-make} --no-print-directory -C "$dir" "build/test/$test/result" > "$dir/make.log" 2>&1
+TIMEFORMAT="mutant time: %R s wall, %U s user, %S s system"
+{
+  time ${MAKE:-make} --no-print-directory -C "$dir" "build/test/$test/result" > "$dir/make.log" 2>&1
+} 2> "$dir/time.log"
 verdict=$(cat "$dir/build/test/$test/result" 2> /dev/null || echo "FAIL no result")
 case $verdict in
   PASS*) echo "$id: SURVIVED ($test)" ;;
