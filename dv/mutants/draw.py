@@ -109,9 +109,12 @@ def main():
     rows = candidates()
     next_id = 1
     if TABLE.exists():
-        # Numbers of rows that left the table are not reused
-        ids = [int(row.split("\t")[0][1:]) for row in TABLE.read_text().splitlines()[1:]]
-        next_id = max(ids, default=0) + 1
+        # Numbers of rows that left the table are not reused, so the highest
+        # number ever committed counts too
+        history = subprocess.run(["git", "log", "-p", "--format=", "--", str(TABLE)],
+                                 capture_output=True, text=True, check=True).stdout
+        ids = re.findall(r"^[-+ ]?M(\d+)\t", TABLE.read_text() + history, re.MULTILINE)
+        next_id = max((int(number) for number in ids), default=0) + 1
     else:
         print("id\tfile\tline\tkind\told\tnew\ttest")
     for kind in ("control", "data"):
