@@ -113,6 +113,9 @@ module ccd_host_tb;
   logic           [                 PORTS-1:0]                 cfg_reg_commit_pending;
   logic           [                 PORTS-1:0]                 cfg_reg_copy_busy;
   logic           [                 PORTS-1:0]                 plc_reg_quiet_pending;
+  logic           [                 PORTS-1:0]                 plc_reg_quiet_deferred;
+  logic           [                 PORTS-1:0]                 seq_reg_overrun;
+  logic           [                 PORTS-1:0]                 frame_sync;
 
   logic                                                        reg_cfg_ind_valid;
   ind_op_e                                                     reg_cfg_ind_op;
@@ -195,11 +198,8 @@ module ccd_host_tb;
       .plc_evt_dropped             (plc_evt_dropped),
       .plc_evt_late                (plc_evt_late),
       .plc_evt_quiet_placed        (plc_evt_quiet_placed),
-      .plc_evt_quiet_placed_port   (plc_evt_quiet_placed_port),
       .plc_evt_quiet_deferred      (plc_evt_quiet_deferred),
-      .plc_evt_quiet_deferred_port (plc_evt_quiet_deferred_port),
       .seq_evt_overrun             (seq_evt_overrun),
-      .seq_evt_overrun_port        (seq_evt_overrun_port),
       .cfg_evt_commit_done         (cfg_evt_commit_done),
       .cfg_evt_commit_done_port    (cfg_evt_commit_done_port),
       .cfg_evt_commit_rejected     (cfg_evt_commit_rejected),
@@ -210,6 +210,8 @@ module ccd_host_tb;
       .cfg_reg_commit_pending      (cfg_reg_commit_pending),
       .cfg_reg_copy_busy           (cfg_reg_copy_busy),
       .plc_reg_quiet_pending       (plc_reg_quiet_pending),
+      .plc_reg_quiet_deferred      (plc_reg_quiet_deferred),
+      .seq_reg_overrun             (seq_reg_overrun),
       .reg_cfg_ind_valid           (reg_cfg_ind_valid),
       .reg_cfg_ind_op              (reg_cfg_ind_op),
       .reg_cfg_ind_table           (reg_cfg_ind_table),
@@ -291,6 +293,9 @@ module ccd_host_tb;
       .clk                         (clk),
       .rst_n                       (rst_n),
       .seq_wheel_port              (seq_wheel_port),
+      .frame_sync                  (frame_sync),
+      .seq_all_phase               (seq_all_phase),
+      .cfg_all_flip                (cfg_all_flip),
       .sts_seq_init_done           (sts_seq_init_done),
       .seq_evt_build               (seq_evt_build),
       .seq_evt_build_port          (seq_evt_build_port),
@@ -304,8 +309,6 @@ module ccd_host_tb;
       .plc_evt_dropped_port        (plc_evt_dropped_port),
       .ing_evt_stale               (ing_evt_stale),
       .ing_evt_stale_port          (ing_evt_stale_port),
-      .cfg_evt_commit_done         (cfg_evt_commit_done),
-      .cfg_evt_commit_done_port    (cfg_evt_commit_done_port),
       .cfg_evt_commit_rejected     (cfg_evt_commit_rejected),
       .cfg_evt_commit_rejected_port(cfg_evt_commit_rejected_port),
       .plc_evt_quiet_deferred      (plc_evt_quiet_deferred),
@@ -330,7 +333,6 @@ module ccd_host_tb;
   // Sequencer and neighbour models
   // ---------------------------------------------------------------------------
 
-  logic [PORTS-1:0] frame_sync;
   int               builds     [PORTS];
   int               flips_seen [PORTS];
   int               boundaries [PORTS];
@@ -742,6 +744,8 @@ module ccd_host_tb;
     int          release_cycle;
     idle_bus();
     idle_events();
+    seq_reg_overrun = '0;
+    plc_reg_quiet_deferred = '0;
     frame_sync = '0;
     sync_with_write = '0;
     rst_n = 1'b0;
@@ -1532,6 +1536,7 @@ module ccd_host_tb;
       plc_evt_quiet_placed_port = PORT_W'(port);
       plc_evt_quiet_deferred = (record == 7);
       plc_evt_quiet_deferred_port = PORT_W'((port + 5) % PORTS);
+      if (record == 7) plc_reg_quiet_deferred[(port+5)%PORTS] = 1'b1;
       // Beat: port, tenant, surplus words, unmet words, starved
       tns_sts_stat_valid = (record < 2);
       tns_sts_stat = {
@@ -1571,10 +1576,18 @@ module ccd_host_tb;
     check_value(data[0], 0, "IRQ_STATUS cleared");
     reg_read(ccd_header_port_reg(1, port), data[0]);
     check_value(data[0], 12345, "PORT_BUILD");
-    reg_read(ccd_header_port_reg(2, port), data[0]);
-    check_value(data[0] & hdr("CCD_PORT_FLAGS_OVERRUN"), 0, "OVERRUN cleared by a finished map");
     reg_read(ccd_header_port_reg(2, (port + 5) % PORTS), data[0]);
     check_value(data[0], hdr("CCD_PORT_FLAGS_QUIET_DEFERRED"), "QUIET_DEFERRED of next port");
+    plc_reg_quiet_deferred = '0;
+
+    // OVERRUN follows the sequencer's flag of the port
+    seq_reg_overrun[port] = 1'b1;
+    reg_read(ccd_header_port_reg(2, port), data[0]);
+    check_value(data[0] & hdr("CCD_PORT_FLAGS_OVERRUN"), hdr("CCD_PORT_FLAGS_OVERRUN"),
+                "OVERRUN while the sequencer holds it");
+    seq_reg_overrun = '0;
+    reg_read(ccd_header_port_reg(2, port), data[0]);
+    check_value(data[0] & hdr("CCD_PORT_FLAGS_OVERRUN"), 0, "OVERRUN cleared with the sequencer");
     reg_read(ccd_header_port_reg(0, port), data[0]);
     check_value(data[0], 32'(seq_all_frame[port]), "PORT_FRAME");
   endtask
