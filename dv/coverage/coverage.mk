@@ -3,6 +3,18 @@
 # Line, branch and cover-point coverage of the test suite
 # =============================================================================
 
+# -----------------------------------------------------------------------------
+# Directed cases of the coverage plan, run in CI with the other top-level tests
+# -----------------------------------------------------------------------------
+
+# -----------------------------------------------------------------------------
+# Merge of the last make test, judged against the plan
+# -----------------------------------------------------------------------------
+
+COVERAGE_DIR        := build/coverage
+COVERAGE_EXCLUSIONS := dv/coverage/ccd_cover_exclusions.txt
+
 .PHONY: coverage
 coverage:
-	@echo "ERROR: coverage is not set up"; exit 1
+	@dv/coverage/ccd_cover_report.py --tests "$(TESTS)" --list rtl/ccd_top.f \
+	  --exclusions $(COVERAGE_EXCLUSIONS) --out $(COVERAGE_DIR)
