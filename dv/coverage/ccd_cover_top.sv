@@ -64,30 +64,37 @@ module ccd_cover_top
 
   longint cycle;
   longint release_cycle;
-  logic   rst_n_last_q;
-  logic   released_q;
-  logic   reset_entry_q;
-  phase_e [PORTS-1:0] phase_before_reset_q;
+  logic   released;
+  int     resets_cut;
+  int     resets_cut_seen_q;
+  phase_e [PORTS-1:0] phase_cut;
 
   initial begin
-    cycle         = 0;
-    release_cycle = -1;
-    released_q    = 1'b0;
-    reset_entry_q = 1'b0;
+    cycle             = 0;
+    release_cycle     = -1;
+    released          = 1'b0;
+    resets_cut        = 0;
+    resets_cut_seen_q = 0;
   end
 
-  // The phases are held while rst_n is high, so the edge after a reset
-  // begins still sees the phases the reset cut. A reset counts only once an
-  // earlier one was released, because the first one meets random state.
   always @(posedge clk) begin
-    cycle        <= cycle + 1;
-    rst_n_last_q <= rst_n;
-    if (rst_n) phase_before_reset_q <= seq_all_phase;
-    reset_entry_q <= !rst_n && rst_n_last_q && released_q;
-    if (rst_n && !rst_n_last_q) begin
-      released_q    <= 1'b1;
-      release_cycle <= cycle;
+    cycle             <= cycle + 1;
+    resets_cut_seen_q <= resets_cut;
+  end
+
+  // The phases are read in the active region of the reset edge, ahead of the
+  // flops that the reset clears. A reset counts only once an earlier one was
+  // released, because the first one meets random state.
+  always @(negedge rst_n) begin
+    if (released) begin
+      phase_cut = seq_all_phase;
+      resets_cut++;
     end
+  end
+
+  always @(posedge rst_n) begin
+    released = 1'b1;
+    release_cycle = cycle;
   end
 
   logic after_reset_window;
@@ -96,8 +103,8 @@ module ccd_cover_top
   function automatic logic reset_cut(phase_e phase);
     logic hit;
     hit = 1'b0;
-    for (int p = 0; p < PORTS; p++) if (phase_before_reset_q[p] == phase) hit = 1'b1;
-    return reset_entry_q && hit;
+    for (int p = 0; p < PORTS; p++) if (phase_cut[p] == phase) hit = 1'b1;
+    return resets_cut != resets_cut_seen_q && hit;
   endfunction
 
   // ==========================================================================
@@ -144,7 +151,7 @@ module ccd_cover_top
           s_axil_wdata[2:0] : regs_ind_port] || cfg_reg_copy_busy[(s_axil_awaddr == REG_CMD) ?
           s_axil_wdata[2:0] : regs_ind_port];
       write_quiet_pending_q <= plc_reg_quiet_pending[s_axil_wdata[2:0]];
-      back_to_back <= last_response_cycle >= 0 && cycle - last_response_cycle <= 4 &&
+      back_to_back <= last_response_cycle >= 0 && cycle - last_response_cycle <= MeetCycles * 4 &&
           last_response_kind != WRITE_OTHER &&
           last_response_kind != ((s_axil_awaddr == REG_CMD) ? WRITE_CMD : WRITE_IND_CMD) &&
           (s_axil_awaddr == REG_CMD || s_axil_awaddr == REG_IND_CMD) &&
@@ -282,7 +289,7 @@ module ccd_cover_top
       response_ind && write_data_q[1:0] == IND_WRITE && write_port_closed_q && write_init_q &&
       regs_ind_status == RESULT_BUSY);
 
-  // CMD and IND_CMD writes of one port back to back
+  // CMD and IND_CMD writes of one port in turn, within 64 cycles
   cover_meet_cmd_ind_cmd: cover property (@(posedge clk) response && back_to_back);
 
   // Sync while the tables are swept

@@ -7,6 +7,9 @@
 # Directed cases of the coverage plan, run in CI with the other top-level tests
 # -----------------------------------------------------------------------------
 
+TEST.top_cover_host         := ccd_tb_top dv/tb/ccd_tb.f +test=cover_host +seed=1 +frames=8
+TEST.top_cover_reset_phases := ccd_tb_top dv/tb/ccd_tb.f +test=cover_reset_phases +seed=1 +frames=6
+
 # -----------------------------------------------------------------------------
 # Merge of the last make test, judged against the plan
 # -----------------------------------------------------------------------------
