@@ -112,6 +112,24 @@ def excluded(rows, file_name, line):
     return None
 
 
+def list_sources(list_path, found=None):
+    """Every file a build reads through a file list, its -f lists and include folders."""
+    found = found if found is not None else set()
+    found.add(list_path)
+    for raw in pathlib.Path(list_path).read_text().splitlines():
+        line = raw.split("//")[0].strip()
+        if not line:
+            continue
+        if line.startswith("-f "):
+            list_sources(line[3:].strip(), found)
+        elif line.startswith("+incdir+"):
+            folder = pathlib.Path(line[len("+incdir+"):])
+            found.update(str(p) for p in folder.iterdir() if p.suffix in (".sv", ".svh"))
+        elif not line.startswith("+") and not line.startswith("-"):
+            found.add(line)
+    return found
+
+
 def newest_source(files):
     return max(pathlib.Path(name).stat().st_mtime for name in files)
 
@@ -119,6 +137,8 @@ def newest_source(files):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--tests", required=True)
+    parser.add_argument("--test-lists", required=True,
+                        help="NAME=FILE_LIST for every test, the sources of its build")
     parser.add_argument("--list", required=True)
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--out", required=True)
@@ -136,15 +156,23 @@ def main():
     if not labels:
         fail(f"no cover point found in {COVER_DIR}")
 
-    # Data of every test, fresh against the sources
-    newest = newest_source(shipped + cover_sources)
+    # Data of every test, fresh against the sources its build read
+    test_lists = dict(pair.split("=", 1) for pair in args.test_lists.split())
     data_files = []
     problems = []
+    excused = []
     for test in tests:
+        if test not in test_lists:
+            fail(f"no file list given for test {test}")
+        newest = newest_source(list_sources(test_lists[test]) | set(shipped))
         path = pathlib.Path("build/test") / test / "coverage.dat"
         result = pathlib.Path("build/test") / test / "result"
-        if not path.exists():
-            verdict = result.read_text().strip() if result.exists() else "no result"
+        verdict = result.read_text().strip() if result.exists() else "no result"
+        if not path.exists() and verdict.startswith("KNOWN FAILURE"):
+            # A run that ends in a fatal error writes no data, so a listed
+            # failure is reported without it instead of failing the target
+            excused.append(f"{test}: no coverage data, {verdict}")
+        elif not path.exists():
             problems.append(f"{test}: no coverage data ({verdict})")
         elif path.stat().st_mtime < newest:
             problems.append(f"{test}: coverage data older than the sources")
@@ -226,6 +254,8 @@ def main():
     out.mkdir(parents=True, exist_ok=True)
     report = []
     report.append(f"Tests merged: {len(data_files)}")
+    for line in excused:
+        report.append(f"Not merged: {line}")
     if failed_tests:
         report.append(f"Tests that did not pass, data still merged: {' '.join(failed_tests)}")
     report.append("")
@@ -269,6 +299,8 @@ def main():
     line_percent = 100.0 * lines_hit / lines_all
     arm_percent = 100.0 * arms_hit / arms_all
     print(f"Tests merged: {len(data_files)}, exclusions: {len(rows)}, report in {out / 'report.txt'}")
+    for line in excused:
+        print(f"Not merged: {line}")
     print(f"Line coverage:   {line_percent:6.2f}% ({lines_hit} of {lines_all} lines), target {LINE_TARGET}%")
     print(f"Branch coverage: {arm_percent:6.2f}% ({arms_hit} of {arms_all} arms), target {BRANCH_TARGET}%")
     missed = [label for label in labels if user_hits[label] == 0]

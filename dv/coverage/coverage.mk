@@ -20,4 +20,5 @@ COVERAGE_EXCLUSIONS := dv/coverage/ccd_cover_exclusions.txt
 .PHONY: coverage
 coverage:
 	@dv/coverage/ccd_cover_report.py --tests "$(TESTS)" --list rtl/ccd_top.f \
+	  --test-lists "$(foreach test,$(TESTS),$(test)=$(word 2,$(TEST.$(test))))" \
 	  --exclusions $(COVERAGE_EXCLUSIONS) --out $(COVERAGE_DIR)

@@ -1,0 +1,242 @@
+.. ==========================================================================
+.. test_plan.rst  Changchun-DBA coverage plan and cover points
+.. ==========================================================================
+
+==============================
+Changchun-DBA Test Plan
+==============================
+
+1. Verification of the block
+============================
+
+The block is checked by unit tests of each unit and by a top-level testbench
+of ``ccd_top``. The top-level testbench drives the frame syncs, the report and
+hint streams and the register port through bus-functional models, and a map
+checker compares every grant record with the reference model written from the
+Changchun-DBA Interface Specification. Every top-level test therefore checks
+every map it receives, whatever else it is built to reach.
+
+Coverage measures how much of the shipped RTL these tests exercise. It is
+taken from the simulator over the whole CI test suite, unit and top-level
+tests together, and it is judged by ``make coverage`` after ``make test``.
+The targets are given in the table below.
+
+=====================  ===========  ==========================================
+Measure                Target       Counted over
+=====================  ===========  ==========================================
+Line coverage          90% or more  files of ``rtl/ccd_top.f`` and the wrappers
+Branch coverage        90% or more  the same files
+Cover points           every one    the points of section 3
+=====================  ===========  ==========================================
+
+The checkers under ``rtl/sva`` and the simulation models of the memory macros
+are not counted. Code that no test elaborates, such as a generate branch that
+no build selects, produces no coverage point and is not counted either.
+
+2. Line and branch coverage
+===========================
+
+2.1 Collection
+--------------
+
+Every test of ``make test`` is built with line and user coverage, and each
+run writes the coverage data of its test into its own build folder. A
+coverage build turns off the warning on circular combinational logic, which
+line coverage raises on the calendar's look-ahead stage. ``make coverage``
+reads the data of the last run of every test and fails when the data of any
+test is missing, or older than a source file that the test's build reads.
+It merges the data and writes a report, a merged database and an lcov file
+into ``build/coverage``.
+
+A test that fails ends in a fatal error, and the simulator then writes no
+coverage data. A test listed as a known failure is reported as not merged
+and does not fail the target, so its lines count only where other tests
+reach them. A test that passed the run but was not judged a pass, for
+example on an error line in its log, is merged and listed in the report.
+
+2.2 Counting rules
+------------------
+
+The simulator gives coverage points, each with a source file, a line, a
+column, a kind and the set of source lines that the point spans. Points of
+one source position are summed over instances and tests, so a module counts
+once however often it is instantiated. The rules below turn the points into
+lines and branches.
+
+* A line is a source line spanned by at least one point. It is covered when
+  every point that spans it was hit at least once.
+* A branch is each arm of a decision: the taken and the not-taken arm of an
+  ``if`` (the not-taken arm counts even without an ``else``), each arm of an
+  ``if``-``else if`` chain, each item of a ``case`` including ``default``,
+  and both arms of a conditional operator. A ``case`` without a ``default``
+  has no arm for the values it does not list.
+* The percentage is the number of covered lines or arms over all lines or
+  arms of the counted files, less the exclusions.
+
+2.3 Exclusions
+--------------
+
+Exclusions sit in ``dv/coverage/ccd_cover_exclusions.txt``, one line range
+of one file per row, each with its reason. An exclusion removes every point
+and line in its range. A row without a reason, or one that matches no point,
+fails ``make coverage``.
+
+3. Cover points
+===============
+
+3.1 Collection
+--------------
+
+Cover properties in bound modules under ``dv/coverage`` collect the points.
+They are bound into ``ccd_top`` for what the block's ports and the channels
+between units show, and into a unit for an event that only the unit sees.
+The simulator writes the hit count of each property into the coverage data,
+and ``make coverage`` sums them over instances and tests. A point that was
+never hit fails the target and is listed by name.
+
+The points are counted in the top-level tests only, because the unit tests
+do not read the cover modules.
+
+3.2 Register interface
+----------------------
+
+Each result code is counted when the write response of an ``IND_CMD`` or
+``CMD`` write is given with that code in ``IND_STATUS`` or ``CMD_RESULT``.
+
+===========================  ===========================================  ===========================
+Point                        Event                                        Reached by
+===========================  ===========================================  ===========================
+``cover_result_ok``          access done with ``OK``                      every top-level test
+``cover_result_busy``        access refused with ``BUSY``                 ``top_reconfig``
+``cover_result_bad_table``   access refused with ``BAD_TABLE``            ``top_cover_host``
+``cover_result_bad_index``   access refused with ``BAD_INDEX``            ``top_cover_host``
+``cover_result_bad_value``   access refused with ``BAD_VALUE``            ``top_cover_host``
+``cover_result_slverr``      read or write response ``SLVERR``            ``top_cover_host``
+===========================  ===========================================  ===========================
+
+3.3 Commits
+-----------
+
+The table lists the commit outcomes of the Changchun-DBA Interface
+Specification, section 8.
+
+===========================  ===========================================  ===========================
+Point                        Event                                        Reached by
+===========================  ===========================================  ===========================
+``cover_commit_accepted``    a commit passes admission and flips          ``top_reconfig``
+``cover_commit_rejected``    a commit fails admission                     ``top_reconfig``
+``cover_commit_discarded``   a ``DISCARD`` done with ``OK``               ``top_reconfig``
+===========================  ===========================================  ===========================
+
+3.4 Requests that meet
+----------------------
+
+The points below follow the rows of the Changchun-DBA Interface
+Specification, section 19, in its order. Each point counts the meeting, and
+the checks of the test judge the outcome.
+
+===============================  ==============================================  ===========================
+Point                            Meeting                                         Reached by
+===============================  ==============================================  ===========================
+``cover_meet_commit_sync``       ``COMMIT`` write in the cycle of its port's     ``top_cover_host``
+                                 sync
+``cover_meet_hint_sync``         hint two frames ahead in the cycle of its       ``top_cover_host``
+                                 port's sync
+``cover_meet_report_pass``       report of a T-CONT within 16 cycles of the      top-level tests with
+                                 pass reading that T-CONT's demand               reports
+``cover_meet_report_sync``       report in the cycle of its port's sync          top-level tests with
+                                                                                 reports
+``cover_meet_report_repeat``     second report of one kind, T-CONT and stamp     top-level tests with
+                                                                                 reports
+``cover_meet_write_commit``      indirect write refused ``BUSY`` while its       ``top_reconfig``
+                                 port's commit or copy is open
+``cover_meet_cmd_ind_cmd``       ``CMD`` and ``IND_CMD`` writes of one port in   ``top_reconfig``
+                                 turn, within 64 cycles
+``cover_meet_sync_init``         sync during the initialization sweep            ``top_reset_traffic``
+``cover_meet_read_reset``        read accepted within 4 cycles of ``rst_n``      ``top_reset_traffic``
+                                 rising
+``cover_meet_ind_init``          indirect access refused ``BUSY`` during the     ``top_cover_host``
+                                 sweep
+``cover_meet_stream_reset``      report or hint offered within 4 cycles of       ``top_reset_traffic``
+                                 ``rst_n`` rising
+``cover_meet_quiet_pending``     ``QUIET`` refused ``BUSY`` while one is         ``top_quiet_window``
+                                 pending
+``cover_meet_stats_snapshot``    statistics read of a port whose snapshot is     ``top_cover_host``
+                                 being copied
+``cover_meet_ports_interleave``  record of one port while another port's map     top-level tests with
+                                 is open                                         several ports
+===============================  ==============================================  ===========================
+
+3.5 Scheduling, regions and packing
+-----------------------------------
+
+The points below are bound into the unit that decides the event.
+
+===================================  ==============================================  ===========================
+Point                                Event                                           Reached by
+===================================  ==============================================  ===========================
+``cover_head_weight_change``         weight of the enabled tenant with the first     ``top_weight_raise``
+                                     start tag changes at a flip
+``cover_calendar_wrap``              a calendar base moves past bucket 63 to a       ``top_calendar_wrap``
+                                     lower bucket
+``cover_calendar_overflow_return``   overflow entries filed back into buckets        ``top_calendar_wrap``
+``cover_set_aside``                  T-CONT set aside under a spent allocation       ``top_full_load``
+                                     budget
+``cover_pack_split``                 allocation split at a reserved region           ``top_fronthaul``
+``cover_pack_frame_end``             burst whose whole placement would end past      ``top_merge_frame_end``
+                                     word 38,879
+``cover_quiet_placed``               quiet window placed                             ``top_quiet_window``
+``cover_quiet_deferred``             quiet window deferred                           ``top_quiet_window``
+===================================  ==============================================  ===========================
+
+3.6 Inputs, stream and builds
+-----------------------------
+
+===================================  ==============================================  ===========================
+Point                                Event                                           Reached by
+===================================  ==============================================  ===========================
+``cover_hint_timely``                hint kept for its target frame                  ``top_fronthaul``
+``cover_hint_late``                  hint counted late                               ``top_fronthaul``
+``cover_hint_far_ahead``             hint dropped for a target past four frames      ``top_fronthaul``
+``cover_poll``                       poll granted by the pass                        ``top_stale_report``
+``cover_report_stale``               report or count stale by age                    ``top_stale_report``
+``cover_report_moved``               report or count stale by a move or disable      ``top_move_report``
+``cover_grant_backpressure``         grant record held by a low ``TREADY``           ``top_guaranteed_ready``
+``cover_overrun``                    sync before the previous build finished         ``top_backpressure_overrun``
+``cover_reset_boundary``             reset with a port in its boundary phase         ``top_cover_reset_phases``
+``cover_reset_pass``                 reset with a port in its pass phase             ``top_cover_reset_phases``
+``cover_reset_capacity``             reset with a port in its capacity phase         ``top_cover_reset_phases``
+``cover_reset_surplus``              reset with a port in its surplus phase          ``top_cover_reset_phases``
+``cover_reset_packing``              reset with a port in its packing phase          ``top_cover_reset_phases``
+===================================  ==============================================  ===========================
+
+A reset counts for the phases that the ports were in when ``rst_n`` fell,
+and only after an earlier reset was released, because the first reset meets
+the random initial state.
+
+4. Directed cases
+=================
+
+The directed cases below reach points that the other top-level tests do not.
+Each runs in ``make test`` and compares every map with the reference model
+like any other top-level test.
+
+=============================  ================================================================
+Test                           Content
+=============================  ================================================================
+``top_cover_host``             an indirect read during the sweep, each refusal code and
+                               ``SLVERR``, statistics reads during the snapshot copy, a commit
+                               and a timely hint each in the cycle of the port's sync
+``top_cover_reset_phases``     reset while a port is in each build phase in turn, then
+                               guaranteed service checked against the model
+=============================  ================================================================
+
+The sync-cycle cases time their write or hint from the testbench's sync
+counter, and each fails when none of three tries lands in the sync cycle.
+The reset case waits for each phase cycle by cycle, and fails when a phase
+is not reached within two frames.
+
+5. Results
+==========
+
+Results are written here once measured by ``make coverage``.
