@@ -33,10 +33,12 @@
   // cover_host
   // ==========================================================================
 
-  // Result codes, accesses during the sweep and during the snapshot copy, and
-  // a commit and a hint in the cycle of their port's sync
+  // Result codes, accesses during the sweep and during the snapshot copy, a
+  // commit, a hint and a report in the cycle of their port's sync, a repeated
+  // report and a report that meets the pass
   task automatic cover_host(output int min_maps);
     localparam int HINTED = 903;
+    localparam int REPORTED = 16;
     localparam int TRIES = 3;
     ccd_port_cfg        c;
     logic        [31:0] data [4];
@@ -138,6 +140,59 @@
     end
     if (hits == 0) fail($sformatf("no hint met its sync in %0d tries", TRIES));
     if (ccd_tb_top.u_hint.timely[0] < 1) fail("hint in the sync cycle was not timely");
+
+    // Report in the cycle of its port's sync, stamped before the sync
+    hits = 0;
+    for (int attempt = 0; attempt < TRIES && hits == 0; attempt++) begin
+      while (ccd_tb_top.u_framer.pending() > 0) @(posedge ccd_tb_top.clk);
+      before_sync(0);
+      fork
+        sync_cycle(0, seen);
+      join_none
+      void'(ccd_tb_top.u_framer.post(
+          0, ccd_tb_top.u_framer.occupancy(count(0), REPORTED, 300 + attempt)
+      ));
+      wait fork;
+      while (ccd_tb_top.u_framer.pending() > 0) @(posedge ccd_tb_top.clk);
+      if (ccd_tb_top.u_framer.manual_cycle == seen) hits++;
+    end
+    if (hits == 0) fail($sformatf("no report met its sync in %0d tries", TRIES));
+
+    // Two reports of one T-CONT with one stamp, the later one used
+    hits = 0;
+    for (int attempt = 0; attempt < TRIES && hits == 0; attempt++) begin
+      int first_stamp;
+      ccd_tb_top.u_framer.send(0, ccd_tb_top.u_framer.occupancy(count(0), REPORTED, 900),
+                               first_stamp);
+      ccd_tb_top.u_framer.send(0, ccd_tb_top.u_framer.occupancy(count(0), REPORTED, 40), stamp);
+      if (stamp == first_stamp) hits++;
+    end
+    if (hits == 0) fail($sformatf("no two reports shared a stamp in %0d tries", TRIES));
+
+    // Report accepted while the pass reads the demand of its T-CONT
+    hits = 0;
+    for (int attempt = 0; attempt < TRIES && hits == 0; attempt++) begin
+      longint visit;
+      visit = -1;
+      while (ccd_tb_top.u_framer.pending() > 0) @(posedge ccd_tb_top.clk);
+      do @(negedge ccd_tb_top.clk);
+      while (!(ccd_tb_top.u_dut.sla_ing_dem_req_valid && ccd_tb_top.u_dut.sla_ing_dem_req_port == 0
+               && ccd_tb_top.u_dut.sla_ing_dem_req_tcont == TCONT_W'(REPORTED - 2)));
+      void'(ccd_tb_top.u_framer.post(
+          0, ccd_tb_top.u_framer.occupancy(count(0), REPORTED, 500 + attempt)
+      ));
+      for (int wait_cycles = 0; wait_cycles < 64 && visit < 0; wait_cycles++) begin
+        @(negedge ccd_tb_top.clk);
+        if (ccd_tb_top.u_dut.sla_ing_dem_req_valid && ccd_tb_top.u_dut.sla_ing_dem_req_port == 0 &&
+            ccd_tb_top.u_dut.sla_ing_dem_req_tcont == TCONT_W'(REPORTED))
+          visit = cycle_now;
+      end
+      while (ccd_tb_top.u_framer.pending() > 0) @(posedge ccd_tb_top.clk);
+      if (visit >= 0 && ccd_tb_top.u_framer.manual_cycle - visit <= 16 &&
+          visit - ccd_tb_top.u_framer.manual_cycle <= 16)
+        hits++;
+    end
+    if (hits == 0) fail($sformatf("no report met the visit of its T-CONT in %0d tries", TRIES));
 
     wait_all_frames(n, 8'h01);
     quiesce();
