@@ -298,11 +298,14 @@ def main():
     # Verdict
     line_percent = 100.0 * lines_hit / lines_all
     arm_percent = 100.0 * arms_hit / arms_all
-    print(f"Tests merged: {len(data_files)}, exclusions: {len(rows)}, report in {out / 'report.txt'}")
+    print(f"Tests merged: {len(data_files)}, report in {out / 'report.txt'}")
     for line in excused:
         print(f"Not merged: {line}")
     print(f"Line coverage:   {line_percent:6.2f}% ({lines_hit} of {lines_all} lines), target {LINE_TARGET}%")
     print(f"Branch coverage: {arm_percent:6.2f}% ({arms_hit} of {arms_all} arms), target {BRANCH_TARGET}%")
+    print(f"Exclusions:      {len(rows)}")
+    for row in rows:
+        print(f"  {row['file']} {row['first']}-{row['last']} ({row['points']} points): {row['reason']}")
     missed = [label for label in labels if user_hits[label] == 0]
     print(f"Cover points:    {len(labels) - len(missed)} of {len(labels)} hit")
     for label in labels:
