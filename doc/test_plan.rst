@@ -239,4 +239,8 @@ is not reached within two frames.
 5. Results
 ==========
 
-Results are written here once measured by ``make coverage``.
+``make coverage`` prints the line and branch percentages, the exclusions with
+their reasons and the hit count of every cover point, and writes the missed
+lines and arms into its report. No figure is recorded here yet, because the
+whole suite has not yet been run with coverage. Until then the targets of
+section 1 are not shown to be met.
