@@ -95,7 +95,9 @@ and ``make coverage`` sums them over instances and tests. A point that was
 never hit fails the target and is listed by name.
 
 The points are counted in the top-level tests only, because the unit tests
-do not read the cover modules.
+do not read the cover modules. The tables below name, for each point, the
+test planned to reach it. Which points were hit, and how often, is reported
+by ``make coverage`` alone.
 
 3.2 Register interface
 ----------------------
@@ -104,7 +106,7 @@ Each result code is counted when the write response of an ``IND_CMD`` or
 ``CMD`` write is given with that code in ``IND_STATUS`` or ``CMD_RESULT``.
 
 ===========================  ===========================================  ===========================
-Point                        Event                                        Reached by
+Point                        Event                                        Planned test
 ===========================  ===========================================  ===========================
 ``cover_result_ok``          access done with ``OK``                      every top-level test
 ``cover_result_busy``        access refused with ``BUSY``                 ``top_reconfig``
@@ -121,7 +123,7 @@ The table lists the commit outcomes of the Changchun-DBA Interface
 Specification, section 8.
 
 ===========================  ===========================================  ===========================
-Point                        Event                                        Reached by
+Point                        Event                                        Planned test
 ===========================  ===========================================  ===========================
 ``cover_commit_accepted``    a commit passes admission and flips          ``top_reconfig``
 ``cover_commit_rejected``    a commit fails admission                     ``top_reconfig``
@@ -136,7 +138,7 @@ Specification, section 19, in its order. Each point counts the meeting, and
 the checks of the test judge the outcome.
 
 ===============================  ==============================================  ===========================
-Point                            Meeting                                         Reached by
+Point                            Meeting                                         Planned test
 ===============================  ==============================================  ===========================
 ``cover_meet_commit_sync``       ``COMMIT`` write in the cycle of its port's     ``top_cover_host``
                                  sync
@@ -173,7 +175,7 @@ Point                            Meeting                                        
 The points below are bound into the unit that decides the event.
 
 ===================================  ==============================================  ===========================
-Point                                Event                                           Reached by
+Point                                Event                                           Planned test
 ===================================  ==============================================  ===========================
 ``cover_head_weight_change``         weight of the enabled tenant with the first     ``top_weight_raise``
                                      start tag changes at a flip
@@ -193,7 +195,7 @@ Point                                Event                                      
 -----------------------------
 
 ===================================  ==============================================  ===========================
-Point                                Event                                           Reached by
+Point                                Event                                           Planned test
 ===================================  ==============================================  ===========================
 ``cover_hint_timely``                hint kept for its target frame                  ``top_fronthaul``
 ``cover_hint_late``                  hint counted late                               ``top_fronthaul``
