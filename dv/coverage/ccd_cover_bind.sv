@@ -64,7 +64,7 @@ bind ccd_calendar_plan ccd_cover_calendar u_ccd_cover_calendar (
 bind ccd_tcont_bank ccd_cover_aside u_ccd_cover_aside (
     .clk       (clk),
     .rst_n     (rst_n),
-    .aside_push(pipe_bank_aside_push_s0)
+    .aside_push(pipe_bank_aside_push_s1)
 );
 
 bind ccd_tenant_sched ccd_cover_tenant u_ccd_cover_tenant (
@@ -104,9 +104,11 @@ bind ccd_report_ingest ccd_cover_ingest u_ccd_cover_ingest (
 );
 
 bind ccd_stats ccd_cover_stats u_ccd_cover_stats (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .read_valid     (reg_sts_read_valid),
-    .read_port      (reg_sts_read_port),
-    .snapshot_active(snapshot_active_q)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .read_valid    (reg_sts_read_valid),
+    .read_port     (reg_sts_read_port),
+    .copy_armed    (tenant_copy_armed_q),
+    .tenant_pending(tenant_copy_pending_q),
+    .port_pending  (port_copy_pending_q)
 );

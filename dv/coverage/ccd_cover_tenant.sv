@@ -8,7 +8,7 @@ module ccd_cover_tenant
     input logic                                 clk,
     input logic                                 rst_n,
     input tenant_cfg_t [PORTS-1:0][TENANTS-1:0] tenant_cfg,
-    input tag_t                                 tenant_start[PORTS][TENANTS]
+    input tag_t        [PORTS-1:0][TENANTS-1:0] tenant_start
 );
 
   tenant_cfg_t [PORTS-1:0][TENANTS-1:0] tenant_cfg_last_q;
