@@ -39,12 +39,13 @@ no build selects, produces no coverage point and is not counted either.
 2.1 Collection
 --------------
 
-Every test of ``make test`` is built with line and user coverage, and each
-run writes the coverage data of its test into its own build folder. A
-coverage build turns off the warning on circular combinational logic, which
-line coverage raises on the calendar's look-ahead stage. ``make coverage``
-reads the data of the last run of every test and fails when the data of any
-test is missing, or older than a source file that the test's build reads.
+``make coverage`` needs every test of ``make test`` built with line and user
+coverage, each run writing ``coverage.dat`` into the test's folder under
+``build/test``. Line coverage raises the warning on circular combinational
+logic in the calendar's look-ahead stage, so a coverage build must turn that
+warning off. ``make coverage`` reads the data of the last run of every test
+and fails when the data of any test is missing, or older than a source file
+that the test's build reads.
 It merges the data and writes a report, a merged database and an lcov file
 into ``build/coverage``.
 
