@@ -3,33 +3,19 @@
 # Tests in the second simulator
 # =============================================================================
 
-# Top-level tests run in Poppy, four-state, with every bound checker. Each
-# test is judged as dv/run_test.sh judges a Verilator run: the exit code, any
-# error or failed assertion in the log, and the TEST PASSED line.
+# Top-level tests run in Poppy, four-state, with every bound checker of the
+# testbench file list. Each test is judged as dv/run_test.sh judges a
+# Verilator run: the exit code, any error or failed assertion in the log, and
+# the TEST PASSED line.
 SIM2_TESTS    := top_guaranteed
 SIM2_THREADS  := 2
 SIM2_TIME     := 1800
-SIM2_CHECKERS := -f rtl/ccd_common_sva.f -f rtl/ccd_host_sva.f -f rtl/ccd_pass_sva.f \
-  -f rtl/ccd_sched_sva.f rtl/sva/ccd_calendar_sva.sv rtl/sva/ccd_frame_seq_sva.sv \
-  rtl/sva/ccd_placer_sva.sv rtl/sva/ccd_cfg_read_share_sva.sv rtl/sva/ccd_packer_sva.sv \
-  rtl/sva/ccd_map_writer_sva.sv
 REQUIRED_TOOLS += poppy
 
-# The Verilator configuration files of the list are left out. The testbench
-# reads the host driver handle at time 0, before the host model has built it
-# under Poppy's order of initial blocks, so a copy of the test file waits for
-# the handle first. The copy fails the run if that line is not found once.
-SIM2_TESTS_FILE := dv/tb/ccd_tb_tests.sv
-SIM2_DRIVER_READ := host = ccd_tb_top.u_host.driver;
-
-build/sim2/ccd_tb.f: dv/tb/ccd_tb.f $(SIM2_TESTS_FILE) FORCE
+# The Verilator configuration files of the list are left out
+build/sim2/ccd_tb.f: dv/tb/ccd_tb.f FORCE
 	@mkdir -p build/sim2
-	@test "$$(grep -cF '$(SIM2_DRIVER_READ)' $(SIM2_TESTS_FILE))" = 1 || \
-	  { echo "ERROR: driver handle read not found once in $(SIM2_TESTS_FILE)"; exit 1; }
-	@sed 's/^\( *\)$(SIM2_DRIVER_READ)/\1wait (ccd_tb_top.u_host.driver != null);\n&/' \
-	  $(SIM2_TESTS_FILE) > build/sim2/ccd_tb_tests.sv
-	@grep -v '\.vlt$$' dv/tb/ccd_tb.f | \
-	  sed 's#^$(SIM2_TESTS_FILE)$$#build/sim2/ccd_tb_tests.sv#' > $@
+	@grep -v '\.vlt$$' dv/tb/ccd_tb.f > $@
 
 .PHONY: test-sim2
 test-sim2:
@@ -48,7 +34,7 @@ build/sim2/%/result: build/sim2/ccd_tb.f FORCE
 	@test "$(word 2,$(TEST.$*))" = dv/tb/ccd_tb.f || \
 	  { echo "ERROR: $* is not a top-level test"; exit 1; }
 	@mkdir -p build/sim2/$*
-	@timeout $(SIM2_TIME) poppy sim -f build/sim2/ccd_tb.f $(SIM2_CHECKERS) \
+	@timeout $(SIM2_TIME) poppy sim -f build/sim2/ccd_tb.f \
 	  --top $(word 1,$(TEST.$*)) --seed 1 --threads $(SIM2_THREADS) \
 	  --build-threads $(SIM2_THREADS) --stop-after-errors 20 \
 	  $(filter +%,$(TEST.$*)) > build/sim2/$*/run.log 2>&1; \
