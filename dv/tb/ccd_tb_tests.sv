@@ -2032,6 +2032,8 @@ module ccd_tb_tests;
   // ==========================================================================
 
   task automatic run(input string name, output int min_maps);
+    // Initial blocks run in no set order, so the driver may not exist yet
+    wait (ccd_tb_top.u_host.driver != null);
     host = ccd_tb_top.u_host.driver;
     if (!$value$plusargs("frames=%d", frames_arg)) frames_arg = 0;
     if ($value$plusargs("ready=%d", ready_arg)) begin
