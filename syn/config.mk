@@ -1,0 +1,59 @@
+# =============================================================================
+# config.mk
+# Layout settings of one unit on ASAP7
+# =============================================================================
+
+# UNIT names the module to lay out and NETLIST its synthesized netlist. Both
+# are given by the make target that runs the flow.
+SYN_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+
+export PLATFORM    = asap7
+export DESIGN_NAME = $(UNIT)
+
+export VERILOG_FILES       = $(NETLIST)
+export SYNTH_NETLIST_FILES = $(NETLIST)
+export SDC_FILE            = $(SYN_DIR)/ccd_top.sdc
+
+# -----------------------------------------------------------------------------
+# Memory macros
+# -----------------------------------------------------------------------------
+
+MACRO_NAMES = fakeram7_256x32 fakeram7_256x34 fakeram7_2048x39 fakeram7_64x21 \
+              fakeram7_64x25 fakeram7_64x28 fakeram7_64x256 fakeram7_256x256 \
+              fakeram7_128x64 fakeregfile_128x64 fakeregfile_64x64 \
+              fakeregfile_32x46
+
+export ADDITIONAL_LEFS = $(foreach name,$(MACRO_NAMES),$(PLATFORM_DIR)/lef/$(name).lef)
+export ADDITIONAL_LIBS = $(foreach name,$(MACRO_NAMES),$(PLATFORM_DIR)/lib/NLDM/$(name).lib)
+
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY  = fake.*
+
+# -----------------------------------------------------------------------------
+# Corners
+# -----------------------------------------------------------------------------
+
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# -----------------------------------------------------------------------------
+# Floorplan and placement
+# -----------------------------------------------------------------------------
+
+export CORE_UTILIZATION  ?= 40
+export CORE_ASPECT_RATIO  = 1
+export CORE_MARGIN        = 2
+export PLACE_DENSITY     ?= 0.60
+
+# Hold is repaired with some margin at the fast corner, because the port
+# budgets have a minimum delay of zero.
+export HOLD_SLACK_MARGIN  = 20
+export SETUP_SLACK_MARGIN = 0
+
+# -----------------------------------------------------------------------------
+# Figures
+# -----------------------------------------------------------------------------
+
+export POST_FINAL_REPORT_TCL = $(SYN_DIR)/signoff.tcl

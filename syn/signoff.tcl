@@ -1,0 +1,78 @@
+# =============================================================================
+# signoff.tcl
+# Routing and timing figures of a routed unit
+# =============================================================================
+
+# Runs after the final report of the flow, with the extracted parasitics
+# loaded and the clocks propagated. The file is read by syn/read_reports.py,
+# so its lines keep one fixed form.
+set signoff_path $::env(REPORTS_DIR)/6_signoff.txt
+set signoff [open $signoff_path w]
+
+puts $signoff "unit $::env(DESIGN_NAME)"
+
+# -----------------------------------------------------------------------------
+# Routing
+# -----------------------------------------------------------------------------
+
+# A signal net with two or more pins and no wire is left unrouted.
+set signal_nets 0
+set unrouted_nets 0
+foreach net [[ord::get_db_block] getNets] {
+  set type [$net getSigType]
+  if {$type eq "POWER" || $type eq "GROUND"} {
+    continue
+  }
+  set pins [expr {[llength [$net getITerms]] + [llength [$net getBTerms]]}]
+  if {$pins < 2} {
+    continue
+  }
+  incr signal_nets
+  if {[$net getWire] eq "NULL"} {
+    incr unrouted_nets
+  }
+}
+set instances 0
+set macros 0
+foreach inst [[ord::get_db_block] getInsts] {
+  set type [[$inst getMaster] getType]
+  if {$type eq "BLOCK"} {
+    incr macros
+  } elseif {$type eq "CORE"} {
+    incr instances
+  }
+}
+puts $signoff "cells $instances"
+puts $signoff "macros $macros"
+puts $signoff "nets $signal_nets"
+puts $signoff "unrouted $unrouted_nets"
+
+# -----------------------------------------------------------------------------
+# Timing per corner
+# -----------------------------------------------------------------------------
+
+proc worst_path {corner delay} {
+  set ends [find_timing_paths -path_delay $delay -corner $corner -group_path_count 1 -sort_by_slack]
+  if {[llength $ends] == 0} {
+    return "none none none"
+  }
+  set end [lindex $ends 0]
+  set start_pin [get_full_name [get_property $end startpoint]]
+  set end_pin [get_full_name [get_property $end endpoint]]
+  return [format "%.2f %s %s" [get_property $end slack] $start_pin $end_pin]
+}
+
+foreach corner $::env(CORNERS) {
+  set setup [worst_slack -max -corner $corner]
+  set hold [worst_slack -min -corner $corner]
+  puts $signoff [format "corner %s setup %.2f hold %.2f" $corner $setup $hold]
+  puts $signoff "path $corner setup [worst_path $corner max]"
+  puts $signoff "path $corner hold [worst_path $corner min]"
+  report_checks -path_delay max -corner $corner -format end -group_path_count 5 \
+    > $::env(REPORTS_DIR)/6_signoff_${corner}_setup.rpt
+  report_checks -path_delay min -corner $corner -format end -group_path_count 5 \
+    > $::env(REPORTS_DIR)/6_signoff_${corner}_hold.rpt
+}
+
+puts $signoff "end"
+close $signoff
