@@ -93,7 +93,7 @@ set cell_libs {
 # Cells the platform keeps out of every design
 set dont_use_cells {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 
-set_thread_count 8
+set_thread_count 2
 
 foreach lib $cell_libs {
   read_liberty -dont_use $dont_use_cells $platform_lib_dir/$lib
@@ -117,6 +117,11 @@ foreach model [regexp -all -inline {\S+} $macro_list] {
 set_design_rules -same_polarity
 set_reset_inputs rst_n
 
+# Every unit registers its own copy of the port wheel. Merging the copies
+# leaves one register driving the whole block, which no placement can time,
+# so equal registers are kept apart.
+set_keep_registers
+
 set read_options [list -top $top -ignore_assertions]
 foreach dir $include_dirs {
   lappend read_options -include $dir
@@ -131,7 +136,7 @@ read_rtl {*}$read_options {*}$source_files
 
 read_sdc $sdc_file
 
-synthesize
+synthesize -stages $out_dir/stages
 
 # -----------------------------------------------------------------------------
 # Reports
