@@ -119,8 +119,11 @@ set_reset_inputs rst_n
 
 # Every unit registers its own copy of the port wheel. Merging the copies
 # leaves one register driving the whole block, which no placement can time,
-# so equal registers are kept apart.
-set_keep_registers
+# so in the block equal registers are kept apart. A unit alone has one copy,
+# and there the setting cost tcont_sched 450 ps of setup slack.
+if {$top eq "ccd_top"} {
+  set_keep_registers
+}
 
 set read_options [list -top $top -ignore_assertions]
 foreach dir $include_dirs {

@@ -31,3 +31,4 @@ synth_command = tools/synth.sh build/synth/$1 $(call build_top,$1) $(SYNTH_SDC) 
 
 include tools/sim2.mk
 include tools/pnr.mk
+include tools/gate.mk

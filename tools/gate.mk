@@ -1,0 +1,73 @@
+# =============================================================================
+# gate.mk
+# Netlist simulation in Poppy
+# =============================================================================
+
+REQUIRED_TOOLS += poppy
+
+# The netlist of the whole block from make synth, with the ASAP7 cell models
+# and the macro models. Timing checks are off, so the runs show function and
+# unknown values only.
+GATE_TEST    ?= top_guaranteed
+GATE_NETLIST ?= build/synth/top/netlist.v
+GATE_DIR     := build/gate
+GATE_CELLS    = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_*.v)) \
+  $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+
+gate_plusargs = $(filter +%,$(TEST.$1))
+
+.PHONY: gate-sim gate-reset
+
+# -----------------------------------------------------------------------------
+# File list
+# -----------------------------------------------------------------------------
+
+# The testbench list without the RTL, the Verilator waivers and the cover
+# points, which bind into RTL units that the netlist no longer holds.
+$(GATE_DIR)/netlist.f: FORCE
+	@test -n "$(FLOW_HOME)" || { echo "ERROR: FLOW_HOME is not set"; exit 1; }
+	@test -s $(GATE_NETLIST) || { echo "ERROR: no netlist at $(GATE_NETLIST), run make synth first"; exit 1; }
+	@mkdir -p $(GATE_DIR)
+	@{ echo "-f rtl/ccd_macros_sim.f"; \
+	  echo "rtl/ccd_pkg.sv"; \
+	  echo "$(GATE_NETLIST)"; \
+	  printf '%s\n' $(GATE_CELLS); } > $@
+	@grep -vE '^//|\.vlt$$|^-f rtl/ccd_top\.f$$|^-f dv/coverage/' dv/tb/ccd_tb.f > $(GATE_DIR)/testbench.f
+
+# -----------------------------------------------------------------------------
+# Top-level test on the netlist
+# -----------------------------------------------------------------------------
+
+gate-sim: $(GATE_DIR)/netlist.f
+	@echo "gate-sim $(GATE_TEST): $(GATE_NETLIST)"
+	@cd $(GATE_DIR) && rm -f sim.log result
+	@poppy sim -f $(GATE_DIR)/netlist.f -f $(GATE_DIR)/testbench.f --top ccd_tb_top \
+	  -nospecify --timescale 1ns/1ps --seed 1 $(call gate_plusargs,$(GATE_TEST)) \
+	  > $(GATE_DIR)/sim.log 2>&1; \
+	status=$$?; \
+	if ((status != 0)); then verdict="FAIL exit code $$status"; \
+	elif grep -qE 'ERROR|%Error|%Fatal|[Aa]ssertion failed' $(GATE_DIR)/sim.log; then verdict="FAIL error in the log"; \
+	elif ! grep -q 'TEST PASSED' $(GATE_DIR)/sim.log; then verdict="FAIL no pass line"; \
+	else verdict=PASS; fi; \
+	echo "$$verdict $(GATE_TEST)" > $(GATE_DIR)/result; \
+	echo "gate-sim $(GATE_TEST): $$verdict (see $(GATE_DIR)/sim.log)"; \
+	[[ $$verdict == PASS ]]
+
+# -----------------------------------------------------------------------------
+# Reset from unknown state
+# -----------------------------------------------------------------------------
+
+# Every register and macro word starts unknown, and no initial value is set.
+gate-reset: $(GATE_DIR)/netlist.f
+	@echo "gate-reset: $(GATE_NETLIST)"
+	@poppy sim -f $(GATE_DIR)/netlist.f syn/ccd_gate_reset_tb.sv --top ccd_gate_reset_tb \
+	  -nospecify --timescale 1ns/1ps > $(GATE_DIR)/reset.log 2>&1; \
+	status=$$?; \
+	if ((status != 0)); then verdict="FAIL exit code $$status"; \
+	elif grep -qE 'ERROR|%Error|%Fatal' $(GATE_DIR)/reset.log; then verdict="FAIL error in the log"; \
+	elif ! grep -q 'TEST PASSED' $(GATE_DIR)/reset.log; then verdict="FAIL no pass line"; \
+	else verdict=PASS; fi; \
+	echo "$$verdict" > $(GATE_DIR)/reset_result; \
+	grep -E 'unknown in|TEST PASSED' $(GATE_DIR)/reset.log; \
+	echo "gate-reset: $$verdict (see $(GATE_DIR)/reset.log)"; \
+	[[ $$verdict == PASS ]]
