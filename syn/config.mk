@@ -47,6 +47,10 @@ export CORE_ASPECT_RATIO  = 1
 export CORE_MARGIN        = 2
 export PLACE_DENSITY     ?= 0.60
 
+# The scheduling units have up to 19,000 port bits, more than every second
+# track of the die edge holds, so pins may take every track.
+export PLACE_PINS_ARGS    = -min_distance 1 -min_distance_in_tracks
+
 # Hold is repaired with some margin at the fast corner, because the port
 # budgets have a minimum delay of zero.
 export HOLD_SLACK_MARGIN  = 20
