@@ -42,7 +42,8 @@ cp -r "$stages" "$out_dir/in/stages"
 # Reference
 # -----------------------------------------------------------------------------
 
-sources=()
+# The macro models are read for their ports and kept as black boxes.
+sources=(-f rtl/ccd_macros_sim.f)
 for word in "$@"; do
   case $word in
     -G*) sources+=(--parameter "${word#-G}") ;;
