@@ -72,6 +72,10 @@ foreach corner $::env(CORNERS) {
     > $::env(REPORTS_DIR)/6_signoff_${corner}_setup.rpt
   report_checks -path_delay min -corner $corner -format end -group_path_count 5 \
     > $::env(REPORTS_DIR)/6_signoff_${corner}_hold.rpt
+  report_checks -path_delay max -corner $corner -fields {fanout cap slew} \
+    >> $::env(REPORTS_DIR)/6_signoff_${corner}_setup.rpt
+  report_checks -path_delay min -corner $corner -fields {fanout cap slew} \
+    >> $::env(REPORTS_DIR)/6_signoff_${corner}_hold.rpt
 }
 
 puts $signoff "end"
