@@ -8,7 +8,7 @@ REQUIRED_TOOLS += poppy
 # A synthesized netlist with the ASAP7 cell models and the macro models.
 # Timing checks are off, so the runs show function and unknown values only.
 # GATE_TEST names a test of the Makefile, top-level or unit, and
-# GATE_NETLIST the netlist of the module that the test drives.
+# GATE_NETLIST the netlists of the modules that the test drives.
 GATE_TEST    ?= top_reconfig
 GATE_NETLIST ?= build/synth/top/netlist.v
 GATE_DIR     := build/gate
@@ -34,10 +34,12 @@ gate_expand = expand() { grep -vE '^[[:space:]]*(//|$$)' "$$1" | while read -r w
 $(GATE_DIR)/netlist.f: FORCE
 	@test -n "$(FLOW_HOME)" || { echo "ERROR: FLOW_HOME is not set"; exit 1; }
 	@test -n "$(TEST.$(GATE_TEST))" || { echo "ERROR: no test named $(GATE_TEST)"; exit 1; }
-	@test -s $(GATE_NETLIST) || { echo "ERROR: no netlist at $(GATE_NETLIST), run make synth first"; exit 1; }
+	@for netlist in $(GATE_NETLIST); do \
+	  test -s $$netlist || { echo "ERROR: no netlist at $$netlist, run make synth first"; exit 1; }; \
+	done
 	@mkdir -p $(GATE_DIR)
 	@{ echo "-f rtl/ccd_macros_sim.f"; \
-	  echo "$(GATE_NETLIST)"; \
+	  printf '%s\n' $(GATE_NETLIST); \
 	  printf '%s\n' $(GATE_CELLS); } > $@
 	@$(gate_expand); expand $(call gate_list,$(GATE_TEST)) | \
 	  awk '/\.vlt$$|^dv\/coverage\// { next } !/^rtl\// || /^rtl\/.*_pkg\.sv$$/' \
