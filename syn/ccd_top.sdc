@@ -24,10 +24,18 @@ set port_delay_min 0
 set reset_port  [get_ports rst_n]
 set data_inputs [delete_from_list [all_inputs -no_clocks] $reset_port]
 
-set_input_delay  -clock clk -max $port_delay_max $data_inputs
-set_input_delay  -clock clk -min $port_delay_min $data_inputs
-set_output_delay -clock clk -max $port_delay_max [all_outputs]
-set_output_delay -clock clk -min $port_delay_min [all_outputs]
+# The ports of a unit face registers of its neighbours on the same clock
+# tree, so port delays count from the clock at a register of the unit. From
+# a port edge with no clock latency, hold repair filled every input path
+# with buffers up to the insertion delay of the tree (440 ps in ccd_packer),
+# which then missed setup. Before the clock tree every clock pin has the
+# same ideal latency, so the reference changes nothing there.
+set port_clock_pin [lindex [all_registers -clock_pins] 0]
+
+set_input_delay  -clock clk -reference_pin $port_clock_pin -max $port_delay_max $data_inputs
+set_input_delay  -clock clk -reference_pin $port_clock_pin -min $port_delay_min $data_inputs
+set_output_delay -clock clk -reference_pin $port_clock_pin -max $port_delay_max [all_outputs]
+set_output_delay -clock clk -reference_pin $port_clock_pin -min $port_delay_min [all_outputs]
 
 # -----------------------------------------------------------------------------
 # Reset
