@@ -48,8 +48,11 @@ if ((status != 0)); then
 fi
 
 # A constraint that cannot run leaves the block partly constrained, so it is
-# an error here although gatesyn only warns.
-if grep -q 'SDC-002' "$out_dir/synth.log"; then
+# an error here although gatesyn only warns. The one exception is a port
+# delay against -reference_pin, which gatesyn reads as the clock at that pin.
+# With an ideal clock that is the same time, so nothing is lost.
+if grep 'SDC-002' "$out_dir/synth.log" |
+  grep -qv -- '-reference_pin is read as the clock at that pin$'; then
   fail "the SDC holds a line that was not applied (SDC-002), see $out_dir/synth.log"
 fi
 
