@@ -74,7 +74,7 @@ gate-reset: GATE_TEST := top_reconfig
 gate-reset: GATE_NETLIST := build/synth/top/netlist.v
 gate-reset: $(GATE_DIR)/netlist.f
 	@echo "gate-reset: $(GATE_NETLIST)"
-	@poppy sim -f $(GATE_DIR)/netlist.f rtl/ccd_pkg.sv syn/ccd_gate_reset_tb.sv --top ccd_gate_reset_tb \
+	@poppy sim -f $(GATE_DIR)/netlist.f rtl/ccd_pkg.sv dv/gate/ccd_gate_reset_tb.sv --top ccd_gate_reset_tb \
 	  -nospecify --timescale 1ns/1ps > $(GATE_DIR)/reset.log 2>&1; \
 	status=$$?; \
 	if ((status != 0)); then verdict="FAIL exit code $$status"; \
