@@ -226,22 +226,19 @@ in four states, with the checkers of every unit bound. The run is judged
 like a test of ``make test``: the exit code, any error or failed assertion
 in the log, and the TEST PASSED line.
 
-The second simulator could not take two steps of the Verilator run as they
-stand. It does not read the Verilator configuration files of the testbench
-list, so they are left out. It also starts the initial procedures in
-another order, and the test selection reads the host driver handle at time
-0, before the host model has built it. The run therefore uses a copy of the
-test file that waits for the handle first. The order of initial procedures
-is not defined by the language, so the wait belongs in the test file.
+The second simulator does not read the Verilator configuration files of the
+testbench list, so they are left out of its run. It also starts the initial
+procedures in another order than Verilator. The order is not defined by the
+language, and the test selection now waits for the host driver handle before
+it reads it.
 
-The last run of ``make test-sim2`` compared 64 maps with the model without
-a difference and printed the pass line. It still fails, on ``wheel_steps_a``
-of the frame sequencer checker in the cycle after reset is released. That
-assertion compares the wheel with its value in the cycle before, and the
-attempt that starts in the release cycle is not disabled, because
-``disable iff`` reads the current reset while ``$past`` returns the value
-under reset. A reduced example of the same assertion passes in Verilator,
-and the frame sequencer checker is bound in no Verilator test, so the fault
-was not seen before. The same run reported a ``unique case`` with no
+The frame sequencer checker first failed in this run, on ``wheel_steps_a``
+in the cycle after reset is released, because ``disable iff`` reads the
+current reset while ``$past`` returns the value under reset. The assertion
+now starts only after a cycle out of reset. The top-level tests of both
+simulators bind every unit checker since that change.
+
+The last run of ``make test-sim2`` passed. It compared 64 maps with the
+model without a difference. The same run reported a ``unique case`` with no
 matching item in ``ccd_ingest_update`` twice before reset, which is a
 warning and does not fail it.
