@@ -16,8 +16,9 @@ REQUIRED_TOOLS    += sby yosys yosys-abc
 FORMAL_SIZES := TCONTS=4 TENANTS=2 TCONT_W=2 TENANT_W=1 TAG_W=7 BUCKET_SHIFT=2 \
   BUCKETS=8 BUCKET_IDX_W=3
 
+# The top-level test in the second simulator is part of this target
 .PHONY: formal
-formal:
+formal: test-sim2
 	@rm -rf build/formal
 	@$(MAKE) --no-print-directory -k -j$(JOBS) $(FORMAL_PROOFS:%=build/formal/%/result); \
 	passed=0; failed=0; \
