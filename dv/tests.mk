@@ -63,5 +63,3 @@ LONG_TEST.top_stats_snapshot_stall_long := ccd_tb_top dv/tb/ccd_tb.f +test=stats
 
 KNOWN_FAILURE.top_worst_case      := at a round and grain of 32 words the surplus phase is too slow and maps end past the deadline
 KNOWN_FAILURE.top_worst_case_long := $(KNOWN_FAILURE.top_worst_case)
-KNOWN_FAILURE.top_stats_snapshot_stall      := the snapshot taken at a sync that cuts a map counts that sync's own overrun
-KNOWN_FAILURE.top_stats_snapshot_stall_long := $(KNOWN_FAILURE.top_stats_snapshot_stall)
