@@ -2,6 +2,10 @@
 // ccd_tb_coverage_cases.svh  Directed cases for the coverage plan
 // ============================================================================
 
+  // These cases time their stimulus from signals inside the block, which a
+  // netlist does not keep
+`ifndef CCD_NETLIST
+
   // ==========================================================================
   // Helpers
   // ==========================================================================
@@ -253,15 +257,21 @@
     min_maps = PORTS * (n - 4);
   endtask
 
+`endif
+
   // ==========================================================================
   // Selection
   // ==========================================================================
 
   task automatic run_coverage_case(input string name, output int min_maps);
     min_maps = 0;
+`ifndef CCD_NETLIST
     case (name)
       "cover_host":         cover_host(min_maps);
       "cover_reset_phases": cover_reset_phases(min_maps);
       default:              fail($sformatf("no test named %s", name));
     endcase
+`else
+    fail($sformatf("no test named %s in a netlist run", name));
+`endif
   endtask
