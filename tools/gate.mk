@@ -38,7 +38,8 @@ $(GATE_DIR)/netlist.f: FORCE
 	  test -s $$netlist || { echo "ERROR: no netlist at $$netlist, run make synth first"; exit 1; }; \
 	done
 	@mkdir -p $(GATE_DIR)
-	@{ echo "-f rtl/ccd_macros_sim.f"; \
+	@{ echo "+define+CCD_NETLIST"; \
+	  echo "-f rtl/ccd_macros_sim.f"; \
 	  printf '%s\n' $(GATE_NETLIST); \
 	  printf '%s\n' $(GATE_CELLS); } > $@
 	@$(gate_expand); expand $(call gate_list,$(GATE_TEST)) | \
