@@ -68,11 +68,14 @@ module ccd_calendar
 
   logic  [PORTS-1:0] plan_issue_busy;
   logic              plan_issue_valid_s0;
+  logic              plan_issue_early_s0;
   logic              plan_issue_head_read_s0;
   uop_t              plan_issue_uop_s0;
   logic              step_issue_s0;
   logic              request_issue_s0;
   held_t             request_s0;
+  logic  [PORTS-1:0] issue_plan_held_valid;
+  held_t [PORTS-1:0] issue_plan_held;
   logic              valid_s1;
   uop_t              uop_s1;
 
@@ -87,12 +90,15 @@ module ccd_calendar
       .cal_tcs_req_ready      (cal_tcs_req_ready),
       .plan_issue_busy        (plan_issue_busy),
       .plan_issue_valid_s0    (plan_issue_valid_s0),
+      .plan_issue_early_s0    (plan_issue_early_s0),
       .plan_issue_head_read_s0(plan_issue_head_read_s0),
       .plan_issue_uop_s0      (plan_issue_uop_s0),
       .head_issue_read_data_s0(list_read_data),
       .step_issue_s0          (step_issue_s0),
       .request_issue_s0       (request_issue_s0),
       .request_s0             (request_s0),
+      .issue_plan_held_valid  (issue_plan_held_valid),
+      .issue_plan_held        (issue_plan_held),
       .issue_pipe_valid_s1    (valid_s1),
       .issue_pipe_uop_s1      (uop_s1)
   );
@@ -456,7 +462,9 @@ module ccd_calendar
 
   // Slot plan. Stage sN runs in cycle N after the issue cycle of its port,
   // and each RAM bank belongs to one port. The planner stages L1 to L3 of the
-  // next select step run in cycles 5 to 7 of the turn before it.
+  // next select step run in cycles 5 to 7 of the turn before it. A select
+  // that is held by cycle 5 on an idle port is planned there too, and its
+  // first step takes the place of the start.
   //
   //   RAM    cycle 1   cycle 3        cycle 4        cycle 5     cycle 6        cycle 7
   //   info   read n                                              write n
@@ -567,6 +575,8 @@ module ccd_calendar
       .issue_plan_tenant_s0(request_s0.request.tenant),
       .issue_plan_vtime_s0(request_s0.request.vtime),
       .issue_plan_may_raise_s0(request_s0.may_raise),
+      .issue_plan_held_valid(issue_plan_held_valid),
+      .issue_plan_held(issue_plan_held),
       .pipe_plan_select_s3(pipe_plan_select_s3),
       .plan_state_port_l1(plan_state_port_l1),
       .plan_state_tenant_l1(plan_state_tenant_l1),
@@ -576,6 +586,7 @@ module ccd_calendar
       .plan_list_address_l3(plan_list_address_l3),
       .plan_issue_busy(plan_issue_busy),
       .plan_issue_valid_s0(plan_issue_valid_s0),
+      .plan_issue_early_s0(plan_issue_early_s0),
       .plan_issue_head_read_s0(plan_issue_head_read_s0),
       .plan_issue_uop_s0(plan_issue_uop_s0)
   );

@@ -17,12 +17,15 @@ module ccd_calendar_issue
     output logic                     cal_tcs_req_ready,
     input  logic        [ PORTS-1:0] plan_issue_busy,
     input  logic                     plan_issue_valid_s0,
+    input  logic                     plan_issue_early_s0,
     input  logic                     plan_issue_head_read_s0,
     input  uop_t                     plan_issue_uop_s0,
     input  list_entry_t [ PORTS-1:0] head_issue_read_data_s0,
     output logic                     step_issue_s0,
     output logic                     request_issue_s0,
     output held_t                    request_s0,
+    output logic        [ PORTS-1:0] issue_plan_held_valid,
+    output held_t       [ PORTS-1:0] issue_plan_held,
     output logic                     issue_pipe_valid_s1,
     output uop_t                     issue_pipe_uop_s1
 );
@@ -33,7 +36,7 @@ module ccd_calendar_issue
 
   logic              request_accept_s0;
   logic  [PORTS-1:0] held_valid;
-  held_t             held              [PORTS];
+  held_t [PORTS-1:0] held;
   held_t             offered_s0;
   logic              wheel_busy_s0;
   logic              held_issue_s0;
@@ -51,8 +54,10 @@ module ccd_calendar_issue
   assign offered_s0.request = tcs_cal_req;
   assign offered_s0.may_raise = tcs_cal_req_may_raise;
 
+  // A select held since the planner looked at an idle port comes with its
+  // first step already planned, which replaces the start of the select.
   assign wheel_busy_s0 = plan_issue_busy[seq_wheel_port];
-  assign step_issue_s0 = wheel_busy_s0 && plan_issue_valid_s0;
+  assign step_issue_s0 = plan_issue_valid_s0 && (wheel_busy_s0 || plan_issue_early_s0);
   assign held_issue_s0 = !wheel_busy_s0 && held_valid[seq_wheel_port];
   assign bypass_issue_s0 = !wheel_busy_s0 && !held_valid[seq_wheel_port] && request_accept_s0 &&
       (tcs_cal_req.port == seq_wheel_port);
@@ -80,6 +85,9 @@ module ccd_calendar_issue
       end
     end
   end
+
+  assign issue_plan_held_valid = held_valid;
+  assign issue_plan_held = held;
 
   always_comb begin
     request_uop_s0            = '0;

@@ -82,6 +82,7 @@ module ccd_calendar_link
     link_state_update_s4.clear_calendar  = pipe_link_stage_s4.old_calendar;
     link_state_update_s4.clear_list      = pipe_link_stage_s4.old_list;
     link_state_update_s4.set             = pipe_link_stage_s4.insert;
+    link_state_update_s4.front           = pipe_link_stage_s4.front;
     link_state_update_s4.base_write      = pipe_link_stage_s4.base_write;
     link_state_update_s4.target_tenant   = pipe_link_stage_s4.target_tenant;
     link_state_update_s4.target_calendar = pipe_link_stage_s4.target_calendar;

@@ -53,10 +53,12 @@ package ccd_calendar_pkg;
   localparam int unsigned INFO_W = $bits(node_info_t);
   localparam int unsigned LINK_W = $bits(link_t);
 
-  // Calendar registers of one tenant and calendar
+  // Calendar registers of one tenant and calendar. Front marks a base bucket
+  // that may hold an entry filed ahead of it, with a key behind the base.
   typedef struct packed {
     logic [BUCKETS-1:0] map;
     logic               overflow;
+    logic               front;
     logic [BASE_W-1:0]  base;
   } cal_state_t;
 
@@ -166,6 +168,7 @@ package ccd_calendar_pkg;
     cal_sel_e            clear_calendar;
     list_t               clear_list;
     logic                set;
+    logic                front;
     logic                base_write;
     logic [TENANT_W-1:0] target_tenant;
     cal_sel_e            target_calendar;

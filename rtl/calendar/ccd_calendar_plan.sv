@@ -15,6 +15,8 @@ module ccd_calendar_plan
     input  logic           [   TENANT_W-1:0] issue_plan_tenant_s0,
     input  tag_t                             issue_plan_vtime_s0,
     input  logic                             issue_plan_may_raise_s0,
+    input  logic           [      PORTS-1:0] issue_plan_held_valid,
+    input  held_t          [      PORTS-1:0] issue_plan_held,
     input  select_update_t                   pipe_plan_select_s3,
     output logic           [     PORT_W-1:0] plan_state_port_l1,
     output logic           [   TENANT_W-1:0] plan_state_tenant_l1,
@@ -24,6 +26,7 @@ module ccd_calendar_plan
     output logic           [LIST_ADDR_W-1:0] plan_list_address_l3,
     output logic           [      PORTS-1:0] plan_issue_busy,
     output logic                             plan_issue_valid_s0,
+    output logic                             plan_issue_early_s0,
     output logic                             plan_issue_head_read_s0,
     output uop_t                             plan_issue_uop_s0
 );
@@ -52,7 +55,7 @@ module ccd_calendar_plan
         plan_issue_busy[port] <= 1'b0;
       end else if (seq_wheel_port == PORT_W'(port)) begin
         if (issue_plan_start_s0 || issue_plan_finish_s0) begin
-          plan_issue_busy[port] <= issue_plan_start_s0;
+          plan_issue_busy[port] <= issue_plan_start_s0 && !issue_plan_finish_s0;
         end
       end
     end
@@ -116,10 +119,12 @@ module ccd_calendar_plan
     logic [BUCKETS-1:0] rotated;
     logic [GROUPS-1:0]  group_any;
     logic               overflow;
+    logic               front;
     logic [BASE_W-1:0]  base;
   } cal_view_t;
 
   typedef struct packed {
+    logic                early;
     logic [PORT_W-1:0]   port;
     logic [TENANT_W-1:0] tenant;
     tag_t                vtime;
@@ -128,15 +133,17 @@ module ccd_calendar_plan
     logic [TCONT_W-1:0]  cursor;
     logic                may_raise;
     logic                wait_done;
+    logic                wait_not_due;
     cal_view_t           ready;
     cal_view_t           waiting;
   } look_l2_t;
 
-  logic      look_valid_l1;
-  logic      look_valid_l2;
-  look_l2_t  look_l1;
-  look_l2_t  look_l2;
-  cal_view_t view_l1       [CALENDARS];
+  logic                   look_valid_l1;
+  logic                   look_valid_l2;
+  look_l2_t               look_l1;
+  look_l2_t               look_l2;
+  cal_view_t              view_l1           [CALENDARS];
+  logic      [BASE_W-1:0] vtime_distance_l1;
 
   // The planned port is taken from a flop rather than the wheel input, so the
   // input delay of the wheel stays off the calendar register lookup.
@@ -148,7 +155,16 @@ module ccd_calendar_plan
     end
   end
 
-  assign plan_state_tenant_l1 = context_tenant[plan_state_port_l1];
+  // Early start of a held select on an idle port
+  held_t held_l1;
+  logic  early_l1;
+
+  assign held_l1 = issue_plan_held[plan_state_port_l1];
+  assign early_l1 = !plan_issue_busy[plan_state_port_l1] &&
+      issue_plan_held_valid[plan_state_port_l1] && (held_l1.request.op == CAL_SELECT);
+
+  assign plan_state_tenant_l1 = early_l1 ? held_l1.request.tenant :
+      context_tenant[plan_state_port_l1];
 
   // Bit 0 of the rotated map is the bucket of the base
   for (genvar calendar = 0; calendar < CALENDARS; calendar++) begin : g_view
@@ -161,6 +177,7 @@ module ccd_calendar_plan
     always_comb begin
       view_l1[calendar].rotated  = shifted_l1[BUCKETS-1:0];
       view_l1[calendar].overflow = state_plan_tenant_l1[calendar].overflow;
+      view_l1[calendar].front    = state_plan_tenant_l1[calendar].front;
       view_l1[calendar].base     = state_plan_tenant_l1[calendar].base;
       for (int group = 0; group < GROUPS; group++) begin
         view_l1[calendar].group_any[group] = |shifted_l1[group*GROUP_W+:GROUP_W];
@@ -169,7 +186,8 @@ module ccd_calendar_plan
   end
 
   always_comb begin
-    look_valid_l1 = plan_issue_busy[plan_state_port_l1];
+    look_valid_l1 = plan_issue_busy[plan_state_port_l1] || early_l1;
+    look_l1.early = early_l1;
     look_l1.port = plan_state_port_l1;
     look_l1.tenant = plan_state_tenant_l1;
     look_l1.vtime = context_vtime[plan_state_port_l1];
@@ -180,7 +198,19 @@ module ccd_calendar_plan
     look_l1.wait_done = context_wait_done[plan_state_port_l1];
     look_l1.ready = view_l1[CAL_SEL_READY];
     look_l1.waiting = view_l1[CAL_SEL_WAIT];
+    if (early_l1) begin
+      look_l1.vtime       = held_l1.request.vtime;
+      look_l1.walk_active = 1'b0;
+      look_l1.may_raise   = held_l1.may_raise;
+      look_l1.wait_done   = 1'b0;
+    end
+    look_l1.wait_not_due = vtime_distance_l1[BASE_W-1] && (|vtime_distance_l1[BASE_W-2:0]);
   end
+
+  // Every entry of a base bucket without front entries has a key in the
+  // bucket of the base. A virtual time behind that bucket, by less than half
+  // the tag range, is before each of those keys.
+  assign vtime_distance_l1 = look_l1.vtime[TAG_W-1:BUCKET_SHIFT] - view_l1[CAL_SEL_WAIT].base;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -192,6 +222,7 @@ module ccd_calendar_plan
 
   always_ff @(posedge clk) begin
     if (look_valid_l1) begin
+      look_l2.early         <= look_l1.early;
       look_l2.port          <= look_l1.port;
       look_l2.tenant        <= look_l1.tenant;
       look_l2.vtime         <= look_l1.vtime;
@@ -200,6 +231,7 @@ module ccd_calendar_plan
       look_l2.cursor        <= look_l1.cursor;
       look_l2.may_raise     <= look_l1.may_raise;
       look_l2.wait_done     <= look_l1.wait_done;
+      look_l2.wait_not_due  <= look_l1.wait_not_due;
       look_l2.ready         <= look_l1.ready;
       look_l2.waiting       <= look_l1.waiting;
     end
@@ -210,6 +242,7 @@ module ccd_calendar_plan
   // ===========================================================================
 
   typedef struct packed {
+    logic                    early;
     uop_e                    kind;
     logic [PORT_W-1:0]       port;
     logic [TENANT_W-1:0]     tenant;
@@ -230,6 +263,7 @@ module ccd_calendar_plan
   logic                        ready_nonempty_l2;
   logic                        wait_nonempty_l2;
   logic                        wait_open_l2;
+  logic                        wait_settled_l2;
   cal_view_t                   norm_view_l2;
   logic      [GROUP_IDX_W-1:0] first_group_l2;
   logic      [   MEMBER_W-1:0] first_member_l2;
@@ -241,12 +275,19 @@ module ccd_calendar_plan
   assign ready_nonempty_l2 = (|look_l2.ready.group_any) || look_l2.ready.overflow;
   assign wait_nonempty_l2 = (|look_l2.waiting.group_any) || look_l2.waiting.overflow;
 
+  // The first wait entry stays where it is when its key is known to be after
+  // the virtual time, so the move step is skipped unless the select may raise
+  // the virtual time to that entry.
+  assign wait_settled_l2 = look_l2.waiting.rotated[0] && !look_l2.waiting.front &&
+      look_l2.wait_not_due && !(look_l2.may_raise && !ready_nonempty_l2);
+
   // Wait moves end for this select once the first wait entry was not moved
-  assign wait_open_l2 = wait_nonempty_l2 && !look_l2.wait_done;
+  assign wait_open_l2 = wait_nonempty_l2 && !look_l2.wait_done && !wait_settled_l2;
 
   // Step decision, in the order of the selection rules
   always_comb begin
     step_l2           = '0;
+    step_l2.early     = look_l2.early;
     step_l2.port      = look_l2.port;
     step_l2.tenant    = look_l2.tenant;
     step_l2.vtime     = look_l2.vtime;
@@ -298,6 +339,9 @@ module ccd_calendar_plan
 
   assign group_bits_l2 = norm_view_l2.rotated[first_group_l2*GROUP_W+:GROUP_W];
 
+  logic unused_front_l2;
+  assign unused_front_l2 = norm_view_l2.front;
+
   always_comb begin
     first_member_l2 = '0;
     for (int member = GROUP_W - 1; member >= 0; member--) begin
@@ -325,6 +369,7 @@ module ccd_calendar_plan
 
   always_ff @(posedge clk) begin
     if (look_valid_l2) begin
+      look_l3.early      <= step_l2.early;
       look_l3.kind       <= step_l2.kind;
       look_l3.port       <= step_l2.port;
       look_l3.tenant     <= step_l2.tenant;
@@ -379,6 +424,7 @@ module ccd_calendar_plan
     if (look_valid_l3) begin
       plan_issue_uop_s0       <= step_l3;
       plan_issue_head_read_s0 <= look_l3.head_read;
+      plan_issue_early_s0     <= look_l3.early;
     end
   end
 

@@ -94,7 +94,11 @@ module ccd_calendar_state
             state_next_s4.map      = state_next_s4.map | set_map_s4;
             state_next_s4.overflow = state_next_s4.overflow || set_overflow_s4;
             if (pipe_state_update_s4.base_write) begin
-              state_next_s4.base = pipe_state_update_s4.target_base;
+              state_next_s4.base  = pipe_state_update_s4.target_base;
+              state_next_s4.front = 1'b0;
+            end
+            if (pipe_state_update_s4.front) begin
+              state_next_s4.front = 1'b1;
             end
           end
         end

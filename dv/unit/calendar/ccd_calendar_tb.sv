@@ -577,6 +577,60 @@ module ccd_calendar_tb #(
     offer_gaps = 1'b1;
   endtask
 
+  // Inserts and selects of one node, alternating, one port at a time. Each
+  // pair must take two turns of the port. A far wait entry checks that a
+  // select whose wait calendar holds nothing due takes no move step.
+  task automatic test_select_rate(bit with_wait);
+    int       pairs = 24;
+    int       limit = (2 * pairs + 4) * TurnCycles;
+    longint   first_cycle;
+    longint   slowest;
+    string    label;
+    tag_t     vtime;
+    request_t request;
+    slowest = 0;
+    offer_gaps = 1'b0;
+    for (int port = 0; port < PORTS; port++) begin
+      vtime = 32'h2000_0000 + tag_t'(port) * 32'h0100_0000;
+      if (with_wait) begin
+        insert(port, 12, 900, vtime + 4 * Bucket, vtime + 5 * Bucket, vtime);
+      end
+      drain();
+      for (int pair = 0; pair < pairs; pair++) begin
+        request = make(
+            CAL_INSERT,
+            port,
+            12,
+            910 + pair % 3,
+            vtime - 32'h100,
+            vtime + tag_t'(pair) * 32'h40,
+            vtime,
+            1'b0
+        );
+        pending[port].push_back(request);
+        request = make(CAL_SELECT, port, 12, 0, '0, '0, vtime, 1'b0);
+        pending[port].push_back(request);
+      end
+      first_cycle = cycle;
+      while (completed[port] < issued[port] + pending[port].size()) @(posedge clk);
+      if (cycle - first_cycle > slowest) slowest = cycle - first_cycle;
+      checks++;
+      if (cycle - first_cycle > longint'(limit)) begin
+        error($sformatf(
+              "port %0d took %0d cycles for %0d insert and select pairs",
+              port,
+              cycle - first_cycle,
+              pairs
+              ));
+      end
+      remove(port, 900, with_wait);
+    end
+    label = with_wait ? "select rate with a wait entry" : "select rate";
+    $display("%s: %0d pairs in at most %0d cycles a port (limit %0d)", label, pairs, slowest,
+             limit);
+    offer_gaps = 1'b1;
+  endtask
+
   // ===========================================================================
   // Sequence
   // ===========================================================================
@@ -626,6 +680,8 @@ module ccd_calendar_tb #(
     test_same_list();
     test_wrap();
     test_throughput();
+    test_select_rate(1'b0);
+    test_select_rate(1'b1);
     drain();
     $display("directed cases done, %0d checks, %0d errors", checks, errors);
 
