@@ -143,6 +143,7 @@ module ccd_calendar_plan
   look_l2_t               look_l1;
   look_l2_t               look_l2;
   cal_view_t              view_l1           [CALENDARS];
+  tag_t                   vtime_l1;
   logic      [BASE_W-1:0] vtime_distance_l1;
 
   // The planned port is taken from a flop rather than the wheel input, so the
@@ -190,7 +191,7 @@ module ccd_calendar_plan
     look_l1.early = early_l1;
     look_l1.port = plan_state_port_l1;
     look_l1.tenant = plan_state_tenant_l1;
-    look_l1.vtime = context_vtime[plan_state_port_l1];
+    look_l1.vtime = vtime_l1;
     look_l1.walk_active = context_walk_active[plan_state_port_l1];
     look_l1.walk_calendar = context_walk_calendar[plan_state_port_l1];
     look_l1.cursor = context_cursor[plan_state_port_l1];
@@ -199,7 +200,6 @@ module ccd_calendar_plan
     look_l1.ready = view_l1[CAL_SEL_READY];
     look_l1.waiting = view_l1[CAL_SEL_WAIT];
     if (early_l1) begin
-      look_l1.vtime       = held_l1.request.vtime;
       look_l1.walk_active = 1'b0;
       look_l1.may_raise   = held_l1.may_raise;
       look_l1.wait_done   = 1'b0;
@@ -210,7 +210,8 @@ module ccd_calendar_plan
   // Every entry of a base bucket without front entries has a key in the
   // bucket of the base. A virtual time behind that bucket, by less than half
   // the tag range, is before each of those keys.
-  assign vtime_distance_l1 = look_l1.vtime[TAG_W-1:BUCKET_SHIFT] - view_l1[CAL_SEL_WAIT].base;
+  assign vtime_l1 = early_l1 ? held_l1.request.vtime : context_vtime[plan_state_port_l1];
+  assign vtime_distance_l1 = vtime_l1[TAG_W-1:BUCKET_SHIFT] - view_l1[CAL_SEL_WAIT].base;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
