@@ -104,7 +104,8 @@ MUTANT_LISTED := $(patsubst MUTANT_WAIVED.%,%,$(filter MUTANT_WAIVED.%,$(.VARIAB
 # KNOWN_FAILURE.test-name := reason
 # -----------------------------------------------------------------------------
 
-KNOWN_FAILURE.top_all_granted   := with a round of 80 words every build overruns, because a round end costs several port turns in the surplus phase
+KNOWN_FAILURE.top_all_granted      := with a round of 80 words builds overrun, because a calendar select takes several port turns from request to answer and selects of different ports wait behind each other in the scheduler's request queue
+KNOWN_FAILURE.top_all_granted_long := $(KNOWN_FAILURE.top_all_granted)
 
 # -----------------------------------------------------------------------------
 # Rules
