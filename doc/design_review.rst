@@ -122,7 +122,10 @@ The table lists the faults of the first review.
      - Recounted to 1,744 dispatches at one per turn, with a grain of at least
        32 words and the calendar selection kept off the dispatch loop by the
        one-ahead next T-CONT.
-     - ``make test``: ``top_full_load`` (last record cycle of each port)
+     - ``make test``: ``top_full_load`` (last record cycle of each port),
+       ``top_all_granted`` and ``top_worst_case`` (rounds of 80 and 32
+       words), idle-turn bound in the tenant scheduler's checker. The two
+       short-round tests still fail and are listed in the README.
    * - DR-12
      - minor
      - One TREADY on the grant stream stops every port, not one.

@@ -168,6 +168,21 @@ Signal                           From         Meaning
 ===============================  ===========  ===========================================
 
 The tenant scheduler and the T-CONT scheduler exchange their own signals.
+A dispatch that ends a round carries the take that follows when the T-CONT
+does not continue (promote the next T-CONT, set it aside, or select), and
+the T-CONT scheduler queues that take itself, so that only the tenant whose
+round ended waits for it. Allocation budget reserved by such takes is
+tracked until they settle. A T-CONT that may leave the scheduler with no
+sure successor still holds the port until its take is answered, because its
+tenant may have to sit out.
+
+A calendar select takes a START, a MOVE check of the wait calendar and a
+POP, one per port turn. A select that is already held by the calendar five
+cycles before its port's turn is planned from the held request and issues
+its first step in that turn without a START. The MOVE check is skipped when
+the base bucket is occupied, nothing was filed ahead of it and the tenant
+virtual time is behind the wait calendar's base bucket, because no wait
+entry can then be due.
 The tenant scheduler sends dispatches to the packer on
 ``tns_pck_alloc_valid`` and ``tns_pck_alloc`` (``alloc_req_t``), and asks
 whether a T-CONT or an ONU already holds an allocation with
