@@ -15,7 +15,7 @@ PNR_CORES ?= 2
 
 pnr_module = $(call build_top,$1)
 pnr_dir    = build/pnr/$1
-pnr_flow   = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+pnr_flow   = MAKEFLAGS= $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(call pnr_dir,$1) \
   UNIT=$(call pnr_module,$1) NETLIST=$(CURDIR)/build/synth/$1/netlist.v \
   NUM_CORES=$(PNR_CORES) OPENROAD_EXE=$$(command -v laypnr)
