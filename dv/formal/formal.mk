@@ -20,7 +20,7 @@ FORMAL_SIZES := TCONTS=4 TENANTS=2 TCONT_W=2 TENANT_W=1 TAG_W=7 BUCKET_SHIFT=2 \
 .PHONY: formal
 formal: test-sim2
 	@rm -rf build/formal
-	@$(MAKE) --no-print-directory -k -j$(JOBS) $(FORMAL_PROOFS:%=build/formal/%/result); \
+	@$(MAKE) --no-print-directory -k $(FORMAL_PROOFS:%=build/formal/%/result); \
 	passed=0; failed=0; \
 	for proof in $(FORMAL_PROOFS); do \
 	  result=$$(cat build/formal/$$proof/result 2> /dev/null || echo "FAIL no result"); \
