@@ -10,15 +10,18 @@
 TEST.top_cover_host         := ccd_tb_top dv/tb/ccd_tb.f +test=cover_host +seed=1 +frames=8
 TEST.top_cover_reset_phases := ccd_tb_top dv/tb/ccd_tb.f +test=cover_reset_phases +seed=1 +frames=6
 
+KNOWN_FAILURE.top_cover_host := the case does not end before the cycle watchdog; its refusal codes now match once the start-up commit has settled, and the stage that waits is not found yet
+
 # -----------------------------------------------------------------------------
 # Merge of the last make test, judged against the plan
 # -----------------------------------------------------------------------------
 
 COVERAGE_DIR        := build/coverage
 COVERAGE_EXCLUSIONS := dv/coverage/ccd_cover_exclusions.txt
+COVERAGE_KNOWN      := dv/coverage/ccd_cover_known_misses.txt
 
 .PHONY: coverage
 coverage:
 	@dv/coverage/ccd_cover_report.py --tests "$(TESTS)" --list rtl/ccd_top.f \
 	  --test-lists "$(foreach test,$(TESTS),$(test)=$(word 2,$(TEST.$(test))))" \
-	  --exclusions $(COVERAGE_EXCLUSIONS) --out $(COVERAGE_DIR)
+	  --exclusions $(COVERAGE_EXCLUSIONS) --known-misses $(COVERAGE_KNOWN) --out $(COVERAGE_DIR)

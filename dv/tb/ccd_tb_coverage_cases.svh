@@ -81,7 +81,10 @@
     check_placements = 1'b1;
     check_hints      = 1'b1;
 
-    // Each refusal code, against the model in the host and the rule here
+    // Each refusal code, against the model in the host and the rule here,
+    // once the commit of the start-up has been taken and copied forward so
+    // that no BUSY comes first
+    host.settle(0);
     host.ind_read(0, 7, 0, 1'b0, 1'b1, data, res);
     expect_result("read of table 7", res, RESULT_BAD_TABLE);
     encode_entry(c, TABLE_TENANT, 0, data);
