@@ -93,11 +93,12 @@ print their figures on lines that start with `FIGURE`.
 | Statistics | snapshot rows equal to the model, commit every frame | every word | 0 of 1,632 words differ, and 0 of 8,704 with the stream stalled over 16 frames | `make test` (`top_stats_snapshot`), `make test-long` (`top_stats_snapshot_stall_long`) |
 
 The full-length runs were measured on the RTL before the calendar select
-change, which moves no record, only the cycle of each. The short CI run of `top_full_load` on the present RTL gave 14,772
-cycles. Of the full-length runs, `top_guaranteed_long`, `top_reconfig_long`,
-`top_stats_snapshot_long`, `top_tenant_delete_long`, `top_weight_raise_long`
-and `top_worst_case_long` had not finished when these figures were taken, and
-`top_all_granted_long` failed as listed below. Every other full-length run passed.
+change, which moves no record, only the cycle of each. The short CI run of
+`top_full_load` on the present RTL gave 14,772 cycles. Of the full-length
+runs, `top_guaranteed_long`, `top_reconfig_long`, `top_stats_snapshot_long`,
+`top_tenant_delete_long`, `top_weight_raise_long` and `top_worst_case_long`
+had not finished when these figures were taken, and `top_all_granted_long`
+failed as listed below. Every other full-length run passed.
 
 | Check | Target | Measured | Make target |
 | --- | --- | --- | --- |
