@@ -86,19 +86,19 @@ print their figures on lines that start with `FIGURE`.
 | Four, occupancy | no grant beyond the report less grants since it plus fixed | every grant | 79,248 grants checked, 16,216 at the bound, 2,720 polls | `make test-long` (`top_occupancy_bound_long`, 100 frames) |
 | Five, quiet windows | window placed, or deferred and flagged | every request | 1 placed at the largest gap, 2 deferred and flagged | `make test-long` (`top_quiet_window_long`, 24 frames) |
 | Corner | calendar wrap, tags on both sides of the horizon | reached and checked | 4 overflow insertions, 45 bucket wraps, 4 tag wraps | `make test-long` (`top_calendar_wrap_long`, 120 frames) |
-| Corner | tenant deleted with T-CONTs in the calendar | reached and checked | 64 queued at the deletion, no word while deleted | `make test` (`top_tenant_delete`) |
+| Corner | tenant deleted with T-CONTs in the calendar | reached and checked | 64 queued at the deletion, no word while deleted, 18,880 after its return | `make test-long` (`top_tenant_delete_long`, 30 frames) |
 | Corner | report in the frame its T-CONT moves | reached and checked | 564 words before, none after, 4 stale | `make test-long` (`top_move_report_long`) |
 | Corner | merged burst that would cross the frame end | reached and checked | 84 words least room, 8 splits | `make test-long` (`top_merge_frame_end_long`) |
-| Corner | weight raised from 1 to 64 on the tenant holding the head tag | reached and checked | the tenant took 93.5% of the next three maps | `make test` (`top_weight_raise`) |
-| Statistics | snapshot rows equal to the model, commit every frame | every word | 0 of 1,632 words differ, and 0 of 8,704 with the stream stalled over 16 frames | `make test` (`top_stats_snapshot`), `make test-long` (`top_stats_snapshot_stall_long`) |
+| Corner | weight raised from 1 to 64 on the tenant holding the head tag | reached and checked | the tenant took 93.5% of the next three maps | `make test-long` (`top_weight_raise_long`, 30 frames) |
+| Guaranteed service | every map equal to the model, round trips of one to three frames | every map | 1,600 maps and 167,040 records equal over 200 frames | `make test-long` (`top_guaranteed_long`) |
+| Statistics | snapshot rows equal to the model, commit every frame | every word | 0 of 34,816 words differ over 64 frames, and 0 of 8,704 with the stream stalled over 16 frames | `make test-long` (`top_stats_snapshot_long`, `top_stats_snapshot_stall_long`) |
 
 The full-length runs were measured on the RTL before the calendar select
 change, which moves no record, only the cycle of each. The short CI run of
 `top_full_load` on the present RTL gave 14,772 cycles. Of the full-length
-runs, `top_guaranteed_long`, `top_reconfig_long`, `top_stats_snapshot_long`,
-`top_tenant_delete_long`, `top_weight_raise_long` and `top_worst_case_long`
-had not finished when these figures were taken, and `top_all_granted_long`
-failed as listed below. Every other full-length run passed.
+runs, `top_reconfig_long` (200 frames) had not finished when these figures
+were taken, `top_all_granted_long` failed and `top_worst_case_long` failed as
+listed below, and every other full-length run passed.
 
 | Check | Target | Measured | Make target |
 | --- | --- | --- | --- |
@@ -176,7 +176,7 @@ are reported as known failures without failing CI.
 | Issue | Reason and best figure |
 | --- | --- |
 | `top_all_granted` and `top_worst_case` fail: builds overrun at a round of 80 words and at the smallest round and grain | A round end now carries its next take, and a calendar select can start in the turn it is planned, but a select still takes several port turns from request to answer and selects of different ports wait behind each other in the scheduler's request queue. Latest map 85,187 cycles at a round of 80 words (`top_all_granted`, before the checkers were bound), against 34,000. The deadline holds at a round of 1,024 words. |
-| Packer checker fires after overruns | With every checker bound, `top_all_granted` and `top_worst_case` stop on `surplus_request_in_surplus_a`, and `top_all_granted_long` on `pass_request_in_pass_a`: an allocation reaches the packer outside its phase after a sync has cut a build. Not yet investigated. Only overrunning builds are affected, and the map checker compares maps after such a cut by the map rules only. |
+| Packer checker fires after overruns | With every checker bound, `top_all_granted` and `top_worst_case` stop on `surplus_request_in_surplus_a`, and `top_all_granted_long` and `top_worst_case_long` on `pass_request_in_pass_a`: an allocation reaches the packer outside its phase after a sync has cut a build. Not yet investigated. Only overrunning builds are affected, and the map checker compares maps after such a cut by the map rules only. |
 | `top_cover_host` fails | The directed coverage case does not end before its cycle watchdog. Its refusal codes match once the start-up commit has settled, and the step that waits has not been found. Its nine cover points are listed as known misses. |
 | Cover points not reached | 11 of 44, each listed with its reason in `dv/coverage/ccd_cover_known_misses.txt`. |
 | Mutants M07 and M25 are waived | They change only which macro tiling implements a memory, which no test can tell apart by function. |
@@ -184,6 +184,6 @@ are reported as known failures without failing CI.
 | Timing | The whole block misses by 5.8 ps at the slow corner in synthesis. Four units (`ccd_tenant_sched`, `ccd_tcont_sched`, `ccd_placer`, `ccd_cfg_bank`) and the wiring between units are not laid out, and `ccd_calendar` was laid out before its present RTL. |
 | Netlist test | No top-level test has yet passed on the synthesized netlist of the block. A run of `top_guaranteed` had not ended after 45 minutes. |
 | CI time | 37 minutes on eight cores with other jobs running, against 30. A run restricted to two cores was started beside other work and had not ended when this was written. The start-up configuration through the host is 44% of a short top-level test. |
-| Full-length runs | Six of the 20 full-length runs had not finished when the figures were taken, as listed above. |
+| Full-length runs | `top_reconfig_long` (200 frames, a commit in every frame) had not finished when the figures were taken. Its 40-frame version passed. |
 | Memory area | An ingest entry is 350 bits, so each port needs eight 256x256 macros for it. |
 | Module size | `ccd_top` is about 735 lines of wiring, past the guide of about 600 lines, and is left whole. |
