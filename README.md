@@ -77,10 +77,10 @@ print their figures on lines that start with `FIGURE`.
 | One, full load | granted words plus overhead | at least 99% of the frame | 99.856% (lowest map) | `make test-long` (`top_full_load_long`) |
 | One, full load | non-assured words against the weighted share, weights 1 to 64, 64 frames | within 1% | 0.724% (largest over every port and tenant) | `make test-long` (`top_full_load_long`) |
 | One, full load | last record at a round of 80 words, and at the specification's smallest round and grain with a commit every frame | at most 34,000 cycles | not met, see known issues | `make test` (`top_all_granted`, `top_worst_case`) |
-| Two, reconfiguration | each commit governs exactly the second frame after it | every commit | 304 of 304 accepted commits | `make test-long` (`top_reconfig_ready_long`, 40 frames) |
-| Two, reconfiguration | no untouched T-CONT misses an assured word | every map | 21,795 T-CONT maps checked | `make test-long` (`top_reconfig_ready_long`) |
-| Two, reconfiguration | no grant names a disabled T-CONT | every map | 768 maps of T-CONTs under a deleted tenant | `make test-long` (`top_reconfig_ready_long`) |
-| Two, reconfiguration | an oversubscribing commit is rejected with the old generation intact | every one | 16 rejected, old generation kept | `make test-long` (`top_reconfig_ready_long`) |
+| Two, reconfiguration | each commit governs exactly the second frame after it | every commit | 1,536 of 1,536 accepted commits | `make test-long` (`top_reconfig_long`, 200 frames, a commit in every frame) |
+| Two, reconfiguration | no untouched T-CONT misses an assured word | every map | 104,034 T-CONT maps checked | `make test-long` (`top_reconfig_long`) |
+| Two, reconfiguration | no grant names a disabled T-CONT | every map | 3,584 maps of T-CONTs under a deleted tenant | `make test-long` (`top_reconfig_long`) |
+| Two, reconfiguration | an oversubscribing commit is rejected with the old generation intact | every one | 64 rejected, old generation kept | `make test-long` (`top_reconfig_long`) |
 | Three, fronthaul | fixed grants on their programmed start words | every frame | 300 placements checked | `make test-long` (`top_fronthaul_long`, 40 frames) |
 | Three, fronthaul | timely hints granted in full, late hints counted | every hint | 223 timely in full, 56 late counted | `make test-long` (`top_fronthaul_long`) |
 | Four, occupancy | no grant beyond the report less grants since it plus fixed | every grant | 79,248 grants checked, 16,216 at the bound, 2,720 polls | `make test-long` (`top_occupancy_bound_long`, 100 frames) |
@@ -95,10 +95,10 @@ print their figures on lines that start with `FIGURE`.
 
 The full-length runs were measured on the RTL before the calendar select
 change, which moves no record, only the cycle of each. The short CI run of
-`top_full_load` on the present RTL gave 14,772 cycles. Of the full-length
-runs, `top_reconfig_long` (200 frames) had not finished when these figures
-were taken, `top_all_granted_long` failed and `top_worst_case_long` failed as
-listed below, and every other full-length run passed.
+`top_full_load` on the present RTL gave 14,772 cycles. Every full-length run
+was run once. `top_all_granted_long` and `top_worst_case_long` failed as
+listed below, and every other one passed, `top_reconfig_long` with 1,697 maps
+and 174,603 records equal to the model.
 
 | Check | Target | Measured | Make target |
 | --- | --- | --- | --- |
@@ -184,6 +184,5 @@ are reported as known failures without failing CI.
 | Timing | The whole block misses by 5.8 ps at the slow corner in synthesis. Four units (`ccd_tenant_sched`, `ccd_tcont_sched`, `ccd_placer`, `ccd_cfg_bank`) and the wiring between units are not laid out, and `ccd_calendar` was laid out before its present RTL. |
 | Netlist test | No top-level test has yet passed on the synthesized netlist of the block. A run of `top_guaranteed` had not ended after 45 minutes. |
 | CI time | 37 minutes on eight cores with other jobs running, against 30. A run restricted to two cores was started beside other work and had not ended when this was written. The start-up configuration through the host is 44% of a short top-level test. |
-| Full-length runs | `top_reconfig_long` (200 frames, a commit in every frame) had not finished when the figures were taken. Its 40-frame version passed. |
 | Memory area | An ingest entry is 350 bits, so each port needs eight 256x256 macros for it. |
 | Module size | `ccd_top` is about 735 lines of wiring, past the guide of about 600 lines, and is left whole. |
