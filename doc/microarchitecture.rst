@@ -71,6 +71,16 @@ consistent stop before it gives its boundary done for the new build. The
 tenant scheduler ends its open rounds as at the end of a surplus phase, the
 packer stops queuing records, and the map writer queues the abort record.
 
+The abort comes in the first cycle of the new boundary phase, and the grant
+table clears the port's allocations in that cycle. Work of the cut build
+that is already in a pipeline still completes, so that the scheduler state
+stays consistent, and its allocations must not reach the new build. The pass
+drops the allocation and the tenant beat of every visit that finishes after
+its pass was cut. A surplus dispatch decided before the abort still reaches
+the packer within one wheel turn of it. The grant table therefore takes an
+allocation only in the phase of its source, pass or surplus, and never in an
+abort cycle, and drops the rest.
+
 The budgets below are worst cases in cycles from the sync.
 
 ==========  =========================  =========

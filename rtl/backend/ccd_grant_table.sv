@@ -30,6 +30,7 @@ module ccd_grant_table
     input logic   [PORT_W-1:0] seq_wheel_port,
     input phase_e [ PORTS-1:0] seq_all_phase,
     input logic   [ PORTS-1:0] seq_all_phase_start,
+    input logic   [ PORTS-1:0] seq_all_abort,
 
     // Configuration
     input profile_cfg_t [PORTS-1:0][PROFILES-1:0] cfg_all_profile,
@@ -132,24 +133,30 @@ module ccd_grant_table
   logic      [PORTS-1:0][TCONTS-1:0] tcont_has;
   logic      [PORTS-1:0][  ONUS-1:0] onu_has;
   logic      [PORTS-1:0]             build_clear;
+  logic      [PORTS-1:0]             sla_take;
+  logic      [PORTS-1:0]             tns_take;
   logic      [PORTS-1:0]             intake_push;
   table_op_t [PORTS-1:0]             intake_op;
 
   assign table_engine_onu_map = onu_has;
 
   for (genvar port = 0; port < PORTS; port++) begin : g_intake
-    logic       sla_hit;
-    logic       tns_hit;
     alloc_req_t request;
     logic       onu_clear;
     logic       unused_request_fields;
 
 
     assign build_clear[port] = seq_all_phase_start[port] && (seq_all_phase[port] == PHASE_BOUNDARY);
-    assign sla_hit = sla_pck_alloc_valid && (sla_pck_alloc.port == PORT_W'(port));
-    assign tns_hit = tns_pck_alloc_valid && (tns_pck_alloc.port == PORT_W'(port));
-    assign request = sla_hit ? sla_pck_alloc : tns_pck_alloc;
-    assign intake_push[port] = sla_hit || tns_hit;
+
+    // A request is taken only in the phase of its source. A dispatch decided
+    // before an overrun still arrives in the first cycles of the next
+    // boundary phase, after the clear, and would enter the next map.
+    assign sla_take[port] = sla_pck_alloc_valid && (sla_pck_alloc.port == PORT_W'(port))
+        && (seq_all_phase[port] == PHASE_PASS) && !seq_all_abort[port];
+    assign tns_take[port] = tns_pck_alloc_valid && (tns_pck_alloc.port == PORT_W'(port))
+        && (seq_all_phase[port] == PHASE_SURPLUS) && !seq_all_abort[port];
+    assign request = sla_take[port] ? sla_pck_alloc : tns_pck_alloc;
+    assign intake_push[port] = sla_take[port] || tns_take[port];
     assign unused_request_fields = ^{request.port, request.guaranteed};
 
 
@@ -223,11 +230,11 @@ module ccd_grant_table
   always_comb begin
     query_tcont_has_s0 = tcont_has[tns_pck_query_port][tns_pck_query_tcont];
     query_onu_has_s0   = onu_has[tns_pck_query_port][tns_pck_query_onu];
-    if (sla_pck_alloc_valid && (sla_pck_alloc.port == tns_pck_query_port)) begin
+    if (sla_take[tns_pck_query_port]) begin
       query_tcont_has_s0 |= (sla_pck_alloc.tcont == tns_pck_query_tcont);
       query_onu_has_s0 |= (sla_pck_alloc.onu == tns_pck_query_onu);
     end
-    if (tns_pck_alloc_valid && (tns_pck_alloc.port == tns_pck_query_port)) begin
+    if (tns_take[tns_pck_query_port]) begin
       query_tcont_has_s0 |= (tns_pck_alloc.tcont == tns_pck_query_tcont);
       query_onu_has_s0 |= (tns_pck_alloc.onu == tns_pck_query_onu);
     end

@@ -129,6 +129,7 @@ module ccd_packer
       .seq_wheel_port               (wheel_port),
       .seq_all_phase                (seq_all_phase),
       .seq_all_phase_start          (seq_all_phase_start),
+      .seq_all_abort                (seq_all_abort),
       .cfg_all_profile              (cfg_all_profile),
       .sla_pck_alloc_valid          (sla_pck_alloc_valid),
       .sla_pck_alloc                (sla_pck_alloc),

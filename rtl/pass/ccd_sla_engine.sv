@@ -701,13 +701,25 @@ module ccd_sla_engine
     end
   end
 
+  // Visits still in the pipeline when an overrun cuts their pass write their
+  // entry and send their operation, but their allocation and tenant beat are
+  // dropped. Both would otherwise arrive after the next build has cleared the
+  // grant table and the tenant sums, and count in that build. A sync in the
+  // cycle of the decision is seen one cycle late, so such a beat can go out
+  // in the abort cycle, where the packer drops it.
+  logic pass_live_s14;
+
+  assign pass_live_s14 = (pass_state[ctx_s14.port] inside {PASS_RUN, PASS_DRAIN})
+      && !seq_all_abort[ctx_s14.port];
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sla_pck_alloc_valid <= 1'b0;
       sla_tns_pass_valid  <= 1'b0;
     end else begin
-      sla_pck_alloc_valid <= pipe_valid[LastStage-1] && (grant_s14 != '0);
-      sla_tns_pass_valid  <= pipe_valid[LastStage-1] && ((grant_s14 != '0) || surplus_kept_s14);
+      sla_pck_alloc_valid <= pipe_valid[LastStage-1] && pass_live_s14 && (grant_s14 != '0);
+      sla_tns_pass_valid  <= pipe_valid[LastStage-1] && pass_live_s14
+          && ((grant_s14 != '0) || surplus_kept_s14);
     end
   end
 

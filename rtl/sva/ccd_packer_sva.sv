@@ -11,6 +11,7 @@ module ccd_packer_sva
     input logic         [PORT_W-1:0]               seq_wheel_port,
     input logic         [PORT_W-1:0]               wheel_port,
     input phase_e       [ PORTS-1:0]               seq_all_phase,
+    input logic         [ PORTS-1:0]               seq_all_phase_start,
     input logic         [ PORTS-1:0]               seq_all_abort,
     input profile_cfg_t [ PORTS-1:0][PROFILES-1:0] cfg_all_profile,
     input logic                                    sla_pck_alloc_valid,
@@ -21,6 +22,9 @@ module ccd_packer_sva
     input map_rec_t                                pck_map_rec,
     input logic                                    pck_map_rec_ready,
     input logic         [ PORTS-1:0]               pck_seq_done,
+    input logic         [ PORTS-1:0][   TCONT_W:0] pck_plc_alloc_count,
+    input logic         [ PORTS-1:0][   CAP_W-1:0] pck_plc_alloc_words,
+    input logic         [ PORTS-1:0][    ONUS-1:0] table_onu_map,
     input logic                                    commit_s1,
     input logic                                    overflow_s1,
     input logic         [ PORTS-1:0]               table_intake_push,
@@ -155,13 +159,46 @@ module ccd_packer_sva
   assert property (@(posedge clk) disable iff (!rst_n)
     sla_pck_alloc_valid && tns_pck_alloc_valid |-> (sla_pck_alloc.port != tns_pck_alloc.port));
 
+  // The pass learns of a sync one cycle late, so an allocation of a cut pass
+  // can still come in the abort cycle, and the grant table drops it
   pass_request_in_pass_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-    sla_pck_alloc_valid |-> (seq_all_phase[sla_pck_alloc.port] == PHASE_PASS));
+    sla_pck_alloc_valid
+    |-> (seq_all_phase[sla_pck_alloc.port] == PHASE_PASS) || seq_all_abort[sla_pck_alloc.port]);
+
+  // Dispatches decided before an overrun cut the surplus phase still arrive
+  // within one wheel turn of the abort, and the grant table drops them
+  logic [PORTS-1:0][PORTS-1:0] abort_history;
+  logic [PORTS-1:0]            abort_recent;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_history <= '0;
+    end else begin
+      for (int port = 0; port < PORTS; port++) begin
+        abort_history[port] <= {abort_history[port][PORTS-2:0], seq_all_abort[port]};
+      end
+    end
+  end
+
+  for (genvar port = 0; port < PORTS; port++) begin : g_abort_recent
+    assign abort_recent[port] = seq_all_abort[port] || (|abort_history[port]);
+  end
 
   surplus_request_in_surplus_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-    tns_pck_alloc_valid |-> (seq_all_phase[tns_pck_alloc.port] == PHASE_SURPLUS));
+    tns_pck_alloc_valid && (seq_all_phase[tns_pck_alloc.port] != PHASE_SURPLUS)
+    |-> abort_recent[tns_pck_alloc.port]);
+
+  // Nothing of a cut build or of the boundary phase is left in the table when
+  // the pass of the next build starts
+  for (genvar port = 0; port < PORTS; port++) begin : g_table_empty
+    table_empty_at_pass_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      seq_all_phase_start[port] && (seq_all_phase[port] == PHASE_PASS)
+      |-> (pck_plc_alloc_count[port] == '0) && (pck_plc_alloc_words[port] == '0)
+          && (table_onu_map[port] == '0));
+  end
 
   request_at_least_one_word_a :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -181,6 +218,7 @@ bind ccd_packer ccd_packer_sva u_ccd_packer_sva (
     .seq_wheel_port           (seq_wheel_port),
     .wheel_port               (wheel_port),
     .seq_all_phase            (seq_all_phase),
+    .seq_all_phase_start      (seq_all_phase_start),
     .seq_all_abort            (seq_all_abort),
     .cfg_all_profile          (cfg_all_profile),
     .sla_pck_alloc_valid      (sla_pck_alloc_valid),
@@ -191,6 +229,9 @@ bind ccd_packer ccd_packer_sva u_ccd_packer_sva (
     .pck_map_rec              (pck_map_rec),
     .pck_map_rec_ready        (pck_map_rec_ready),
     .pck_seq_done             (pck_seq_done),
+    .pck_plc_alloc_count      (pck_plc_alloc_count),
+    .pck_plc_alloc_words      (pck_plc_alloc_words),
+    .table_onu_map            (table_engine_onu_map),
     .commit_s1                (commit_s1),
     .overflow_s1              (overflow_s1),
     .table_intake_push        (u_grant_table.intake_push),

@@ -128,17 +128,21 @@ module ccd_packer_tb;
   class BuildPlan;
     string     name;
     int        port;
-    int        overhead      [PROFILES];
-    int        onu_profile   [    ONUS];
-    region_t   regions       [       $];
-    tb_alloc_t pass_allocs   [       $];
-    tb_alloc_t surplus_allocs[       $];
+    int        overhead       [PROFILES];
+    int        onu_profile    [    ONUS];
+    region_t   regions        [       $];
+    tb_alloc_t pass_allocs    [       $];
+    tb_alloc_t surplus_allocs [       $];
     int        abort_after;
+    bit        cut_in_surplus;
+    bit        after_cut;
 
     function new(string plan_name, int plan_port);
       name = plan_name;
       port = plan_port;
       abort_after = -1;
+      cut_in_surplus = 0;
+      after_cut = 0;
       for (int profile = 0; profile < PROFILES; profile++) begin
         overhead[profile] = 8;
       end
@@ -603,6 +607,7 @@ module ccd_packer_tb;
   int       sums_checked;
   int       directed_checked;
   int       aborts_checked;
+  int       cuts_checked;
   int       stalled_cycles;
   bit       random_running;
 
@@ -848,7 +853,7 @@ module ccd_packer_tb;
     plc_all_region_count[port] = RegionCountWidth'(plan.regions.size());
     for (int tcont = 0; tcont < TCONTS; tcont++) model_tcont_has[port][tcont] = 0;
     for (int onu = 0; onu < ONUS; onu++) model_onu_has[port][onu] = 0;
-    start_phase(port, PHASE_BOUNDARY);
+    if (!plan.after_cut) start_phase(port, PHASE_BOUNDARY);
     repeat ($urandom_range(20, 3)) @(negedge clk);
 
     start_phase(port, PHASE_PASS);
@@ -858,6 +863,12 @@ module ccd_packer_tb;
     repeat ($urandom_range(10, 1)) @(negedge clk);
     start_phase(port, PHASE_SURPLUS);
     queue_allocs(plan, 1);
+
+    if (plan.cut_in_surplus) begin
+      cut_surplus(plan);
+      build_number[port]++;
+      return;
+    end
 
     received[port].delete();
     done_seen[port] = 0;
@@ -913,6 +924,47 @@ module ccd_packer_tb;
     end
     seq_all_phase[port] = PHASE_IDLE;
     build_number[port]++;
+  endtask
+
+  // An overrun in the surplus phase. Dispatches decided before it still
+  // arrive in the abort cycle and the three cycles after it, for new T-CONTs,
+  // for a new T-CONT of an ONU that the next build uses and for a T-CONT that
+  // the next build grants. None of them may reach the next build. The port is
+  // left in the boundary phase that the abort started.
+  task automatic cut_surplus(BuildPlan plan);
+    int         port;
+    alloc_req_t late      [$];
+    int         late_tcont[4] = '{700, 701, 100, 702};
+    int         late_onu  [4] = '{200, 10, 10, 201};
+    int         late_words[4] = '{64, 50, 40, 16};
+    port = plan.port;
+    for (int index = 0; index < 4; index++) begin
+      alloc_req_t request;
+      request = '0;
+      request.port = PORT_W'(port);
+      request.tcont = TCONT_W'(late_tcont[index]);
+      request.onu = ONU_W'(late_onu[index]);
+      request.tenant = TENANT_W'(index);
+      request.profile = PROFILE_W'(plan.onu_profile[late_onu[index]]);
+      request.alloc_id = ALLOC_ID_W'(3000 + index);
+      request.words = WORD_W'(late_words[index]);
+      late.push_back(request);
+    end
+
+    // Driven just after the driver's own negedge update, which clears them
+    @(negedge clk);
+    seq_all_abort[port] = 1'b1;
+    seq_all_phase[port] = PHASE_BOUNDARY;
+    seq_all_phase_start[port] = 1'b1;
+    foreach (late[index]) begin
+      #0.1;
+      tns_pck_alloc_valid = 1'b1;
+      tns_pck_alloc = late[index];
+      @(negedge clk);
+      seq_all_abort[port] = 1'b0;
+      seq_all_phase_start[port] = 1'b0;
+    end
+    cuts_checked++;
   endtask
 
   function automatic string describe(map_rec_t record);
@@ -1056,6 +1108,7 @@ module ccd_packer_tb;
     $display("ccd_packer_tb seed=%0d", seed);
 
     errors = 0;
+    cuts_checked = 0;
     ready_percent = 100;
     seq_all_build = '0;
     for (int port = 0; port < PORTS; port++) seq_all_phase[port] = PHASE_IDLE;
@@ -1110,6 +1163,20 @@ module ccd_packer_tb;
       directed(plan_split_reserve(2));
     end
 
+    // Overrun in the surplus phase, then the next build of the port from the
+    // boundary phase that the abort started
+    begin
+      BuildPlan plan;
+      map_rec_t expected[$];
+      plan = plan_full_regions(4);
+      plan.name = "cut in surplus";
+      plan.cut_in_surplus = 1;
+      run_build(plan, expected);
+      plan = plan_split_reserve(4);
+      plan.after_cut = 1;
+      directed(plan);
+    end
+
     // Random builds on every port at once
     random_running = 1;
     fork
@@ -1151,12 +1218,13 @@ module ccd_packer_tb;
     join
 
 
-    $display("maps %0d, records %0d, queries %0d, sums %0d, directed %0d, aborts %0d, stalls %0d",
-             maps_checked, records_checked, queries_checked, sums_checked, directed_checked,
-             aborts_checked, stalled_cycles);
+    $display(
+        "maps %0d, records %0d, queries %0d, sums %0d, directed %0d, aborts %0d, cuts %0d, stalls %0d",
+        maps_checked, records_checked, queries_checked, sums_checked, directed_checked,
+        aborts_checked, cuts_checked, stalled_cycles);
     if (errors == 0 && maps_checked >= 6 * PORTS && records_checked > 1000
-        && queries_checked > 1000 && directed_checked == 9 && aborts_checked == 1
-        && stalled_cycles > 1000) begin
+        && queries_checked > 1000 && directed_checked == 10 && aborts_checked == 1
+        && cuts_checked == 1 && stalled_cycles > 1000) begin
       $display("TEST PASSED");
     end else begin
       $display("ERROR: %0d errors", errors);
