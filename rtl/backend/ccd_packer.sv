@@ -7,10 +7,14 @@
 // p. One turn places at most one record.
 //
 //   Offset  Work
-//   0       read the port state, region, room and next ONU
+//   -1      select the region, cursor and next ONU of the port
+//   0       room and burst ends from the selection, mode and queue check
 //   1       decide, write the port state, load the output; read the next ONU
 //   2       ONU entry in, overhead added to the position; read the next node
 //   3       node in, written to the port state
+//
+// Offset -1 reads the port state in the cycle before the turn. The last
+// write of the previous turn lands at offset 3, four cycles earlier.
 //
 // Each record is held per port for one turn before it goes out, so the last
 // record of a map can carry its flag without looking ahead.
@@ -87,16 +91,19 @@ module ccd_packer
   // Wheel
   // ---------------------------------------------------------------------------
 
-  // A local copy of the wheel, one step ahead and registered, so that the
-  // port selection of offset 0 starts at a flop of this unit. It equals
-  // seq_wheel_port in every cycle after reset.
+  // Local copies of the wheel, registered so that the port selections start
+  // at flops of this unit. wheel_port equals seq_wheel_port in every cycle
+  // after reset, and ahead_port is one port later for offset -1.
   logic [PORT_W-1:0] wheel_port;
+  logic [PORT_W-1:0] ahead_port;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wheel_port <= '0;
+      ahead_port <= PORT_W'(1);
     end else begin
-      wheel_port <= seq_wheel_port + 1'b1;
+      wheel_port <= seq_wheel_port + PORT_W'(1);
+      ahead_port <= seq_wheel_port + PORT_W'(2);
     end
   end
 
@@ -165,69 +172,47 @@ module ccd_packer
   // Port state
   // ---------------------------------------------------------------------------
 
-  pack_mode_e [    PORTS-1:0]                       pack_mode;
-  logic       [    PORTS-1:0][          WORD_W-1:0] pack_position;
-  logic       [    PORTS-1:0]                       pack_placed;
-  logic       [    PORTS-1:0][RegionCountWidth-1:0] pack_region_index;
-  logic       [    PORTS-1:0][          WORD_W-1:0] pack_remaining;
-  logic       [    PORTS-1:0][      OVERHEAD_W-1:0] pack_overhead;
-  logic       [    PORTS-1:0][       PROFILE_W-1:0] pack_profile;
-  logic       [    PORTS-1:0][         TCONT_W-1:0] pack_onu_tail;
-  logic       [    PORTS-1:0][         TCONT_W-1:0] pack_node_tcont;
-  logic       [    PORTS-1:0][         TCONT_W-1:0] pack_node_next;
-  logic       [    PORTS-1:0][      ALLOC_ID_W-1:0] pack_node_alloc_id;
-  logic       [    PORTS-1:0][        TENANT_W-1:0] pack_node_tenant;
-  logic       [    PORTS-1:0]                       pack_held_valid;
-  map_rec_t   [    PORTS-1:0]                       pack_held;
+  pack_mode_e [           PORTS-1:0]                       pack_mode;
+  logic       [           PORTS-1:0][          WORD_W-1:0] pack_position;
+  logic       [           PORTS-1:0]                       pack_placed;
+  logic       [           PORTS-1:0][RegionCountWidth-1:0] pack_region_index;
+  logic       [           PORTS-1:0][          WORD_W-1:0] pack_remaining;
+  logic       [           PORTS-1:0][      OVERHEAD_W-1:0] pack_overhead;
+  logic       [           PORTS-1:0][       PROFILE_W-1:0] pack_profile;
+  logic       [           PORTS-1:0][         TCONT_W-1:0] pack_onu_tail;
+  logic       [           PORTS-1:0][         TCONT_W-1:0] pack_node_tcont;
+  logic       [           PORTS-1:0][         TCONT_W-1:0] pack_node_next;
+  logic       [           PORTS-1:0][      ALLOC_ID_W-1:0] pack_node_alloc_id;
+  logic       [           PORTS-1:0][        TENANT_W-1:0] pack_node_tenant;
+  logic       [           PORTS-1:0]                       pack_held_valid;
+  map_rec_t   [           PORTS-1:0]                       pack_held;
 
   // ---------------------------------------------------------------------------
-  // Offset 0: snapshot
+  // Offset -1: selection
   // ---------------------------------------------------------------------------
 
-  logic                                             issue_s0;
-  logic       [   PORT_W-1:0]                       port_s0;
-  pack_mode_e                                       mode_s0;
-  region_t                                          region_s0;
-  logic                                             region_valid_s0;
-  logic       [   WORD_W-1:0]                       region_start_s0;
-  logic       [SpanWidth-1:0]                       room_s0;
-  logic       [   WORD_W-1:0]                       end_whole_s0;
-  logic       [   WORD_W-1:0]                       end_split_s0;
-  logic       [   WORD_W-1:0]                       region_resume_s0;
-  map_rec_t                                         region_record_s0;
-  logic                                             onu_any_s0;
-  logic       [    ONU_W-1:0]                       onu_next_s0;
+  logic       [          PORT_W-1:0]                       port_ahead;
+  logic                                                    select_ahead;
+  logic       [RegionCountWidth-1:0]                       region_index_ahead;
+  logic                                                    region_valid_ahead;
+  region_t                                                 region_ahead;
+  logic                                                    onu_any_ahead;
+  logic       [           ONU_W-1:0]                       onu_next_ahead;
 
-  assign port_s0 = wheel_port;
-  assign mode_s0 = pack_mode[port_s0];
-  assign issue_s0 = ((mode_s0 == PACK_START) || (mode_s0 == PACK_PLACE) || (mode_s0 == PACK_TAIL))
-      && table_engine_idle[port_s0] && !seq_all_abort[port_s0];
+  assign port_ahead = ahead_port;
+  // The packing start can come in this cycle, so the phase decides, not the
+  // mode
+  assign select_ahead = (seq_all_phase[port_ahead] == PHASE_PACKING);
+  assign region_index_ahead = pack_region_index[port_ahead];
 
   always_comb begin
-    region_valid_s0 = pack_region_index[port_s0] < plc_all_region_count[port_s0];
-    region_s0 = '0;
+    region_valid_ahead = region_index_ahead < plc_all_region_count[port_ahead];
+    region_ahead = '0;
     for (int slot = 0; slot < RegionSlots; slot++) begin
-      if (pack_region_index[port_s0] == RegionCountWidth'(slot)) begin
-        region_s0 = plc_all_region[port_s0][slot];
+      if (region_index_ahead == RegionCountWidth'(slot)) begin
+        region_ahead = plc_all_region[port_ahead][slot];
       end
     end
-    region_start_s0 = region_valid_s0 ? region_s0.region_start : FrameEnd;
-    room_s0 = SpanWidth'(region_start_s0) - SpanWidth'(pack_position[port_s0]);
-    end_whole_s0 = pack_position[port_s0] + pack_remaining[port_s0];
-    end_split_s0 = end_whole_s0 - MinGrantWords;
-    region_resume_s0 = region_s0.region_end + WORD_W'(pack_overhead[port_s0]);
-
-    region_record_s0 = '0;
-    region_record_s0.rec.kind = region_s0.kind;
-    region_record_s0.rec.port = port_s0;
-    region_record_s0.rec.profile = region_s0.profile;
-    region_record_s0.rec.tcont = region_s0.tcont;
-    region_record_s0.rec.alloc_id = region_s0.alloc_id;
-    region_record_s0.rec.start = region_s0.payload_start;
-    region_record_s0.rec.size = region_s0.words;
-    region_record_s0.rec.first = (region_s0.kind == GRANT_ALLOC);
-    region_record_s0.frame = seq_all_build[port_s0] + 1'b1;
-    region_record_s0.tenant = region_s0.tenant;
   end
 
   // Next ONU by a two-level find-first over the ONUs not yet packed
@@ -247,23 +232,82 @@ module ccd_packer
     return index;
   endfunction
 
-  logic [          ONUS-1:0]                   onu_map_s0;
-  logic [     OnuGroups-1:0]                   onu_group_any_s0;
-  logic [     OnuGroups-1:0][OnuGroupSize-1:0] onu_groups_s0;
-  logic [ OnuGroupWidth-1:0]                   onu_group_s0;
-  logic [OnuMemberWidth-1:0]                   onu_member_s0;
+  logic [          ONUS-1:0]                   onu_map_ahead;
+  logic [     OnuGroups-1:0]                   onu_group_any_ahead;
+  logic [     OnuGroups-1:0][OnuGroupSize-1:0] onu_groups_ahead;
+  logic [ OnuGroupWidth-1:0]                   onu_group_ahead;
+  logic [OnuMemberWidth-1:0]                   onu_member_ahead;
 
-  assign onu_map_s0 = table_engine_onu_map[port_s0];
-  assign onu_groups_s0 = onu_map_s0;
+  assign onu_map_ahead = table_engine_onu_map[port_ahead];
+  assign onu_groups_ahead = onu_map_ahead;
 
   for (genvar group = 0; group < OnuGroups; group++) begin : g_onu_group
-    assign onu_group_any_s0[group] = |onu_groups_s0[group];
+    assign onu_group_any_ahead[group] = |onu_groups_ahead[group];
   end
 
-  assign onu_any_s0 = |onu_group_any_s0;
-  assign onu_group_s0 = first_of_16(onu_group_any_s0);
-  assign onu_member_s0 = first_of_16(onu_groups_s0[onu_group_s0]);
-  assign onu_next_s0 = {onu_group_s0, onu_member_s0};
+  assign onu_any_ahead = |onu_group_any_ahead;
+  assign onu_group_ahead = first_of_16(onu_group_any_ahead);
+  assign onu_member_ahead = first_of_16(onu_groups_ahead[onu_group_ahead]);
+  assign onu_next_ahead = {onu_group_ahead, onu_member_ahead};
+
+  logic                     region_valid_s0;
+  region_t                  region_s0;
+  logic    [    WORD_W-1:0] position_s0;
+  logic    [    WORD_W-1:0] remaining_s0;
+  logic    [OVERHEAD_W-1:0] overhead_s0;
+  logic                     onu_any_s0;
+  logic    [     ONU_W-1:0] onu_next_s0;
+
+  always_ff @(posedge clk) begin
+    if (select_ahead) begin
+      region_valid_s0 <= region_valid_ahead;
+      region_s0       <= region_ahead;
+      position_s0     <= pack_position[port_ahead];
+      remaining_s0    <= pack_remaining[port_ahead];
+      overhead_s0     <= pack_overhead[port_ahead];
+      onu_any_s0      <= onu_any_ahead;
+      onu_next_s0     <= onu_next_ahead;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Offset 0: room and burst ends
+  // ---------------------------------------------------------------------------
+
+  logic                       issue_s0;
+  logic       [   PORT_W-1:0] port_s0;
+  pack_mode_e                 mode_s0;
+  logic       [   WORD_W-1:0] region_start_s0;
+  logic       [SpanWidth-1:0] room_s0;
+  logic       [   WORD_W-1:0] end_whole_s0;
+  logic       [   WORD_W-1:0] end_split_s0;
+  logic       [   WORD_W-1:0] region_resume_s0;
+  map_rec_t                   region_record_s0;
+
+  assign port_s0 = wheel_port;
+  assign mode_s0 = pack_mode[port_s0];
+  assign issue_s0 = ((mode_s0 == PACK_START) || (mode_s0 == PACK_PLACE) || (mode_s0 == PACK_TAIL))
+      && table_engine_idle[port_s0] && !seq_all_abort[port_s0];
+
+  always_comb begin
+    region_start_s0 = region_valid_s0 ? region_s0.region_start : FrameEnd;
+    room_s0 = SpanWidth'(region_start_s0) - SpanWidth'(position_s0);
+    end_whole_s0 = position_s0 + remaining_s0;
+    end_split_s0 = end_whole_s0 - MinGrantWords;
+    region_resume_s0 = region_s0.region_end + WORD_W'(overhead_s0);
+
+    region_record_s0 = '0;
+    region_record_s0.rec.kind = region_s0.kind;
+    region_record_s0.rec.port = port_s0;
+    region_record_s0.rec.profile = region_s0.profile;
+    region_record_s0.rec.tcont = region_s0.tcont;
+    region_record_s0.rec.alloc_id = region_s0.alloc_id;
+    region_record_s0.rec.start = region_s0.payload_start;
+    region_record_s0.rec.size = region_s0.words;
+    region_record_s0.rec.first = (region_s0.kind == GRANT_ALLOC);
+    region_record_s0.frame = seq_all_build[port_s0] + 1'b1;
+    region_record_s0.tenant = region_s0.tenant;
+  end
 
   logic                              issue_s1;
   logic       [          PORT_W-1:0] port_s1;
@@ -310,10 +354,10 @@ module ccd_packer
       region_resume_s1 <= region_resume_s0;
       onu_any_s1       <= onu_any_s0;
       onu_next_s1      <= onu_next_s0;
-      position_s1      <= pack_position[port_s0];
+      position_s1      <= position_s0;
       placed_s1        <= pack_placed[port_s0];
       region_index_s1  <= pack_region_index[port_s0];
-      remaining_s1     <= pack_remaining[port_s0];
+      remaining_s1     <= remaining_s0;
       profile_s1       <= pack_profile[port_s0];
       node_tcont_s1    <= pack_node_tcont[port_s0];
       node_next_s1     <= pack_node_next[port_s0];

@@ -5,34 +5,52 @@
 
 module ccd_packer_sva
   import ccd_pkg::*;
-(
-    input logic                                    clk,
-    input logic                                    rst_n,
-    input logic         [PORT_W-1:0]               seq_wheel_port,
-    input logic         [PORT_W-1:0]               wheel_port,
-    input phase_e       [ PORTS-1:0]               seq_all_phase,
-    input logic         [ PORTS-1:0]               seq_all_phase_start,
-    input logic         [ PORTS-1:0]               seq_all_abort,
-    input profile_cfg_t [ PORTS-1:0][PROFILES-1:0] cfg_all_profile,
-    input logic                                    sla_pck_alloc_valid,
-    input alloc_req_t                              sla_pck_alloc,
-    input logic                                    tns_pck_alloc_valid,
-    input alloc_req_t                              tns_pck_alloc,
-    input logic                                    pck_map_rec_valid,
-    input map_rec_t                                pck_map_rec,
-    input logic                                    pck_map_rec_ready,
-    input logic         [ PORTS-1:0]               pck_seq_done,
-    input logic         [ PORTS-1:0][   TCONT_W:0] pck_plc_alloc_count,
-    input logic         [ PORTS-1:0][   CAP_W-1:0] pck_plc_alloc_words,
-    input logic         [ PORTS-1:0][    ONUS-1:0] table_onu_map,
-    input logic                                    commit_s1,
-    input logic                                    overflow_s1,
-    input logic         [ PORTS-1:0]               table_intake_push,
-    input logic         [ PORTS-1:0]               table_queue_ready,
-    input logic                                    table_op_valid_s2,
-    input logic         [PORT_W-1:0]               table_op_port_s2,
-    input logic                                    table_engine_node_read_s2,
-    input logic         [PORT_W-1:0]               table_engine_node_port_s2
+#(
+    localparam int RegionSlots      = PLACEMENTS + 1,
+    localparam int RegionCountWidth = $clog2(RegionSlots + 1)
+) (
+    input logic                                                clk,
+    input logic                                                rst_n,
+    input logic         [    PORT_W-1:0]                       seq_wheel_port,
+    input logic         [    PORT_W-1:0]                       wheel_port,
+    input logic         [    PORT_W-1:0]                       ahead_port,
+    input phase_e       [     PORTS-1:0]                       seq_all_phase,
+    input logic         [     PORTS-1:0]                       seq_all_phase_start,
+    input logic         [     PORTS-1:0]                       seq_all_abort,
+    input profile_cfg_t [     PORTS-1:0][        PROFILES-1:0] cfg_all_profile,
+    input logic                                                sla_pck_alloc_valid,
+    input alloc_req_t                                          sla_pck_alloc,
+    input logic                                                tns_pck_alloc_valid,
+    input alloc_req_t                                          tns_pck_alloc,
+    input logic                                                pck_map_rec_valid,
+    input map_rec_t                                            pck_map_rec,
+    input logic                                                pck_map_rec_ready,
+    input logic         [     PORTS-1:0]                       pck_seq_done,
+    input logic         [     PORTS-1:0][           TCONT_W:0] pck_plc_alloc_count,
+    input logic         [     PORTS-1:0][           CAP_W-1:0] pck_plc_alloc_words,
+    input logic         [     PORTS-1:0][            ONUS-1:0] table_onu_map,
+    input logic                                                issue_s0,
+    input logic         [     PORTS-1:0][                 2:0] pack_mode,
+    input logic         [     PORTS-1:0][          WORD_W-1:0] pack_position,
+    input logic         [     PORTS-1:0][          WORD_W-1:0] pack_remaining,
+    input logic         [     PORTS-1:0][      OVERHEAD_W-1:0] pack_overhead,
+    input logic         [     PORTS-1:0][RegionCountWidth-1:0] pack_region_index,
+    input region_t      [     PORTS-1:0][     RegionSlots-1:0] plc_all_region,
+    input logic         [     PORTS-1:0][RegionCountWidth-1:0] plc_all_region_count,
+    input logic                                                region_valid_s0,
+    input region_t                                             region_s0,
+    input logic         [    WORD_W-1:0]                       position_s0,
+    input logic         [    WORD_W-1:0]                       remaining_s0,
+    input logic         [OVERHEAD_W-1:0]                       overhead_s0,
+    input logic                                                onu_any_s0,
+    input logic                                                commit_s1,
+    input logic                                                overflow_s1,
+    input logic         [     PORTS-1:0]                       table_intake_push,
+    input logic         [     PORTS-1:0]                       table_queue_ready,
+    input logic                                                table_op_valid_s2,
+    input logic         [    PORT_W-1:0]                       table_op_port_s2,
+    input logic                                                table_engine_node_read_s2,
+    input logic         [    PORT_W-1:0]                       table_engine_node_port_s2
 );
 
   localparam int RecordCountWidth = $clog2(MAX_RECORDS + 2);
@@ -45,6 +63,9 @@ module ccd_packer_sva
 
   wheel_copy_matches_a :
   assert property (@(posedge clk) disable iff (!rst_n) wheel_port == seq_wheel_port);
+
+  ahead_copy_matches_a :
+  assert property (@(posedge clk) disable iff (!rst_n) ahead_port == PORT_W'(seq_wheel_port + 1));
 
   // ---------------------------------------------------------------------------
   // Record channel
@@ -143,6 +164,26 @@ module ccd_packer_sva
   // Packing invariants
   // ---------------------------------------------------------------------------
 
+  // The selection made a cycle ahead is still the port state in the turn
+  localparam logic [2:0] PackStart = 3'd1;
+  localparam logic [2:0] PackPlace = 3'd2;
+
+  onu_selection_current_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    issue_s0 && (pack_mode[wheel_port] inside {PackStart, PackPlace})
+    |-> (onu_any_s0 == (|table_onu_map[wheel_port])));
+
+  cursor_selection_current_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    issue_s0 && (pack_mode[wheel_port] == PackPlace)
+    |-> (position_s0 == pack_position[wheel_port])
+        && (remaining_s0 == pack_remaining[wheel_port])
+        && (overhead_s0 == pack_overhead[wheel_port])
+        && (region_valid_s0
+            == (pack_region_index[wheel_port] < plc_all_region_count[wheel_port]))
+        && (!region_valid_s0
+            || (region_s0 == plc_all_region[wheel_port][pack_region_index[wheel_port]])));
+
   // The capacity step leaves room for every allocation
   no_frame_overflow_a :
   assert property (@(posedge clk) disable iff (!rst_n) !(commit_s1 && overflow_s1));
@@ -217,6 +258,7 @@ bind ccd_packer ccd_packer_sva u_ccd_packer_sva (
     .rst_n                    (rst_n),
     .seq_wheel_port           (seq_wheel_port),
     .wheel_port               (wheel_port),
+    .ahead_port               (ahead_port),
     .seq_all_phase            (seq_all_phase),
     .seq_all_phase_start      (seq_all_phase_start),
     .seq_all_abort            (seq_all_abort),
@@ -232,6 +274,20 @@ bind ccd_packer ccd_packer_sva u_ccd_packer_sva (
     .pck_plc_alloc_count      (pck_plc_alloc_count),
     .pck_plc_alloc_words      (pck_plc_alloc_words),
     .table_onu_map            (table_engine_onu_map),
+    .issue_s0                 (issue_s0),
+    .pack_mode                (pack_mode),
+    .pack_position            (pack_position),
+    .pack_remaining           (pack_remaining),
+    .pack_overhead            (pack_overhead),
+    .pack_region_index        (pack_region_index),
+    .plc_all_region           (plc_all_region),
+    .plc_all_region_count     (plc_all_region_count),
+    .region_valid_s0          (region_valid_s0),
+    .region_s0                (region_s0),
+    .position_s0              (position_s0),
+    .remaining_s0             (remaining_s0),
+    .overhead_s0              (overhead_s0),
+    .onu_any_s0               (onu_any_s0),
     .commit_s1                (commit_s1),
     .overflow_s1              (overflow_s1),
     .table_intake_push        (u_grant_table.intake_push),
