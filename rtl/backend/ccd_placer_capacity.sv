@@ -228,10 +228,15 @@ module ccd_placer_capacity
   logic                                quiet_place_c1;
   region_t                             quiet_region_c1;
   region_t     [      RegionSlots-1:0] list_c1;
+  region_t     [      RegionSlots-1:0] list_shifted_c1;
   logic        [      RegionSlots-1:0] list_valid_c1;
 
   assign quiet_place_c1 = consider_c1 && quiet_fits_c1 && (capacity_c1 >= $signed(threshold_c1));
   assign list_c1 = plc_all_region[capacity_port];
+
+  // The list one slot later, for the slots after the window. Slot 0 never
+  // takes it, and is filled with zero rather than read below the list.
+  assign list_shifted_c1 = {list_c1[RegionSlots-2:0], region_t'('0)};
 
   always_comb begin
     quiet_region_c1 = '0;
@@ -258,7 +263,7 @@ module ccd_placer_capacity
         end else if (slot == int'(gap_index_c0)) begin
           inserted[slot] <= quiet_region_c1;
         end else begin
-          inserted[slot] <= list_c1[slot-1];
+          inserted[slot] <= list_shifted_c1[slot];
         end
         inserted_valid[slot] <= list_valid_c1[slot];
       end
