@@ -34,9 +34,13 @@ module ccd_ingest_update
       {1'b0, lane_update_hist_s1.words};
   assign history_next = history_sum[WORD_W] ? WORD_MAX : history_sum[WORD_W-1:0];
 
+  // Every value of the operation has an item, so only an unknown operation
+  // matches none. That happens before reset and leaves the entry as read, so
+  // the case does not report it. The checker of the report ingest requires a
+  // known operation once reset is released.
   always_comb begin
     entry = lane_update_entry_s1;
-    unique case (lane_update_op_s1)
+    unique0 case (lane_update_op_s1)
       LANE_OP_RECORD: begin
         if (lane_update_record_s1.received) begin
           if (rcv_promote) begin

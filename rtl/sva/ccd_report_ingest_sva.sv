@@ -32,6 +32,8 @@ module ccd_report_ingest_sva
     input logic                   [ PORTS-1:0] hist_fifo_ready,
     input logic                                lane_b_record_s0,
     input logic                                lane_a_record_s0,
+    input ccd_pass_pkg::lane_op_e              lane_b_op_s1,
+    input ccd_pass_pkg::lane_op_e              lane_a_op_s1,
     input ccd_pass_pkg::lane_op_e              lane_a_op_s3,
     input logic                                lane_a_reporting_s3,
     input logic                   [ OCC_W-1:0] lane_a_report_occ_s3,
@@ -92,6 +94,11 @@ module ccd_report_ingest_sva
   assert property (@(posedge clk) disable iff (!rst_n) ing_sla_dem_rsp_valid |-> !$isunknown(
       ing_sla_dem_rsp_demand
   ));
+
+  // The entry update takes an unknown operation as no operation, which is
+  // only allowed before reset
+  lane_op_known_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({lane_b_op_s1, lane_a_op_s1}));
 
   no_demand_before_init_a :
   assert property (@(posedge clk) disable iff (!rst_n) sla_ing_dem_req_valid |-> !sweep_active);
@@ -169,6 +176,8 @@ bind ccd_report_ingest ccd_report_ingest_sva u_ccd_report_ingest_sva (
     .hist_fifo_ready       (hist_fifo_ready),
     .lane_b_record_s0      (lane_b_record_s0),
     .lane_a_record_s0      (lane_a_record_s0),
+    .lane_b_op_s1          (lane_b_op_s1),
+    .lane_a_op_s1          (lane_a_op_s1),
     .lane_a_op_s3          (lane_a_op_s3),
     .lane_a_reporting_s3   (lane_a_reporting_s3),
     .lane_a_report_occ_s3  (lane_a_entry_s3.report_occ),
