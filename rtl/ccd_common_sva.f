@@ -2,6 +2,7 @@
 rtl/sva/ccd_reset_sync_sva.sv
 rtl/sva/ccd_ram_sp_sva.sv
 rtl/sva/ccd_ram_1r1w_sva.sv
+rtl/sva/ccd_watch_order_sva.sv
 rtl/sva/ccd_fifo_sva.sv
 rtl/sva/ccd_axis_slice_sva.sv
 rtl/sva/ccd_common_bind.sv

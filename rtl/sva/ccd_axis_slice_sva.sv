@@ -17,7 +17,6 @@ module ccd_axis_slice_sva #(
 );
 
   localparam int unsigned HeldWidth = 2;
-  localparam logic [15:0] WatchSeed = 16'hACE1;
 
   logic                 upstream_transfer;
   logic                 downstream_transfer;
@@ -78,71 +77,19 @@ module ccd_axis_slice_sva #(
   // Watched beat
   // ===========================================================================
 
-  // One accepted beat, chosen freely, must reach the output unchanged after
-  // exactly the beats that were ahead of it. The choice is free under proof
-  // and pseudo-random in simulation.
-  logic                 watch_pick;
-  logic                 watch_start;
-  logic                 watch_leave;
-  logic                 watch_active;
-  logic [    WIDTH-1:0] watch_data;
-  logic [HeldWidth-1:0] watch_ahead;
-
-`ifdef FORMAL
-  (* anyseq *) logic watch_choice;
-  assign watch_pick = watch_choice;
-`else
-  logic [15:0] watch_lfsr;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      watch_lfsr <= WatchSeed;
-    end else begin
-      watch_lfsr <= {
-        watch_lfsr[14:0], watch_lfsr[15] ^ watch_lfsr[13] ^ watch_lfsr[12] ^ watch_lfsr[10]
-      };
-    end
-  end
-
-  assign watch_pick = watch_lfsr[0];
-`endif
-
-  assign watch_start = upstream_transfer && watch_pick && !watch_active;
-  assign watch_leave = watch_active && downstream_transfer && (watch_ahead == '0);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      watch_active <= 1'b0;
-    end else if (watch_start) begin
-      watch_active <= 1'b1;
-    end else if (watch_leave) begin
-      watch_active <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      watch_ahead <= '0;
-    end else if (watch_start) begin
-      watch_ahead <= held - HeldWidth'(downstream_transfer);
-    end else if (watch_active && downstream_transfer && (watch_ahead != '0)) begin
-      watch_ahead <= watch_ahead - 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (watch_start) begin
-      watch_data <= upstream_slice_tdata;
-    end
-  end
-
-  watch_inside_a :
-  assert property (@(posedge clk) disable iff (!rst_n) !watch_active || (watch_ahead < held));
-
-  watch_in_order_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    !watch_active || (watch_ahead != '0) ||
-      (slice_downstream_tvalid && (slice_downstream_tdata == watch_data)));
+  ccd_watch_order_sva #(
+      .WIDTH  (WIDTH),
+      .COUNT_W(HeldWidth)
+  ) u_watch_order (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .queue_push      (upstream_transfer),
+      .queue_push_data (upstream_slice_tdata),
+      .queue_pop       (downstream_transfer),
+      .queue_head_valid(slice_downstream_tvalid),
+      .queue_head_data (slice_downstream_tdata),
+      .queue_held      (held)
+  );
 
 `ifndef FORMAL
   // ===========================================================================

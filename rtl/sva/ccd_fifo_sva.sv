@@ -43,74 +43,19 @@ module ccd_fifo_sva #(
   // Watched entry
   // ===========================================================================
 
-  // One pushed entry, chosen freely, is followed to the head. It must reach
-  // the head unchanged after exactly the entries that were ahead of it, so no
-  // entry is lost, duplicated or reordered. The choice is free under proof and
-  // pseudo-random in simulation.
-  localparam logic [15:0] WatchSeed = 16'hACE1;
-
-  logic                  watch_pick;
-  logic                  watch_start;
-  logic                  watch_leave;
-  logic                  watch_active;
-  logic [     WIDTH-1:0] watch_data;
-  logic [CountWidth-1:0] watch_ahead;
-
-`ifdef FORMAL
-  (* anyseq *) logic watch_choice;
-  assign watch_pick = watch_choice;
-`else
-  logic [15:0] watch_lfsr;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      watch_lfsr <= WatchSeed;
-    end else begin
-      watch_lfsr <= {
-        watch_lfsr[14:0], watch_lfsr[15] ^ watch_lfsr[13] ^ watch_lfsr[12] ^ watch_lfsr[10]
-      };
-    end
-  end
-
-  assign watch_pick = watch_lfsr[0];
-`endif
-
-  assign watch_start = push && watch_pick && !watch_active;
-  assign watch_leave = watch_active && pop && (watch_ahead == '0);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      watch_active <= 1'b0;
-    end else if (watch_start) begin
-      watch_active <= 1'b1;
-    end else if (watch_leave) begin
-      watch_active <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      watch_ahead <= '0;
-    end else if (watch_start) begin
-      watch_ahead <= fifo_count - CountWidth'(pop);
-    end else if (watch_active && pop && (watch_ahead != '0)) begin
-      watch_ahead <= watch_ahead - 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (watch_start) begin
-      watch_data <= upstream_fifo_data;
-    end
-  end
-
-  watch_inside_a :
-  assert property (@(posedge clk) disable iff (!rst_n) !watch_active || (watch_ahead < fifo_count));
-
-  watch_in_order_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    !watch_active || (watch_ahead != '0) ||
-      (fifo_downstream_valid && (fifo_downstream_data == watch_data)));
+  ccd_watch_order_sva #(
+      .WIDTH  (WIDTH),
+      .COUNT_W(CountWidth)
+  ) u_watch_order (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .queue_push      (push),
+      .queue_push_data (upstream_fifo_data),
+      .queue_pop       (pop),
+      .queue_head_valid(fifo_downstream_valid),
+      .queue_head_data (fifo_downstream_data),
+      .queue_held      (fifo_count)
+  );
 
 `ifndef FORMAL
   // ===========================================================================
