@@ -8,3 +8,5 @@ rtl/sva/ccd_calendar_sva.sv
 rtl/sva/ccd_cfg_read_share_sva.sv
 rtl/sva/ccd_packer_sva.sv
 rtl/sva/ccd_map_writer_sva.sv
+rtl/sva/ccd_map_order_sva.sv
+rtl/sva/ccd_build_bound_sva.sv
