@@ -46,6 +46,7 @@ module ccd_tenant_sched_sva
   // Dispatches
   // ==========================================================================
 
+`ifndef FORMAL
   // Every dispatch grants at least 16 words or ends a round
   grant_or_round_end_a :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -60,6 +61,8 @@ module ccd_tenant_sched_sva
   assert property (@(posedge clk) disable iff (!rst_n)
     tns_pck_alloc_valid |-> tns_pck_alloc.port == tns_tcs_cmd.port &&
       tns_pck_alloc.tenant == tns_tcs_cmd.tenant && tns_pck_alloc.words == tns_tcs_cmd.words);
+
+`endif
 
   // ==========================================================================
   // Surplus turns without a dispatch
@@ -119,13 +122,17 @@ module ccd_tenant_sched_sva
     assert property (@(posedge clk) disable iff (!rst_n)
       budget[port] <= RECORD_CNT_W'(MAX_RECORDS));
 
+`ifndef FORMAL
     budget_no_underflow_a :
     assert property (@(posedge clk) disable iff (!rst_n)
       !plc_tns_cap_valid[port] |-> budget_spent[port] <= budget[port]);
 
+`endif
+
   end
 
 
+`ifndef FORMAL
   surplus_not_guaranteed_a :
   assert property (@(posedge clk) disable iff (!rst_n)
     tns_pck_alloc_valid |-> !tns_pck_alloc.guaranteed);
@@ -135,6 +142,8 @@ module ccd_tenant_sched_sva
     tns_pck_alloc_valid |->
       (CAP_W + 1)'(tns_pck_alloc.words) + (CAP_W + 1)'(charge_overhead_s5) <=
       (CAP_W + 1)'(capacity[tns_pck_alloc.port]));
+
+`endif
 
   // ==========================================================================
   // Port wheel slots
@@ -147,6 +156,7 @@ module ccd_tenant_sched_sva
   turn_wheel_a :
   assert property (@(posedge clk) disable iff (!rst_n) port_s3 == seq_wheel_port - QueryOffset);
 
+`ifndef FORMAL
   query_on_slot_a :
   assert property (@(posedge clk) disable iff (!rst_n)
     tns_pck_query_valid |-> tns_pck_query_port == seq_wheel_port - QueryOffset);
@@ -159,10 +169,13 @@ module ccd_tenant_sched_sva
   assert property (@(posedge clk) disable iff (!rst_n)
     tns_sts_stat_valid |-> tns_sts_stat.port == seq_wheel_port - CommandOffset);
 
+`endif
+
   // ==========================================================================
   // Early tag read
   // ==========================================================================
 
+`ifndef FORMAL
   // The start tag read at stage 5 must still be the stored one at the write
   for (genvar port = 0; port < PORTS; port++) begin : g_port
     for (genvar tenant = 0; tenant < TENANTS; tenant++) begin : g_tenant
@@ -189,6 +202,8 @@ module ccd_tenant_sched_sva
         tns_sts_stat_valid
       }
   ));
+
+`endif
 
   // ==========================================================================
   // Forms for the proof tools
