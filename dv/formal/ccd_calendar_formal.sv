@@ -87,8 +87,8 @@ module ccd_calendar_formal
   logic [ TCONT_W-1:0]                  response_node;
   logic [   PORTS-1:0][ CountWidth-1:0] raise_count;
   logic [   PORTS-1:0][Outstanding-1:0] raise_queue;
-  logic [   PORTS-1:0][     TCONTS-1:0] linked;
-  logic [TENANT_W-1:0]                  owner           [PORTS][TCONTS];
+  logic [  TCONTS-1:0]                  linked;
+  logic [TENANT_W-1:0]                  owner           [TCONTS];
   logic                                 tenant_linked;
 
   assign request_accept  = tcs_cal_req_valid && cal_tcs_req_ready;
@@ -125,8 +125,7 @@ module ccd_calendar_formal
   always_comb begin
     tenant_linked = 1'b0;
     for (int node = 0; node < TCONTS; node++) begin
-      tenant_linked |= linked[response_port][node] &&
-          (owner[response_port][node] == cal_tcs_resp.tenant);
+      tenant_linked |= linked[node] && (owner[node] == cal_tcs_resp.tenant);
     end
   end
 
@@ -135,9 +134,9 @@ module ccd_calendar_formal
       linked <= '0;
     end else if (cal_tcs_resp_valid) begin
       if ((cal_tcs_resp.op == CAL_INSERT) || (cal_tcs_resp.op == CAL_REINSERT)) begin
-        linked[response_port][response_node] <= 1'b1;
+        linked[response_node] <= 1'b1;
       end else if (cal_tcs_resp.found) begin
-        linked[response_port][response_node] <= 1'b0;
+        linked[response_node] <= 1'b0;
       end
     end
   end
@@ -145,7 +144,7 @@ module ccd_calendar_formal
   always_ff @(posedge clk) begin
     if (cal_tcs_resp_valid &&
         ((cal_tcs_resp.op == CAL_INSERT) || (cal_tcs_resp.op == CAL_REINSERT))) begin
-      owner[response_port][response_node] <= cal_tcs_resp.tenant;
+      owner[response_node] <= cal_tcs_resp.tenant;
     end
   end
 
@@ -163,17 +162,16 @@ module ccd_calendar_formal
       // An insert or remove finds the node exactly when it is in a list, and
       // a removed node was in a list of its own tenant
       if (update_response) begin
-        assert (cal_tcs_resp.found == linked[response_port][response_node]);
+        assert (cal_tcs_resp.found == linked[response_node]);
       end
       if (update_response && (cal_tcs_resp.op == CAL_REMOVE) && cal_tcs_resp.found) begin
-        assert (owner[response_port][response_node] == cal_tcs_resp.tenant);
+        assert (owner[response_node] == cal_tcs_resp.tenant);
       end
 
       // A selected node is in a list of the tenant, so it was neither lost
       // nor left behind in a second list
       if (select_response && cal_tcs_resp.found) begin
-        assert (linked[response_port][response_node] &&
-                (owner[response_port][response_node] == cal_tcs_resp.tenant));
+        assert (linked[response_node] && (owner[response_node] == cal_tcs_resp.tenant));
       end
 
       // A select that may raise the virtual time finds a node whenever the
@@ -200,29 +198,29 @@ module ccd_calendar_formal
     return {tenant, calendar, overflow, overflow ? '0 : bucket};
   endfunction
 
-  logic     [  PORTS-1:0][TCONTS-1:0] member;
-  list_id_t                           member_list        [PORTS][TCONTS];
+  logic     [ TCONTS-1:0] member;
+  list_id_t               member_list        [TCONTS];
 
-  logic                               valid_s3;
-  logic     [ PORT_W-1:0]             port_s3;
-  logic     [TCONT_W-1:0]             node_s3;
-  logic                               node_read_s3;
-  logic                               remove_s3;
-  logic                               info_linked_s3;
-  list_id_t                           info_list_s3;
-  logic                               prev_valid_s3;
-  logic     [TCONT_W-1:0]             prev_index_s3;
-  logic                               next_valid_s3;
-  logic     [TCONT_W-1:0]             next_index_s3;
-  logic                               head_step_s3;
-  logic                               insert_s4;
-  logic     [ PORT_W-1:0]             port_s4;
-  logic     [TCONT_W-1:0]             node_s4;
-  list_id_t                           target_list_s4;
-  logic                               neighbour_valid_s5;
-  logic     [ PORT_W-1:0]             port_s5;
-  logic     [TCONT_W-1:0]             neighbour_s5;
-  list_id_t                           target_list_s5;
+  logic                   valid_s3;
+  logic     [ PORT_W-1:0] port_s3;
+  logic     [TCONT_W-1:0] node_s3;
+  logic                   node_read_s3;
+  logic                   remove_s3;
+  logic                   info_linked_s3;
+  list_id_t               info_list_s3;
+  logic                   prev_valid_s3;
+  logic     [TCONT_W-1:0] prev_index_s3;
+  logic                   next_valid_s3;
+  logic     [TCONT_W-1:0] next_index_s3;
+  logic                   head_step_s3;
+  logic                   insert_s4;
+  logic     [ PORT_W-1:0] port_s4;
+  logic     [TCONT_W-1:0] node_s4;
+  list_id_t               target_list_s4;
+  logic                   neighbour_valid_s5;
+  logic     [ PORT_W-1:0] port_s5;
+  logic     [TCONT_W-1:0] neighbour_s5;
+  list_id_t               target_list_s5;
 
   assign valid_s3 = u_dut.valid_s3;
   assign port_s3 = u_dut.uop_s3.port;
@@ -269,41 +267,55 @@ module ccd_calendar_formal
       member <= '0;
     end else begin
       if (remove_s3) begin
-        member[port_s3][node_s3] <= 1'b0;
+        member[node_s3] <= 1'b0;
       end
       if (insert_s4) begin
-        member[port_s4][node_s4] <= 1'b1;
+        member[node_s4] <= 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (insert_s4) begin
-      member_list[port_s4][node_s4] <= target_list_s4;
+      member_list[node_s4] <= target_list_s4;
     end
   end
 
   always_comb begin
     if (rst_n && started && (REACH == 0)) begin
+      // The idle ports stay idle, so one shadow of the request port is enough
+      if (cal_tcs_resp_valid) begin
+        assert (response_port == PORT_W'(REQUEST_PORT));
+      end
+      if (valid_s3) begin
+        assert (port_s3 == PORT_W'(REQUEST_PORT));
+      end
+      if (insert_s4) begin
+        assert (port_s4 == PORT_W'(REQUEST_PORT));
+      end
+      if (neighbour_valid_s5) begin
+        assert (port_s5 == PORT_W'(REQUEST_PORT));
+      end
+
       // The node entry read at stage 1 matches the shadow
       if (node_read_s3) begin
-        assert (info_linked_s3 == member[port_s3][node_s3]);
+        assert (info_linked_s3 == member[node_s3]);
       end
       if (node_read_s3 && info_linked_s3) begin
-        assert (info_list_s3 == member_list[port_s3][node_s3]);
+        assert (info_list_s3 == member_list[node_s3]);
       end
 
       // Only a listed node is unlinked, and its neighbours are on its list
       if (remove_s3) begin
-        assert (member[port_s3][node_s3]);
+        assert (member[node_s3]);
       end
       if (remove_s3 && prev_valid_s3) begin
-        assert (member[port_s3][prev_index_s3] && (prev_index_s3 != node_s3) &&
-                (member_list[port_s3][prev_index_s3] == member_list[port_s3][node_s3]));
+        assert (member[prev_index_s3] && (prev_index_s3 != node_s3) &&
+                (member_list[prev_index_s3] == member_list[node_s3]));
       end
       if (remove_s3 && next_valid_s3) begin
-        assert (member[port_s3][next_index_s3] && (next_index_s3 != node_s3) &&
-                (member_list[port_s3][next_index_s3] == member_list[port_s3][node_s3]));
+        assert (member[next_index_s3] && (next_index_s3 != node_s3) &&
+                (member_list[next_index_s3] == member_list[node_s3]));
       end
       if (head_step_s3) begin
         assert (!prev_valid_s3);
@@ -312,11 +324,10 @@ module ccd_calendar_formal
       // A node is linked only once, and the end it is linked to is on the
       // target list
       if (insert_s4) begin
-        assert (!member[port_s4][node_s4]);
+        assert (!member[node_s4]);
       end
       if (neighbour_valid_s5) begin
-        assert (member[port_s5][neighbour_s5] &&
-                (member_list[port_s5][neighbour_s5] == target_list_s5));
+        assert (member[neighbour_s5] && (member_list[neighbour_s5] == target_list_s5));
       end
     end
   end
@@ -334,7 +345,7 @@ module ccd_calendar_formal
   assign reach_case[2] = select_response && !cal_tcs_resp.found && raise_queue[response_port][0];
   assign reach_case[3] = update_response && (cal_tcs_resp.op == CAL_REINSERT) && cal_tcs_resp.found;
   assign reach_case[4] = update_response && cal_tcs_resp.found &&
-      (owner[response_port][response_node] != cal_tcs_resp.tenant);
+      (owner[response_node] != cal_tcs_resp.tenant);
 
   always_comb begin
     if (rst_n && started && (REACH != 0)) begin
