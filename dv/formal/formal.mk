@@ -7,14 +7,16 @@
 # every task in it ends as it expects: a proof proved, a bounded check clean
 # to its depth, and a reach check failing within its depth. A task that ends
 # otherwise, crashes or runs past the time limit fails the target.
-FORMAL_PROOFS     := fifo axis_slice calendar
+FORMAL_PROOFS     := fifo axis_slice calendar packer tenant_select tenant_sched
 FORMAL_TIME       := 1200
 FORMAL_TASK_JOBS  := 2
 REQUIRED_TOOLS    += sby yosys yosys-abc
 
-# Reduced sizes of the calendar proof, written into a copy of the package
-FORMAL_SIZES := TCONTS=4 TENANTS=2 TCONT_W=2 TENANT_W=1 TAG_W=7 BUCKET_SHIFT=2 \
+# Reduced sizes of each job that needs them, written into a copy of the package
+FORMAL_SIZES.calendar     := TCONTS=4 TENANTS=2 TCONT_W=2 TENANT_W=1 TAG_W=7 BUCKET_SHIFT=2 \
   BUCKETS=8 BUCKET_IDX_W=3
+FORMAL_SIZES.packer       := TCONTS=4 TCONT_W=2 ONUS=32 ONU_W=5 PLACEMENTS=1 PLACE_W=1
+FORMAL_SIZES.tenant_sched := TENANTS=2 TENANT_W=1
 
 # The top-level test in the second simulator is part of this target
 .PHONY: formal
@@ -30,10 +32,10 @@ formal: test-sim2
 	echo "$$passed passed, $$failed failed"; \
 	test $$failed -eq 0
 
-build/formal/sizes/ccd_pkg.sv: rtl/ccd_pkg.sv
+build/formal/sizes/%/ccd_pkg.sv: rtl/ccd_pkg.sv
 	@mkdir -p $(@D)
 	@cp $< $@.tmp
-	@for size in $(FORMAL_SIZES); do \
+	@for size in $(FORMAL_SIZES.$*); do \
 	  name=$${size%=*}; value=$${size#*=}; \
 	  grep -qE "localparam int unsigned $$name +=" $@.tmp || \
 	    { echo "ERROR: $$name is not a size of $<"; rm -f $@.tmp; exit 1; }; \
@@ -41,7 +43,9 @@ build/formal/sizes/ccd_pkg.sv: rtl/ccd_pkg.sv
 	done
 	@mv $@.tmp $@
 
-build/formal/calendar/result: build/formal/sizes/ccd_pkg.sv
+build/formal/calendar/result: build/formal/sizes/calendar/ccd_pkg.sv
+build/formal/packer/result: build/formal/sizes/packer/ccd_pkg.sv
+build/formal/tenant_sched/result: build/formal/sizes/tenant_sched/ccd_pkg.sv
 
 build/formal/%/result: FORCE
 	@rm -rf build/formal/$*
