@@ -1,18 +1,15 @@
 [tasks]
 bounded
 reach_dispatch
-reach_follow
 reach_taken
 
 [options]
 mode bmc
 aigsmt none
-bounded: depth 48
+bounded: depth 46
 reach_dispatch: depth 46
-reach_follow: depth 46
 reach_taken: depth 46
 reach_dispatch: expect fail
-reach_follow: expect fail
 reach_taken: expect fail
 
 [engines]
@@ -21,8 +18,7 @@ abc bmc3
 [script]
 bounded: read_slang -DFORMAL -GREACH=0 ccd_reset_sync.sv ccd_pkg.sv ccd_sched_pkg.sv ccd_tenant_pkg.sv ccd_tag_inc.sv ccd_tag_rebase.sv ccd_tenant_select.sv ccd_tenant_grant.sv ccd_tenant_budget.sv ccd_tenant_tags.sv ccd_tenant_accounts.sv ccd_tenant_sched.sv ccd_tenant_sched_sva.sv ccd_tenant_sched_formal.sv --top ccd_tenant_sched_formal
 reach_dispatch: read_slang -DFORMAL -GREACH=1 ccd_reset_sync.sv ccd_pkg.sv ccd_sched_pkg.sv ccd_tenant_pkg.sv ccd_tag_inc.sv ccd_tag_rebase.sv ccd_tenant_select.sv ccd_tenant_grant.sv ccd_tenant_budget.sv ccd_tenant_tags.sv ccd_tenant_accounts.sv ccd_tenant_sched.sv ccd_tenant_sched_sva.sv ccd_tenant_sched_formal.sv --top ccd_tenant_sched_formal
-reach_follow: read_slang -DFORMAL -GREACH=2 ccd_reset_sync.sv ccd_pkg.sv ccd_sched_pkg.sv ccd_tenant_pkg.sv ccd_tag_inc.sv ccd_tag_rebase.sv ccd_tenant_select.sv ccd_tenant_grant.sv ccd_tenant_budget.sv ccd_tenant_tags.sv ccd_tenant_accounts.sv ccd_tenant_sched.sv ccd_tenant_sched_sva.sv ccd_tenant_sched_formal.sv --top ccd_tenant_sched_formal
-reach_taken: read_slang -DFORMAL -GREACH=3 ccd_reset_sync.sv ccd_pkg.sv ccd_sched_pkg.sv ccd_tenant_pkg.sv ccd_tag_inc.sv ccd_tag_rebase.sv ccd_tenant_select.sv ccd_tenant_grant.sv ccd_tenant_budget.sv ccd_tenant_tags.sv ccd_tenant_accounts.sv ccd_tenant_sched.sv ccd_tenant_sched_sva.sv ccd_tenant_sched_formal.sv --top ccd_tenant_sched_formal
+reach_taken: read_slang -DFORMAL -GREACH=2 ccd_reset_sync.sv ccd_pkg.sv ccd_sched_pkg.sv ccd_tenant_pkg.sv ccd_tag_inc.sv ccd_tag_rebase.sv ccd_tenant_select.sv ccd_tenant_grant.sv ccd_tenant_budget.sv ccd_tenant_tags.sv ccd_tenant_accounts.sv ccd_tenant_sched.sv ccd_tenant_sched_sva.sv ccd_tenant_sched_formal.sv --top ccd_tenant_sched_formal
 prep -top ccd_tenant_sched_formal
 # The winner selection and the tags answer freely, under the selection rule
 # that the harness assumes

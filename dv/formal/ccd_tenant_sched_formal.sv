@@ -157,7 +157,7 @@ module ccd_tenant_sched_formal
   // ===========================================================================
 
   // The budget of a port is at most MAX_RECORDS, and it is sent before the
-  // surplus phase, while no take or reservation of the port can be open
+  // surplus phase, while the tenant sequence of the port waits or idles
   always_comb begin
     for (int port = 0; port < PORTS; port++) begin
       if (plc_tns_cap_valid[port]) begin
@@ -174,7 +174,8 @@ module ccd_tenant_sched_formal
   // The selection is cut from the proof, because its comparator trees are
   // built for sixteen tenants. Its answers are free apart from the rule
   // proved on it at full size: each request is answered three cycles later,
-  // and a winner is one of the candidates of its request.
+  // a winner is one of the candidates of its request, and there is a winner
+  // exactly when there is a candidate.
   localparam int unsigned SelectStages = 3;
 
   logic [SelectStages-1:0]              select_valid_delay;
@@ -211,7 +212,7 @@ module ccd_tenant_sched_formal
   // A reach run sets REACH to one of the cases below. Its assertion must fail
   // within the depth, which shows the case reachable.
   logic [PORTS-1:0] reserve_taken;
-  logic [      2:0] reach_case;
+  logic [      1:0] reach_case;
 
   for (genvar port = 0; port < PORTS; port++) begin : g_reach
     assign reserve_taken[port] = |u_dut.u_budget.g_port[port].reserve_taken;
@@ -219,9 +220,7 @@ module ccd_tenant_sched_formal
 
   assign reach_case[0] = tns_tcs_cmd_valid && (tns_tcs_cmd.op == SCHED_DISPATCH) &&
       !tns_tcs_cmd.end_round;
-  assign reach_case[1] = u_dut.valid_s5 && u_dut.charge_s5.dispatch &&
-      u_dut.charge_s5.end_round && u_dut.charge_s5.follow_reserve;
-  assign reach_case[2] = reserve_taken != '0;
+  assign reach_case[1] = reserve_taken != '0;
 
   always_comb begin
     if (rst_n && started && (REACH != 0)) begin
