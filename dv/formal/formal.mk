@@ -18,6 +18,17 @@ FORMAL_SIZES.calendar     := TCONTS=4 TENANTS=2 TCONT_W=2 TENANT_W=1 TAG_W=7 BUC
 FORMAL_SIZES.packer       := TCONTS=4 TCONT_W=2 ONUS=32 ONU_W=5 PLACEMENTS=1 PLACE_W=1
 FORMAL_SIZES.tenant_sched := TENANTS=2 TENANT_W=1
 
+# The calendar lists to a greater depth, outside CI because of its run time
+FORMAL_DEEP_TIME := 3600
+
+.PHONY: formal-deep
+formal-deep:
+	@rm -rf build/formal/calendar_deep
+	@$(MAKE) --no-print-directory build/formal/calendar_deep/result FORMAL_TIME=$(FORMAL_DEEP_TIME)
+	@result=$$(cat build/formal/calendar_deep/result 2> /dev/null || echo "FAIL no result"); \
+	echo "calendar_deep: $$result"; \
+	case $$result in PASS*) ;; *) exit 1 ;; esac
+
 # The top-level test in the second simulator is part of this target
 .PHONY: formal
 formal: test-sim2
@@ -44,6 +55,7 @@ build/formal/sizes/%/ccd_pkg.sv: rtl/ccd_pkg.sv
 	@mv $@.tmp $@
 
 build/formal/calendar/result: build/formal/sizes/calendar/ccd_pkg.sv
+build/formal/calendar_deep/result: build/formal/sizes/calendar/ccd_pkg.sv
 build/formal/packer/result: build/formal/sizes/packer/ccd_pkg.sv
 build/formal/tenant_sched/result: build/formal/sizes/tenant_sched/ccd_pkg.sv
 
