@@ -12,12 +12,19 @@ Changchun-DBA Proofs
 The proofs run in SymbiYosys, which reads the SystemVerilog through slang.
 Its reader takes immediate assertions and clocked assertions of one
 expression, so every proved property is written in one of those forms. The
-properties of the FIFO and the stream slice sit in their bound checkers and
-are read unchanged by the prover and the simulators. Checker text that the
+bound checkers hold these forms under ``ifdef FORMAL`` beside their
+concurrent assertions, which the simulators check. Checker text that the
 prover cannot read, such as implications, ``$past`` and shadow queues, is
 kept under ``ifndef FORMAL``. A harness in ``dv/formal`` instantiates each
 unit, asserts reset in the first cycle and leaves every other input free
-unless a table below states an assumption.
+unless a table below states an assumption. Configuration that the
+specification changes only between builds is held in a register that only
+holds itself, so it takes one free value for the whole trace.
+
+Some jobs cut part of the unit with ``cutpoint``. A cut output takes a free
+value in every cycle, so a property proved with the cut also holds for the
+unit as built. Where a cut part must still keep a rule, the harness assumes
+that rule, and the rule is proved on the part by its own job.
 
 ``make formal`` runs every job and fails on a failed, undecided or crashed
 task, or on a task past its time limit. A proof is unbounded when it was
@@ -30,17 +37,22 @@ depth, which shows that the bounded check sees that case.
 2. Results
 ==========
 
-The table lists every job of ``make formal``.
+The table lists every job of ``make formal``. The times are wall-clock times
+of each job in one run of all of them, two jobs at a time and two solver
+processes per job, on an eight-core machine shared with other work. That
+run took 5 min 13 s in all, and the second simulator run of section 7 took
+46 s more.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 34 14 16 20
+   :widths: 14 36 14 14 12 10
 
    * - Unit
      - Properties
      - Kind
      - Sizes
      - Result
+     - Time
    * - ``ccd_fifo``
      - Occupancy stays in range, ready is up exactly when not full and
        valid exactly when not empty. A watched entry stays inside and
@@ -48,6 +60,7 @@ The table lists every job of ``make formal``.
      - unbounded
      - depth 1, 3 and 4, width 4
      - proved
+     - 4 s
    * - ``ccd_axis_slice``
      - At most two beats are held, ready is up while there is room, valid
        is up exactly when a beat is held and the output holds while stalled.
@@ -55,16 +68,52 @@ The table lists every job of ``make formal``.
      - unbounded
      - width 4
      - proved
+     - 1 s
    * - ``ccd_calendar``
      - see section 3
      - bounded, depth 30
      - section 3
      - no failure within the depth
+     - 3 min 56 s
+   * - ``ccd_packer``
+     - see section 4
+     - bounded, depth 30
+     - section 4
+     - no failure within the depth
+     - 1 min 55 s
+   * - ``ccd_tenant_select``
+     - Every request is answered three cycles later. A winner is one of the
+       candidates of its request, and there is a winner exactly when there
+       is a candidate.
+     - unbounded
+     - shipped
+     - proved
+     - 26 s
+   * - ``ccd_tenant_sched``
+     - see section 5
+     - bounded, depth 46
+     - section 5
+     - no failure within the depth
+     - 2 min 46 s
 
+The watched-entry properties of the FIFO and the stream slice are made by
+one checker, ``ccd_watch_order_sva``, which both unit checkers instantiate.
 A watched entry is chosen freely by the prover among all pushes, so the
-watched-entry property covers every entry. An entry that is lost,
-duplicated or reordered puts a different value at the head when the watched
-one is due.
+property covers every entry. An entry that is lost, duplicated or
+reordered puts a different value at the head when the watched one is due.
+
+Four faults were applied by hand to copies of the FIFO and the slice, and
+both the proof and the unit tests were run on each copy. They are
+deliberate test bugs, and no make target repeats these runs.
+
+=====  ==============================================  ==========================  ======================================
+Fault  Change                                          Proof                       Unit tests
+=====  ==============================================  ==========================  ======================================
+F1     FIFO storage written on valid, not on push      ``watch_in_order_a`` fails  ``fifo`` and ``fifo_single`` fail
+F2     FIFO read pointer never wraps                   ``watch_in_order_a`` fails  ``fifo`` and ``fifo_even`` fail
+S1     slice output takes its two sources swapped      ``watch_in_order_a`` fails  ``axis_slice`` fails
+S2     slice output valid drops a held skid beat       ``watch_in_order_a`` fails  ``axis_slice`` fails
+=====  ==============================================  ==========================  ======================================
 
 3. Calendar lists
 =================
@@ -73,10 +122,10 @@ one is due.
 ---------
 
 The calendar takes its sizes from the block package. The job writes a copy
-of the package with the sizes below into ``build/formal/sizes`` and reads
-the calendar sources unchanged. The port count stays at eight, because the
-slot plan of the calendar depends on the eight-cycle turn of the port
-wheel.
+of the package with the sizes below into ``build/formal/sizes/calendar``
+and reads the calendar sources unchanged. The port count stays at eight,
+because the slot plan of the calendar depends on the eight-cycle turn of the
+port wheel.
 
 ========================  ========  =======
 Constant                  Shipped   Proof
@@ -93,12 +142,14 @@ The widths derived from these constants are set to match. The occupancy map
 is searched in eight groups at the shipped size and in four at the proof
 size. Requests are issued on port 4 only, and the other ports stay idle.
 Port 4 is chosen because the initialization sweep ends in its issue cycle.
+The memory banks of the seven idle ports are cut, and the harness asserts
+that no stage of the pipeline and no response ever names an idle port.
 
 3.2 Properties
 --------------
 
-The harness keeps two shadows of list membership. The response shadow
-follows the responses of each port in order. The pipeline shadow follows
+The harness keeps two shadows of list membership for the request port. The
+response shadow follows the responses in order. The pipeline shadow follows
 the unlink at stage 3 and the link at stage 4. The properties below are
 checked in every cycle up to the depth.
 
@@ -108,6 +159,9 @@ checked in every cycle up to the depth.
 
    * - Property
      - Rule
+   * - idle ports
+     - no response, stage 3 operation, link or neighbour write names an
+       idle port
    * - outstanding requests
      - at most one request is held and one is in flight per port
    * - update finds member
@@ -133,8 +187,9 @@ checked in every cycle up to the depth.
    * - list end
      - the head or tail that a node is linked to is on the target list
 
-The first five are also concurrent assertions of the calendar checker. The
-last five match assertions that the checker makes against its own shadow of
+The outstanding requests, update, remove, select and raising select
+properties are also concurrent assertions of the calendar checker. The last
+five match assertions that the checker makes against its own shadow of
 list membership.
 
 3.3 Depth and reach
@@ -149,7 +204,7 @@ within the depth.
 =====================================================  =======
 Case                                                   Frame
 =====================================================  =======
-select that finds a node                               28
+select that finds a node                               20
 remove that finds a node                               20
 select that may raise and finds nothing                20
 reinsert of a listed node                              20
@@ -157,23 +212,203 @@ insert that moves a node to another tenant             20
 =====================================================  =======
 
 The three calendar rows of the mutant table, which are deliberate test bugs,
-were applied by hand to copies of the calendar, and the bounded task of
-``make formal`` was run on each copy. No make target repeats these runs.
+were applied by hand to copies of the calendar, and the bounded task was run
+on each copy. No make target repeats these runs.
 
 =====  ===============================================  =============================
 Row    Change                                           Result
 =====  ===============================================  =============================
-M01    ``was_tail`` inverted at stage 3                 list end fails, frame 26
+M01    ``was_tail`` inverted at stage 3                 fails, frame 26
 M24    stage 1 link read turned into a write            not found within depth 30
 M27    base of a normalize taken from the wrong source  not found within depth 30
 =====  ===============================================  =============================
 
-M24 and M27 need more operations on one port than depth 30 allows before
-their effect reaches a checked value. An earlier form of the harness,
-without the pipeline shadow and with requests on port 0, did not find M01
-at depth 32 either.
+These runs were repeated on the present harness, with the banks of the idle
+ports cut. M24 and M27 need more operations on one port than depth 30
+allows before their effect reaches a checked value. A bounded run of the M24
+copy to depth 48, outside ``make formal``, failed at frame 32 after 7 min
+13 s, so depth 33 finds M24. A run of the M27 copy found no failure up to
+depth 34 in 16 min and was then stopped.
 
-4. Not proved
+``make formal-deep`` runs the bounded task alone at depth 33. It is kept
+out of ``make formal`` because of its run time. Its last run found no
+failure within the depth in 8 min 46 s.
+
+4. Packer record order
+======================
+
+4.1 Sizes and cuts
+------------------
+
+The job reads the packer and its grant table with the sizes below, from a
+copy of the package in ``build/formal/sizes/packer``. The node and ONU
+memories of the grant table and the storage of its request queues are cut,
+so every ONU entry and allocation node that the packing engine reads is
+free. The rest of the table runs on free allocation requests. The order of
+the records is then checked for whatever the table memories hold.
+
+========================  ========  =======
+Constant                  Shipped   Proof
+========================  ========  =======
+``PORTS``                 8         8
+``TCONTS``                1,024     4
+``ONUS``                  256       32
+``PLACEMENTS``            16        1
+========================  ========  =======
+
+With one placement a port has two region slots, enough for a placement and
+a quiet window.
+
+4.2 Assumptions
+---------------
+
+The harness assumes the rules below of the placer and the sequencer.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Input
+     - Assumption
+   * - regions
+     - free for each port and held for the whole trace, at most the slot
+       count, in ascending order without overlap, ending inside the frame
+   * - allocation region
+     - its payload starts the overhead of its profile after the region
+       start, and its words end at the region end
+   * - quiet window
+     - its payload starts at the region start
+   * - packing start
+     - a port starts packing only when its previous map was sent or aborted
+   * - packing ports
+     - only ports 0 and 1 pack, so that the check reaches three turns of a
+       port, and the two take adjacent slots of the wheel and share the
+       output register
+   * - profiles
+     - free and held for the whole trace
+
+Aborts, the grant stream ready and the build numbers are free.
+
+4.3 Properties
+--------------
+
+Both properties are made by ``ccd_map_order_sva``, which is bound at the
+packer in the top-level tests and read by the harness. The checker follows
+the end of the last record of each open map, and an abort or the last record
+of a map closes it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Property
+     - Rule
+   * - ``map_records_ascending_a``
+     - every record of a map other than the empty-map record starts at or
+       after the end of the record before it
+   * - ``map_burst_overhead_a``
+     - the first piece of each burst starts at least its profile's overhead
+       after the end of the record before it
+
+The reach tasks fail at the frames below, each within the depth.
+
+=====================================================  =======
+Case                                                   Frame
+=====================================================  =======
+first piece of a burst after another record            28
+quiet window after another record                      28
+last record of a map that is not empty                 20
+=====================================================  =======
+
+A piece that follows another piece of the same burst takes four turns of
+its port to be sent, and a reach run for it found none within depth 32. Such
+pieces are therefore not covered by the bounded check.
+
+5. Tenant scheduler
+===================
+
+5.1 Sizes and cuts
+------------------
+
+The job reads the tenant scheduler with ``TENANTS`` at 2 and every other
+size as shipped, from a copy of the package in
+``build/formal/sizes/tenant_sched``. The winner selection is cut, because
+its comparator trees are built for sixteen tenants. The harness assumes the
+rule that ``ccd_tenant_select`` proves at full size: each request is
+answered three cycles later, a winner is one of the candidates of its
+request, and there is a winner exactly when there is a candidate. The tag
+unit is cut too, so tags, virtual times and finish tags are free.
+
+5.2 Assumptions
+---------------
+
+The harness assumes the rules below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Input
+     - Assumption
+   * - port configuration
+     - free and held for the whole trace, grain from 32 to 4,096 and
+       ``max_alloc`` at least 32
+   * - profiles and ``HMAX``
+     - free and held, no profile overhead above the port's ``HMAX``
+   * - tenant configuration
+     - free and held
+   * - capacity report
+     - the budget is at most ``MAX_RECORDS``, and the report reaches a port
+       only while its tenant sequence waits or idles
+
+The phases, aborts, the pass, the allocation queries and every signal of
+the T-CONT scheduler are free.
+
+5.3 Properties
+--------------
+
+The properties are the proof forms of the tenant scheduler checker.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Property
+     - Rule
+   * - ``grant_or_round_end_f``
+     - a surplus dispatch grants 16 words or more, or ends a round
+   * - ``budget_range_f``
+     - the allocation budget of every port stays within 0 to 256
+   * - ``budget_no_underflow_f``
+     - the budget spent in a cycle never exceeds the budget
+   * - ``idle_turns_bounded_f``
+     - a port has at most ``TENANTS + 1`` surplus turns in a row without a
+       dispatch while the T-CONT scheduler holds no work of it
+
+The reach tasks fail at the frames below, each within the depth.
+
+=====================================================  =======
+Case                                                   Frame
+=====================================================  =======
+dispatch that does not end a round                     44
+reservation taken by another T-CONT                    45
+=====================================================  =======
+
+A reservation is opened only by a round end that reserves for the next
+T-CONT, so the second case also shows such a round end. A port reaches its
+surplus phase after five turns at the earliest, and its first dispatch
+leaves stage 5 at frame 44. Depth 46 therefore covers the first surplus
+turn of the earliest ports and no later one. The end of a surplus phase,
+a second build and configuration commits are not reached. One bounded run
+of the same harness to depth 64, outside ``make formal``, found no failure
+in 5 min 26 s, which covers the second surplus turn of every port.
+
+Because no second build is reached, the check does not cover a reservation
+that is still open when a surplus phase ends. Such a reservation is cleared
+only when its tenant next shows a current T-CONT, which may be in the next
+build, after the capacity report has set a new budget.
+
+6. Not proved
 =============
 
 The properties below were not proved. Each is checked in simulation only,
@@ -186,39 +421,36 @@ by the assertion or testbench check named.
    * - Property
      - Reason
      - Checked instead by
-   * - records of one map in ascending start order without overlap
-     - The order follows from the regions of the placer, the grant table
-       and the packing turns together. A proof of the packer alone needs
-       assumptions for the regions, the configuration and the build phases
-       that match the placer and the sequencer, and these were not written.
-     - ``records_ascending_a`` of the packer checker
-   * - every burst carries its profile's overhead
-     - as above
-     - ``burst_carries_overhead_a`` of the packer checker
-   * - allocation budget stays within 0 to 256
-     - No harness of the tenant scheduler was built. The budget is tested at
-       stage 3 and decremented at stage 5, so a proof also needs the
-       assumption that the capacity report never reaches a port while a
-       take of that port is in flight.
-     - none yet
-   * - a surplus dispatch grants 16 words or more or ends a round
-     - no harness of the tenant scheduler, as above
-     - ``grant_or_round_end_a`` of the tenant scheduler checker
-   * - a port's build ends within its bound
-     - The sequencer ends a build when every member unit reports done, or
-       aborts it at the next sync. The bound depends on the work of the
-       member units, chiefly the surplus loop, which was not modelled.
-     - the deadline check of the map checker in the top-level tests
-   * - calendar lists beyond depth 30
-     - Induction does not close on the list memories without further
-       invariants, and a deeper bounded check takes longer than the target
-       allows.
+   * - record order and burst overhead beyond depth 30, and with more than
+       two packing ports
+     - Property-directed reachability did not close within ten minutes on
+       the packer harness, and a deeper bounded check takes longer than the
+       target allows.
+     - ``map_records_ascending_a`` and ``map_burst_overhead_a`` in the
+       top-level tests
+   * - allocation budget and dispatch size beyond depth 46
+     - Property-directed reachability did not close within fifteen minutes
+       on the tenant harness.
+     - ``budget_range_a`` and ``grant_or_round_end_a`` of the tenant
+       scheduler checker
+   * - a port's build ends within ``DEADLINE`` cycles of its sync
+     - The bound depends on the work of every unit of a build, chiefly the
+       surplus loop, and holds only for the whole block.
+     - ``build_within_deadline_a`` of ``ccd_build_bound_sva``, bound at the
+       top level, and the deadline check of the map checker
+   * - calendar lists beyond depth 30, or 33 in ``make formal-deep``
+     - Induction does not close on the list memories without invariants
+       that tie them to the membership shadow, and these are not written. A
+       deeper bounded check takes longer than the target allows.
      - the calendar checker in the calendar unit tests
 
-The bounded calendar check did not find two of the three calendar rows of
-the mutant table, as listed in section 3.3.
+``build_within_deadline_a`` counts from each accepted sync of a port until
+its build is done and the TLAST record of the port has then been
+transferred, and fails when that takes more than ``DEADLINE`` cycles. A
+build during which the grant stream was stalled is not judged, because the
+deadline holds only for a stream that is never stalled.
 
-5. Second simulator
+7. Second simulator
 ===================
 
 ``make test-sim2`` runs the ``top_guaranteed`` test in the second simulator,
@@ -238,7 +470,8 @@ current reset while ``$past`` returns the value under reset. The assertion
 now starts only after a cycle out of reset. The top-level tests of both
 simulators bind every unit checker since that change.
 
-The last run of ``make test-sim2`` passed. It compared 64 maps with the
-model without a difference. The same run reported a ``unique case`` with no
+The last run of ``make test-sim2`` passed, with ``ccd_map_order_sva`` and
+``ccd_build_bound_sva`` bound. It compared 64 maps with the model without a
+difference. The same run reported a ``unique case`` with no
 matching item in ``ccd_ingest_update`` twice before reset, which is a
 warning and does not fail it.
