@@ -157,13 +157,17 @@ module ccd_packer_formal
   // Sequencer
   // ===========================================================================
 
-  // Packing of a port starts again only after its map was sent or aborted.
+  // Packing of a port starts again only after its map was sent or aborted,
+  // and the phase stays at packing until the map is sent or an abort cuts it.
   // Only the ports of the mask pack, so that the check reaches a useful depth.
   always_comb begin
     for (int port = 0; port < PORTS; port++) begin
       if (seq_all_phase_start[port] && (seq_all_phase[port] == PHASE_PACKING)) begin
         assume (u_dut.pack_mode[port] == '0);
         assume (PACKING_PORTS[port]);
+      end
+      if ((u_dut.pack_mode[port] != '0) && !seq_all_abort[port]) begin
+        assume (seq_all_phase[port] == PHASE_PACKING);
       end
     end
   end
