@@ -41,7 +41,9 @@ The table lists every job of ``make formal``. The times are wall-clock times
 of each job in one run of all of them, two jobs at a time and two solver
 processes per job, on an eight-core machine shared with other work. That
 run took 5 min 13 s in all, and the second simulator run of section 7 took
-46 s more.
+46 s more. The packer time is from a later run of that job alone, after the
+packer came to select its region and cursor one cycle ahead of the turn and
+the harness gained the packing phase assumption of section 4.2.
 
 .. list-table::
    :header-rows: 1
@@ -80,7 +82,7 @@ run took 5 min 13 s in all, and the second simulator run of section 7 took
      - bounded, depth 30
      - section 4
      - no failure within the depth
-     - 1 min 55 s
+     - 2 min 26 s
    * - ``ccd_tenant_select``
      - Every request is answered three cycles later. A winner is one of the
        candidates of its request, and there is a winner exactly when there
@@ -280,6 +282,9 @@ The harness assumes the rules below of the placer and the sequencer.
      - its payload starts at the region start
    * - packing start
      - a port starts packing only when its previous map was sent or aborted
+   * - packing phase
+     - the phase of a port is packing while the port packs, except in the
+       cycle of an abort
    * - packing ports
      - only ports 0 and 1 pack, so that the check reaches three turns of a
        port, and the two take adjacent slots of the wheel and share the
