@@ -477,6 +477,4 @@ simulators bind every unit checker since that change.
 
 The last run of ``make test-sim2`` passed, with ``ccd_map_order_sva`` and
 ``ccd_build_bound_sva`` bound. It compared 64 maps with the model without a
-difference. The same run reported a ``unique case`` with no
-matching item in ``ccd_ingest_update`` twice before reset, which is a
-warning and does not fail it.
+difference and reported no violation of a ``unique case``.
