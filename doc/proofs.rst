@@ -432,7 +432,7 @@ by the assertion or testbench check named.
        the packer harness, and a deeper bounded check takes longer than the
        target allows.
      - ``map_records_ascending_a`` and ``map_burst_overhead_a`` in the
-       top-level tests
+       top-level tests and the packer unit test
    * - allocation budget and dispatch size beyond depth 46
      - Property-directed reachability did not close within fifteen minutes
        on the tenant harness.

@@ -17,7 +17,6 @@ module ccd_packer_sva
     input phase_e       [     PORTS-1:0]                       seq_all_phase,
     input logic         [     PORTS-1:0]                       seq_all_phase_start,
     input logic         [     PORTS-1:0]                       seq_all_abort,
-    input profile_cfg_t [     PORTS-1:0][        PROFILES-1:0] cfg_all_profile,
     input logic                                                sla_pck_alloc_valid,
     input alloc_req_t                                          sla_pck_alloc,
     input logic                                                tns_pck_alloc_valid,
@@ -116,24 +115,20 @@ module ccd_packer_sva
   end
 
   // ---------------------------------------------------------------------------
-  // Map order and size, per port
+  // Records per map, per port
   // ---------------------------------------------------------------------------
 
   logic [PORTS-1:0][RecordCountWidth-1:0] map_records;
-  logic [PORTS-1:0][            WORD_W:0] map_end;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       map_records <= '0;
-      map_end     <= '0;
     end else begin
       for (int port = 0; port < PORTS; port++) begin
         if (seq_all_abort[port]) begin
           map_records[port] <= '0;
-          map_end[port]     <= '0;
         end else if (transfer && (record.port == PORT_W'(port))) begin
           map_records[port] <= pck_map_rec.last ? '0 : map_records[port] + 1'b1;
-          map_end[port]     <= pck_map_rec.last ? '0 : (WORD_W + 1)'(record.start) + record.size;
         end
       end
     end
@@ -142,19 +137,6 @@ module ccd_packer_sva
   records_per_map_a :
   assert property (@(posedge clk) disable iff (!rst_n)
     transfer |-> (int'(map_records[record.port]) < MAX_RECORDS));
-
-  records_ascending_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    transfer && (record.kind != GRANT_EMPTY)
-    |-> ((WORD_W + 1)'(record.start) >= map_end[record.port]));
-
-  // The first allocation of a burst leaves its profile's overhead after the
-  // previous record of the map
-  burst_carries_overhead_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    transfer && (record.kind == GRANT_ALLOC) && record.first
-    |-> ((WORD_W + 1)'(record.start) >= map_end[record.port] +
-         (WORD_W + 1)'(cfg_all_profile[record.port][record.profile].overhead)));
 
   empty_record_alone_a :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -262,7 +244,6 @@ bind ccd_packer ccd_packer_sva u_ccd_packer_sva (
     .seq_all_phase            (seq_all_phase),
     .seq_all_phase_start      (seq_all_phase_start),
     .seq_all_abort            (seq_all_abort),
-    .cfg_all_profile          (cfg_all_profile),
     .sla_pck_alloc_valid      (sla_pck_alloc_valid),
     .sla_pck_alloc            (sla_pck_alloc),
     .tns_pck_alloc_valid      (tns_pck_alloc_valid),
