@@ -156,9 +156,12 @@ test_build       = $(subst =,_,$(subst $(space),,$(word 1,$(TEST.$1)).$(basename
 $(foreach test,$(TESTS) $(LONG_TESTS),\
   $(eval SIM.$(call test_build,$(test)) := $(call test_build_words,$(test))))
 
-# Longest first: the builds of the top level and the host units, then the
-# top-level runs
-TEST_ORDER := $(filter top_%,$(TESTS)) $(filter host,$(TESTS)) $(filter-out top_% host,$(TESTS))
+# Longest first: the top-level runs, which share the longest build, in the
+# order of TOP_TEST_ORDER, then the units with the longest builds
+SLOW_UNIT_TESTS := host tenant_sched calendar_soak calendar tcont_sched model
+TEST_ORDER := $(filter $(TESTS),$(TOP_TEST_ORDER)) \
+  $(filter-out $(TOP_TEST_ORDER),$(filter top_%,$(TESTS))) \
+  $(filter $(TESTS),$(SLOW_UNIT_TESTS)) $(filter-out top_% $(SLOW_UNIT_TESTS),$(TESTS))
 
 test: $(TEST_ORDER:%=build/test/%/result)
 	@dv/run_test.sh --summary $(TESTS)
@@ -183,9 +186,11 @@ $(foreach row,$(shell awk -F'\t' 'NR > 1 { print $$1 ":" $$7 }' $(MUTANT_TABLE))
   $(eval MUTANT_TEST.$(word 1,$(subst :, ,$(row))) := $(word 2,$(subst :, ,$(row)))))
 MUTANT_IDS ?= $(sort $(foreach id,$(patsubst MUTANT_TEST.%,%,$(filter MUTANT_TEST.%,$(.VARIABLES))),\
   $(if $(filter $(MUTANT_TEST.$(id)),$(MUTANT_TESTS)),$(id))))
-mutant_slow  = $(filter top_% host,$(MUTANT_TEST.$1))
-MUTANT_ORDER := $(foreach id,$(MUTANT_IDS),$(if $(call mutant_slow,$(id)),$(id))) \
-  $(foreach id,$(MUTANT_IDS),$(if $(call mutant_slow,$(id)),,$(id)))
+# Longest first: mutants of the top-level tests, then of the slow units
+mutant_rank = $(if $(filter top_%,$(MUTANT_TEST.$1)),1,$(if $(filter \
+  $(SLOW_UNIT_TESTS),$(MUTANT_TEST.$1)),2,3))
+MUTANT_ORDER := $(foreach rank,1 2 3,$(foreach id,$(MUTANT_IDS),\
+  $(if $(filter $(rank),$(call mutant_rank,$(id))),$(id))))
 
 mutants: $(MUTANT_ORDER:%=build/mutants/%/verdict)
 	@MUTANT_LISTED="$(MUTANT_LISTED)" dv/mutants/run.sh --summary $(MUTANT_IDS)

@@ -31,6 +31,15 @@ TEST.top_worst_case           := ccd_tb_top dv/tb/ccd_tb.f +test=worst_case +see
 TEST.top_stats_snapshot       := ccd_tb_top dv/tb/ccd_tb.f +test=stats_snapshot +seed=1 +frames=3
 TEST.top_stats_snapshot_stall := ccd_tb_top dv/tb/ccd_tb.f +test=stats_snapshot +seed=1 +stall +frames=4
 
+# Start order in CI, longest run first, from the run times of the last CI run.
+# Tests not named here start after these.
+TOP_TEST_ORDER := top_stale_report top_cover_host top_reset_traffic top_full_load \
+  top_tenant_delete top_fronthaul top_backpressure_overrun top_reconfig top_reconfig_ready \
+  top_stats_snapshot_stall top_stats_snapshot top_weight_raise top_quiet_window \
+  top_small_demand top_occupancy_bound top_guaranteed top_guaranteed_ready top_move_report \
+  top_worst_case top_all_granted top_calendar_wrap top_malformed top_merge_frame_end \
+  top_cover_reset_phases
+
 # -----------------------------------------------------------------------------
 # Full-length runs, outside CI
 # -----------------------------------------------------------------------------
