@@ -95,6 +95,9 @@ cp "$build/build.log" "$dir/build.log" 2> /dev/null
 coverage=()
 [[ -e $build/coverage ]] && coverage=("+verilator+coverage+file+$dir/coverage.dat")
 
+# Plusargs of the caller, such as the mutant runs' stop at the first error
+read -ra extra <<< "${SIM_ARGS:-}"
+
 verdict=PASS
 if [[ ! -x $build/sim ]]; then
   verdict="FAIL build (see $dir/build.log)"
@@ -102,7 +105,7 @@ else
   TIMEFORMAT="run time: %R s wall, %U s user, %S s system"
   {
     time timeout "${SIM_TIMEOUT:-900}" "$build/sim" +verilator+rand+reset+2 +verilator+seed+1 \
-      "${coverage[@]}" "$@" > "$dir/run.log" 2>&1
+      "${coverage[@]}" "$@" "${extra[@]}" > "$dir/run.log" 2>&1
   } 2> "$dir/time.log"
   code=$?
   if ((code != 0)); then

@@ -90,10 +90,12 @@ PY
   exit 0
 fi
 
-# The copy's build reuses the compiler cache of the clean build
+# The copy's build reuses the compiler cache of the clean build. A top-level
+# run ends at its first failed check, which is all a kill needs.
 TIMEFORMAT="mutant time: %R s wall, %U s user, %S s system"
 {
-  time ${MAKE:-make} --no-print-directory -C "$dir" "build/test/$test/result" > "$dir/make.log" 2>&1
+  time SIM_ARGS=+stop_at_error ${MAKE:-make} --no-print-directory -C "$dir" \
+    "build/test/$test/result" > "$dir/make.log" 2>&1
 } 2> "$dir/time.log"
 verdict=$(cat "$dir/build/test/$test/result" 2> /dev/null || echo "FAIL no result")
 case $verdict in

@@ -34,6 +34,7 @@ package ccd_tb_pkg;
   // copying their bodies into every caller.
   int errors;
   int error_limit = 40;
+  bit stop_at_error;
   longint cycle_now;
 
   class ccd_tb_util;
@@ -63,6 +64,7 @@ package ccd_tb_pkg;
       errors++;
       if (errors <= error_limit) $display("ERROR [cycle %0d] %s", cycle_now, message);
       else if (errors == error_limit + 1) $display("ERROR further errors not printed");
+      if (stop_at_error) $fatal(1, "TEST FAILED: stopped at the first error");
     endfunction
 
     static function void note(string message);

@@ -349,6 +349,7 @@ module ccd_tb_top;
     int min_maps;
     cycle_now       = 0;
     errors          = 0;
+    stop_at_error   = $test$plusargs("stop_at_error");
     watchdog_cycles = 1_000_000;
     if (!$value$plusargs("test=%s", test_name)) test_name = "guaranteed";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
