@@ -60,6 +60,11 @@ if [[ $mode == --build ]]; then
   else
     touch "$dir/coverage"
   fi
+  # The data-flow optimizer numbers the temporaries it adds across the whole
+  # model, so a one-line change renumbers the model's class and every file
+  # that includes it, and a mutant copy missed the compiler cache in all of
+  # them. It is left off, at a cost of about 2% in run time.
+  optimize=(-fno-dfg)
   objcache=
   command -v ccache > /dev/null && objcache=ccache
   TIMEFORMAT="build time: %R s wall, %U s user, %S s system"
@@ -67,8 +72,8 @@ if [[ $mode == --build ]]; then
     echo "build $name: $top $list $* ${coverage[*]}"
     time {
       verilator --cc --exe --main --timing --assert --x-assign unique --x-initial unique \
-        --timescale 1ns/1ps "${coverage[@]}" -f "$list" --top-module "$top" "$@" \
-        --Mdir "$dir" -o sim &&
+        --timescale 1ns/1ps "${coverage[@]}" "${optimize[@]}" -f "$list" --top-module "$top" \
+        "$@" --Mdir "$dir" -o sim &&
         ${MAKE:-make} --no-print-directory -C "$dir" -f "V$top.mk" OBJCACHE="$objcache" \
           OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
     }
