@@ -23,6 +23,13 @@ package ccd_host_pkg;
     bit                                   read_lock;
     bit                                   write_open;
     bit                                   read_open;
+    time                                  edge_seen;
+
+    // Indirect and command sequences hold the lock from their first register
+    // write to their last read, so sequences of different callers never mix.
+    // A posted status read holds back the next IND_CMD until it is answered.
+    bit                                   sequence_lock;
+    int                                   status_posted;
     longint                               last_ar_cycle;
     longint                               last_write_cycle;
     logic               [PORTS-1:0][15:0] last_write_stamps;
@@ -59,6 +66,9 @@ package ccd_host_pkg;
       read_lock      = 1'b0;
       write_open     = 1'b0;
       read_open      = 1'b0;
+      edge_seen      = 0;
+      sequence_lock  = 1'b0;
+      status_posted  = 0;
       last_ar_cycle  = 0;
       accesses       = 0;
       refusals_seen  = 0;
@@ -127,8 +137,30 @@ package ccd_host_pkg;
       end
     endfunction
 
+    task clock_edge();
+      @(posedge vif.clk);
+      edge_seen = $time;
+    endtask
+
+    // A transfer starts at a clock edge. A caller that returns from a transfer
+    // is still at the edge that ended it, before the interface has stamped it,
+    // so the driver's own stamp is checked too.
     task align();
-      if ($time != vif.edge_time) @(posedge vif.clk);
+      if ($time != vif.edge_time && $time != edge_seen) clock_edge();
+    endtask
+
+    task sequence_take();
+      while (sequence_lock) clock_edge();
+      sequence_lock = 1'b1;
+    endtask
+
+    function void sequence_give();
+      sequence_lock = 1'b0;
+    endfunction
+
+    // Hold an IND_CMD write until every posted status read has been answered
+    task status_wait();
+      while (status_posted > 0) clock_edge();
     endtask
 
     // ==========================================================================
@@ -140,7 +172,7 @@ package ccd_host_pkg;
       bit aw_done;
       bit w_done;
       align();
-      while (write_lock) @(posedge vif.clk);
+      while (write_lock) clock_edge();
       write_lock = 1'b1;
       ok = 1'b0;
       resp = RESP_SLVERR;
@@ -158,7 +190,7 @@ package ccd_host_pkg;
       aw_done = 1'b0;
       w_done = 1'b0;
       while (!(aw_done && w_done)) begin
-        @(posedge vif.clk);
+        clock_edge();
         if (!vif.rst_n) begin
           write_lock = 1'b0;
           return;
@@ -178,7 +210,7 @@ package ccd_host_pkg;
       last_write_stamps = vif.frame_count;
       write_accepted(addr, data, strb);
       do begin
-        @(posedge vif.clk);
+        clock_edge();
         if (!vif.rst_n) begin
           write_lock = 1'b0;
           return;
@@ -196,7 +228,7 @@ package ccd_host_pkg;
                    output bit ok);
       bit ar_done;
       align();
-      while (read_lock) @(posedge vif.clk);
+      while (read_lock) clock_edge();
       read_lock = 1'b1;
       ok = 1'b0;
       data = '0;
@@ -211,7 +243,7 @@ package ccd_host_pkg;
       read_open = 1'b1;
       ar_done   = 1'b0;
       forever begin
-        @(posedge vif.clk);
+        clock_edge();
         if (!vif.rst_n) begin
           read_lock = 1'b0;
           return;
@@ -302,14 +334,19 @@ package ccd_host_pkg;
       res = result_e'(data[3:0]);
     endtask
 
-    // Indirect write, checked against the model and kept in the mirror
-    task ind_write(input int port, input int table_id, input int index, input logic [31:0] data[4],
-                   output result_e res);
-      result_e expected;
+    // Data, address and command of an indirect write, with the model's result
+    task ind_write_issue(input int port, input int table_id, input int index,
+                         input logic [31:0] data[4], output result_e expected);
       set_ind_data(data);
       set_ind_addr(ccd_regs_ind_addr(table_id, port, index, 0));
+      status_wait();
       reg_write(12'(rc("REG_IND_CMD")), rc("IND_CMD_WRITE"));
       expected = ind_expected;
+    endtask
+
+    // Status of an indirect write against the model, kept in the mirror
+    task ind_write_check(input int port, input int table_id, input int index,
+                         input logic [31:0] data[4], input result_e expected, output result_e res);
       read_result(12'(rc("REG_IND_STATUS")), res);
       if (res != expected)
         fail($sformatf(
@@ -323,6 +360,49 @@ package ccd_host_pkg;
       if (res == RESULT_OK && table_id <= TABLE_PORT)
         decode_entry(mirror.shadow[port], table_id, index, data);
       if (res != RESULT_OK) refusals_seen++;
+    endtask
+
+    // Indirect write, checked against the model and kept in the mirror
+    task ind_write(input int port, input int table_id, input int index, input logic [31:0] data[4],
+                   output result_e res);
+      result_e expected;
+      sequence_take();
+      ind_write_issue(port, table_id, index, data, expected);
+      ind_write_check(port, table_id, index, data, expected, res);
+      sequence_give();
+    endtask
+
+    // Indirect write whose status is read while the next entry's data and
+    // address are written. The caller ends with status_wait before it relies
+    // on the mirror.
+    task ind_write_posted(input int port, input int table_id, input int index,
+                          input logic [31:0] data[4]);
+      result_e expected;
+      sequence_take();
+      ind_write_issue(port, table_id, index, data, expected);
+      status_posted++;
+      fork
+        automatic int posted_port = port;
+        automatic int posted_table = table_id;
+        automatic int posted_index = index;
+        automatic logic [31:0] posted_data[4] = data;
+        automatic result_e posted_expected = expected;
+        begin
+          result_e res;
+          ind_write_check(posted_port, posted_table, posted_index, posted_data, posted_expected,
+                          res);
+          if (res != RESULT_OK)
+            fail($sformatf(
+                 "host: programming port %0d table %0d index %0d refused %s",
+                 posted_port,
+                 posted_table,
+                 posted_index,
+                 res.name()
+                 ));
+          status_posted--;
+        end
+      join_none
+      sequence_give();
     endtask
 
     task ind_write_expect(input int port, input int table_id, input int index,
@@ -345,13 +425,16 @@ package ccd_host_pkg;
                   input bit compare, output logic [31:0] data[4], output result_e res);
       logic    [31:0] expected     [4];
       result_e        expected_res;
+      sequence_take();
       set_ind_addr(ccd_regs_ind_addr(table_id, port, index, active));
+      status_wait();
       reg_write(12'(rc("REG_IND_CMD")), rc("IND_CMD_READ"));
       expected     = ind_read_expected;
       expected_res = ind_expected;
       read_result(12'(rc("REG_IND_STATUS")), res);
       for (int n = 0; n < 4; n++) reg_read(12'(ccd_regs_ind_data(n)), data[n]);
       foreach (ind_data_known[n]) ind_data_known[n] = 1'b0;
+      sequence_give();
       if (!compare) return;
       if (res != expected_res)
         fail($sformatf(
@@ -401,6 +484,12 @@ package ccd_host_pkg;
 
     // CMD write, checked against the model; commit acceptance goes to the mirror
     task command(input int port, input cmd_op_e op, output result_e res, output int stamp);
+      sequence_take();
+      command_sequence(port, op, res, stamp);
+      sequence_give();
+    endtask
+
+    task command_sequence(input int port, input cmd_op_e op, output result_e res, output int stamp);
       result_e       expected;
       logic    [1:0] resp;
       bit            ok;
@@ -438,10 +527,12 @@ package ccd_host_pkg;
     task quiet(input int port, input int frame, input int length, input int alloc_id,
                output result_e res);
       int stamp;
+      sequence_take();
       reg_write(12'(rc("REG_QW_FRAME")), frame & rc("QW_FRAME_MASK"));
       reg_write(12'(rc("REG_QW_PARAM")), fput(
                 fput(0, "QW_PARAM_LENGTH", length), "QW_PARAM_ALLOC_ID", alloc_id));
-      command(port, CMD_QUIET, res, stamp);
+      command_sequence(port, CMD_QUIET, res, stamp);
+      sequence_give();
     endtask
 
     // Wait until the port takes writes again, then tell the model
@@ -462,7 +553,7 @@ package ccd_host_pkg;
           fail($sformatf("host: port %0d still pending or copying after %0d polls", port, polls));
           break;
         end
-        repeat (32) @(posedge vif.clk);
+        repeat (32) clock_edge();
       end
       model.copy_done(port);
     endtask
@@ -498,29 +589,22 @@ package ccd_host_pkg;
     // Configuration of a whole port from a planned generation
     // ==========================================================================
 
-    // Write every entry in which the plan differs from the mirror's shadow
+    // Write every entry in which the plan differs from the mirror's shadow,
+    // each status read and checked while the next entry is written
     task program_port(input int port, input ccd_port_cfg plan, output int writes);
-      logic    [31:0] want[4];
-      logic    [31:0] have[4];
-      result_e        res;
+      logic [31:0] want[4];
+      logic [31:0] have[4];
       writes = 0;
       for (int table_id = TABLE_TCONT; table_id <= TABLE_PORT; table_id++) begin
         for (int index = 0; index < table_size(table_id); index++) begin
           encode_entry(plan, table_id, index, want);
           encode_entry(mirror.shadow[port], table_id, index, have);
           if (want == have) continue;
-          ind_write(port, table_id, index, want, res);
+          ind_write_posted(port, table_id, index, want);
           writes++;
-          if (res != RESULT_OK)
-            fail($sformatf(
-                 "host: programming port %0d table %0d index %0d refused %s",
-                 port,
-                 table_id,
-                 index,
-                 res.name()
-                 ));
         end
       end
+      status_wait();
     endtask
 
   endclass

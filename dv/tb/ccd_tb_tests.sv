@@ -201,6 +201,11 @@ module ccd_tb_tests;
   endtask
 
   task automatic start(input logic [PORTS-1:0] ports, input bit do_prime);
+    note($sformatf(
+         "traffic starts %0d cycles after reset, after %0d host accesses",
+         cycle_now - release_cycle,
+         host.accesses
+         ));
     ccd_tb_top.u_framer.enable = 1'b1;
     ccd_tb_top.sync_run = 1'b1;
     wait_all_frames(2, '1);
