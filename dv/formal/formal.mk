@@ -29,9 +29,12 @@ formal-deep:
 	echo "calendar_deep: $$result"; \
 	case $$result in PASS*) ;; *) exit 1 ;; esac
 
-# The top-level test in the second simulator is part of this target
-.PHONY: formal
-formal: test-sim2
+# The top-level test in the second simulator is part of this target, and runs
+# beside the proofs
+.PHONY: formal formal-proofs
+formal: test-sim2 formal-proofs
+
+formal-proofs:
 	@rm -rf build/formal
 	@$(MAKE) --no-print-directory -k $(FORMAL_PROOFS:%=build/formal/%/result); \
 	passed=0; failed=0; \

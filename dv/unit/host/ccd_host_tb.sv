@@ -23,7 +23,7 @@ module ccd_host_tb;
     input int port
   );
 
-  localparam int WatchdogCycles = 400_000;
+  localparam int WatchdogCycles = 100_000;
   localparam int InitLimit = 1_200;
   localparam int CopyLimit = 20_000;
   localparam int DataWidth = 32;
