@@ -9,8 +9,7 @@
 
 TEST.top_cover_host         := ccd_tb_top dv/tb/ccd_tb.f +test=cover_host +seed=1 +frames=8
 TEST.top_cover_reset_phases := ccd_tb_top dv/tb/ccd_tb.f +test=cover_reset_phases +seed=1 +frames=6
-
-KNOWN_FAILURE.top_cover_host := the case does not end before the cycle watchdog; its refusal codes now match once the start-up commit has settled, and the stage that waits is not found yet
+TEST.top_cover_set_aside    := ccd_tb_top dv/tb/ccd_tb.f +test=cover_set_aside +seed=1 +frames=6
 
 # -----------------------------------------------------------------------------
 # Merge of the last make test, judged against the plan

@@ -28,6 +28,30 @@
     cycle = cycle_now;
   endtask
 
+  // The framer holds no record to offer now. Reports that wait for a later
+  // frame are left out, because the population keeps some in every frame.
+  task automatic wait_framer_idle();
+    longint limit;
+    limit = cycle_now + FRAME_CYCLES;
+    forever begin
+      bit busy;
+      busy = ccd_tb_top.u_framer.current_valid || ccd_tb_top.u_framer.queued() > 0;
+      for (int p = 0; p < PORTS; p++) if (ccd_tb_top.u_framer.ready_q[p].size() > 0) busy = 1'b1;
+      if (!busy) break;
+      if (cycle_now >= limit) begin
+        fail("the framer still had reports to offer after a frame");
+        break;
+      end
+      @(posedge ccd_tb_top.clk);
+    end
+  endtask
+
+  // Pass of port 0 reading the demand of T-CONT i in this cycle
+  function automatic bit demand_read(int i);
+    return ccd_tb_top.u_dut.sla_ing_dem_req_valid && ccd_tb_top.u_dut.sla_ing_dem_req_port == 0 &&
+        ccd_tb_top.u_dut.sla_ing_dem_req_tcont == TCONT_W'(i);
+  endfunction
+
   function automatic bit port_in_phase(phase_e phase);
     for (int p = 0; p < PORTS; p++) if (ccd_tb_top.u_dut.seq_all_phase[p] == phase) return 1'b1;
     return 1'b0;
@@ -151,16 +175,17 @@
     // Report in the cycle of its port's sync, stamped before the sync
     hits = 0;
     for (int attempt = 0; attempt < TRIES && hits == 0; attempt++) begin
-      while (ccd_tb_top.u_framer.pending() > 0) @(posedge ccd_tb_top.clk);
+      int id;
+      wait_framer_idle();
       before_sync(0);
       fork
         sync_cycle(0, seen);
       join_none
-      void'(ccd_tb_top.u_framer.post(
+      id = ccd_tb_top.u_framer.post(
           0, ccd_tb_top.u_framer.occupancy(count(0), REPORTED, 300 + attempt)
-      ));
+      );
       wait fork;
-      while (ccd_tb_top.u_framer.pending() > 0) @(posedge ccd_tb_top.clk);
+      while (ccd_tb_top.u_framer.manual_done_id < id) @(posedge ccd_tb_top.clk);
       if (ccd_tb_top.u_framer.manual_cycle == seen) hits++;
     end
     if (hits == 0) fail($sformatf("no report met its sync in %0d tries", TRIES));
@@ -179,22 +204,25 @@
     // Report accepted while the pass reads the demand of its T-CONT
     hits = 0;
     for (int attempt = 0; attempt < TRIES && hits == 0; attempt++) begin
-      longint visit;
+      longint visit, limit;
+      int id;
       visit = -1;
-      while (ccd_tb_top.u_framer.pending() > 0) @(posedge ccd_tb_top.clk);
+      wait_framer_idle();
+      limit = cycle_now + 2 * FRAME_CYCLES;
       do @(negedge ccd_tb_top.clk);
-      while (!(ccd_tb_top.u_dut.sla_ing_dem_req_valid && ccd_tb_top.u_dut.sla_ing_dem_req_port == 0
-               && ccd_tb_top.u_dut.sla_ing_dem_req_tcont == TCONT_W'(REPORTED - 2)));
-      void'(ccd_tb_top.u_framer.post(
+      while (!demand_read(REPORTED - 2) && cycle_now < limit);
+      if (cycle_now >= limit) begin
+        fail($sformatf("the pass read no demand of T-CONT %0d in two frames", REPORTED - 2));
+        break;
+      end
+      id = ccd_tb_top.u_framer.post(
           0, ccd_tb_top.u_framer.occupancy(count(0), REPORTED, 500 + attempt)
-      ));
+      );
       for (int wait_cycles = 0; wait_cycles < 64 && visit < 0; wait_cycles++) begin
         @(negedge ccd_tb_top.clk);
-        if (ccd_tb_top.u_dut.sla_ing_dem_req_valid && ccd_tb_top.u_dut.sla_ing_dem_req_port == 0 &&
-            ccd_tb_top.u_dut.sla_ing_dem_req_tcont == TCONT_W'(REPORTED))
-          visit = cycle_now;
+        if (demand_read(REPORTED)) visit = cycle_now;
       end
-      while (ccd_tb_top.u_framer.pending() > 0) @(posedge ccd_tb_top.clk);
+      while (ccd_tb_top.u_framer.manual_done_id < id) @(posedge ccd_tb_top.clk);
       if (visit >= 0 && ccd_tb_top.u_framer.manual_cycle - visit <= 16 &&
           visit - ccd_tb_top.u_framer.manual_cycle <= 16)
         hits++;
@@ -260,6 +288,77 @@
     min_maps = PORTS * (n - 4);
   endtask
 
+  // ==========================================================================
+  // cover_set_aside
+  // ==========================================================================
+
+  // Fixed grants take all but a few records of the budget, so most of the
+  // surplus T-CONTs are set aside in every frame. Each surplus T-CONT has a
+  // tenant of its own, so the words of a tenant in a map are the words of
+  // its T-CONT.
+  task automatic cover_set_aside(output int min_maps);
+    localparam int FIXED_TCONTS = 250;
+    localparam int SURPLUS_FIRST = 1000;
+    localparam int SURPLUS_TCONTS = 12;
+    ccd_port_cfg c;
+    int n, budget, from, last, served, served_min, served_max, judged;
+
+    n = frames(6, 5);
+    watchdog(longint'(n + 30) * FRAME_CYCLES);
+    bring_up();
+
+    c = ccd_plan::common();
+    for (int i = 0; i < FIXED_TCONTS; i++) begin
+      c.tcont[i].enable    = 1'b1;
+      c.tcont[i].reporting = 1'b0;
+      c.tcont[i].fixed     = 16'(MIN_GRANT);
+      c.tcont[i].tenant    = 4'(TENANTS - 1);
+    end
+    for (int m = 0; m < SURPLUS_TCONTS; m++) begin
+      c.tcont[SURPLUS_FIRST+m].enable     = 1'b1;
+      c.tcont[SURPLUS_FIRST+m].reporting  = 1'b1;
+      c.tcont[SURPLUS_FIRST+m].nonassured = 16'd8192;
+      c.tcont[SURPLUS_FIRST+m].tenant     = 4'(m);
+    end
+    ccd_plan::populate(0, c, 1'b1);
+    configure(0, c);
+    start(8'h01, 1'b1);
+    check_guaranteed = 1'b1;
+    from = count(0) + 2;
+    wait_all_frames(n, 8'h01);
+    quiesce();
+
+    // Budget of the surplus phase: the records left by the fixed grants, as
+    // no region is placed and no T-CONT is polled
+    budget = MAX_RECORDS - FIXED_TCONTS;
+    last   = ccd_tb_top.u_checker.last_done_frame[0];
+    judged = 0;
+    served_min = SURPLUS_TCONTS;
+    served_max = 0;
+    for (int f = from; frame_diff(f, last) <= 0; f++) begin
+      served = 0;
+      for (int m = 0; m < SURPLUS_TCONTS; m++)
+      if (ccd_tb_top.u_checker.map_words(0, f, m) > 0) served++;
+      if (served < served_min) served_min = served;
+      if (served > served_max) served_max = served;
+      if (served != budget)
+        fail($sformatf(
+             "map of frame %0d served %0d of %0d surplus T-CONTs, a budget of %0d expected",
+             f,
+             served,
+             SURPLUS_TCONTS,
+             budget
+             ));
+      judged++;
+    end
+    $display(
+        "FIGURE cover_set_aside: %0d maps, %0d to %0d of %0d surplus T-CONTs served, budget %0d",
+        judged, served_min, served_max, SURPLUS_TCONTS, budget);
+    if (judged < 3) fail($sformatf("%0d maps judged, at least 3 needed", judged));
+    final_checks();
+    min_maps = PORTS * (n - 4);
+  endtask
+
 `endif
 
   // ==========================================================================
@@ -272,6 +371,7 @@
     case (name)
       "cover_host":         cover_host(min_maps);
       "cover_reset_phases": cover_reset_phases(min_maps);
+      "cover_set_aside":    cover_set_aside(min_maps);
       default:              fail($sformatf("no test named %s", name));
     endcase
 `else
