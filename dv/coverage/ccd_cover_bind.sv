@@ -75,10 +75,10 @@ bind ccd_tenant_sched ccd_cover_tenant u_ccd_cover_tenant (
 );
 
 bind ccd_packer ccd_cover_packer u_ccd_cover_packer (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .place_split   (commit_s1 && mode_s1 == PACK_PLACE && !fits_s1 && region_valid_s1 && split_s1),
-    .place_past_end(commit_s1 && mode_s1 == PACK_PLACE && end_whole_s1 > FrameEnd)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .place_split    (commit_s1 && mode_s1 == PACK_PLACE && !fits_s1 && region_valid_s1 && split_s1),
+    .place_last_word(commit_s1 && mode_s1 == PACK_PLACE && fits_s1 && end_whole_s1 == FrameEnd)
 );
 
 bind ccd_hint_store ccd_cover_hint u_ccd_cover_hint (
