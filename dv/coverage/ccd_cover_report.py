@@ -134,19 +134,6 @@ def newest_source(files):
     return max(pathlib.Path(name).stat().st_mtime for name in files)
 
 
-def read_known_misses(path):
-    """Cover points listed as not reached yet, each with its reason"""
-    known = {}
-    for number, text in enumerate(pathlib.Path(path).read_text().splitlines(), 1):
-        if not text.strip() or text.startswith("#"):
-            continue
-        label, _, reason = text.partition("\t")
-        if not reason.strip():
-            fail(f"{path} line {number}: a known miss needs a reason after a tab")
-        known[label.strip()] = reason.strip()
-    return known
-
-
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--tests", required=True)
@@ -154,7 +141,6 @@ def main():
                         help="NAME=FILE_LIST for every test, the sources of its build")
     parser.add_argument("--list", required=True)
     parser.add_argument("--exclusions", required=True)
-    parser.add_argument("--known-misses", required=True)
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
 
@@ -334,18 +320,9 @@ def main():
     if arm_percent < BRANCH_TARGET:
         print(f"ERROR: branch coverage {arm_percent:.2f}% is under {BRANCH_TARGET}%")
         status = 1
-    known = read_known_misses(args.known_misses)
-    for label in sorted(set(known) - set(labels)):
-        print(f"ERROR: {args.known_misses} names {label}, which is no cover point")
-        status = 1
     for label in missed:
-        if label in known:
-            print(f"KNOWN MISS: cover point {label} never hit ({known[label]})")
-        else:
-            print(f"ERROR: cover point {label} never hit")
-            status = 1
-    for label in sorted(set(known) & set(labels) - set(missed)):
-        print(f"Note: cover point {label} hit, although listed as a known miss")
+        print(f"ERROR: cover point {label} never hit")
+        status = 1
     return status
 
 

@@ -17,10 +17,9 @@ TEST.top_cover_set_aside    := ccd_tb_top dv/tb/ccd_tb.f +test=cover_set_aside +
 
 COVERAGE_DIR        := build/coverage
 COVERAGE_EXCLUSIONS := dv/coverage/ccd_cover_exclusions.txt
-COVERAGE_KNOWN      := dv/coverage/ccd_cover_known_misses.txt
 
 .PHONY: coverage
 coverage:
 	@dv/coverage/ccd_cover_report.py --tests "$(TESTS)" --list rtl/ccd_top.f \
 	  --test-lists "$(foreach test,$(TESTS),$(test)=$(word 2,$(TEST.$(test))))" \
-	  --exclusions $(COVERAGE_EXCLUSIONS) --known-misses $(COVERAGE_KNOWN) --out $(COVERAGE_DIR)
+	  --exclusions $(COVERAGE_EXCLUSIONS) --out $(COVERAGE_DIR)
