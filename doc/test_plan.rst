@@ -274,8 +274,8 @@ wrote no coverage data and are not counted.
 =====================  ===========  ==========================================
 Measure                Target       Measured
 =====================  ===========  ==========================================
-Line coverage          90% or more  98.96% (4,758 of 4,808 lines)
-Branch coverage        90% or more  97.93% (1,892 of 1,932 arms)
+Line coverage          90% or more  98.96% (4,771 of 4,821 lines)
+Branch coverage        90% or more  97.93% (1,894 of 1,934 arms)
 Cover points           every one    44 of 44 hit
 =====================  ===========  ==========================================
 
@@ -337,7 +337,7 @@ running at a time on a shared machine.
 =============================  ==========
 Test                           Wall time
 =============================  ==========
-``top_cover_host``             109 s
-``top_cover_reset_phases``     63 s
-``top_cover_set_aside``        67 s
+``top_cover_host``             87 s
+``top_cover_reset_phases``     67 s
+``top_cover_set_aside``        62 s
 =============================  ==========
