@@ -9,15 +9,24 @@ REQUIRED_TOOLS += poppy
 # Timing checks are off, so the runs show function and unknown values only.
 # GATE_TEST names a test of the Makefile, top-level or unit, and
 # GATE_NETLIST the netlists of the modules that the test drives.
-GATE_TEST    ?= top_reconfig
+#
+# Poppy runs the block netlist at about 120 cycles a second on one thread,
+# so the default is the shortest top-level test that configures one port,
+# at the fewest frames it accepts (about 250,000 cycles). GATE_FRAMES
+# replaces the frame count of the test's line, and GATE_TIME stops the run
+# on the wall clock, which fails it.
+GATE_TEST    ?= top_merge_frame_end
+GATE_FRAMES  ?= 6
 GATE_NETLIST ?= build/synth/top/netlist.v
+GATE_THREADS ?= 1
+GATE_TIME    ?= 7200
 GATE_DIR     := build/gate
 GATE_CELLS    = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_*.v)) \
   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 
 gate_top      = $(word 1,$(TEST.$1))
 gate_list     = $(word 2,$(TEST.$1))
-gate_plusargs = $(filter +%,$(TEST.$1))
+gate_plusargs = $(if $(GATE_FRAMES),$(filter-out +frames=%,$(filter +%,$(TEST.$1))) +frames=$(GATE_FRAMES),$(filter +%,$(TEST.$1)))
 
 .PHONY: gate-sim gate-reset
 
@@ -51,19 +60,27 @@ $(GATE_DIR)/netlist.f: FORCE
 # Top-level test on the netlist
 # -----------------------------------------------------------------------------
 
+# A progress line every 16,384 cycles carries the wall clock, so the rate can
+# be read from the log while the run goes on.
 gate-sim: $(GATE_DIR)/netlist.f
-	@echo "gate-sim $(GATE_TEST): $(GATE_NETLIST)"
+	@echo "gate-sim $(GATE_TEST): $(GATE_NETLIST), $(call gate_plusargs,$(GATE_TEST))"
 	@cd $(GATE_DIR) && rm -f sim.log result
-	@poppy sim -f $(GATE_DIR)/netlist.f -f $(GATE_DIR)/testbench.f --top $(call gate_top,$(GATE_TEST)) \
-	  -nospecify --timescale 1ns/1ps --seed 1 $(call gate_plusargs,$(GATE_TEST)) \
-	  > $(GATE_DIR)/sim.log 2>&1; \
+	@start=$$(date +%s); \
+	timeout $(GATE_TIME) poppy sim -f $(GATE_DIR)/netlist.f -f $(GATE_DIR)/testbench.f \
+	  dv/gate/ccd_gate_progress.sv --top $(call gate_top,$(GATE_TEST)) --top ccd_gate_progress \
+	  -nospecify --timescale 1ns/1ps --seed 1 --threads $(GATE_THREADS) --build-threads $(GATE_THREADS) \
+	  $(call gate_plusargs,$(GATE_TEST)) > $(GATE_DIR)/sim.log 2>&1; \
 	status=$$?; \
-	if ((status != 0)); then verdict="FAIL exit code $$status"; \
+	wall=$$(( $$(date +%s) - start )); \
+	if ((status == 124)); then verdict="FAIL stopped after $(GATE_TIME) s of wall time"; \
+	elif ((status != 0)); then verdict="FAIL exit code $$status"; \
 	elif grep -qE 'ERROR|%Error|%Fatal|[Aa]ssertion failed' $(GATE_DIR)/sim.log; then verdict="FAIL error in the log"; \
 	elif ! grep -q 'TEST PASSED' $(GATE_DIR)/sim.log; then verdict="FAIL no pass line"; \
 	else verdict=PASS; fi; \
-	echo "$$verdict $(GATE_TEST)" > $(GATE_DIR)/result; \
-	echo "gate-sim $(GATE_TEST): $$verdict (see $(GATE_DIR)/sim.log)"; \
+	cycles=$$(sed -n 's/^progress: cycle \([0-9]*\),.*/\1/p' $(GATE_DIR)/sim.log | tail -n 1); \
+	echo "$$verdict $(GATE_TEST) $(call gate_plusargs,$(GATE_TEST)), $$wall s of wall time, $${cycles:-no} cycles by the last progress line" \
+	  > $(GATE_DIR)/result; \
+	echo "gate-sim: $$(cat $(GATE_DIR)/result) (see $(GATE_DIR)/sim.log)"; \
 	[[ $$verdict == PASS ]]
 
 # -----------------------------------------------------------------------------
