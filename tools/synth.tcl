@@ -93,7 +93,13 @@ set cell_libs {
 # Cells the platform keeps out of every design
 set dont_use_cells {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 
-set_thread_count 2
+# Two threads unless SYNTH_THREADS says otherwise. The netlist is the same at
+# any thread count.
+if {[info exists ::env(SYNTH_THREADS)]} {
+  set_thread_count $::env(SYNTH_THREADS)
+} else {
+  set_thread_count 2
+}
 
 foreach lib $cell_libs {
   read_liberty -dont_use $dont_use_cells $platform_lib_dir/$lib

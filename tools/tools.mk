@@ -24,9 +24,10 @@ elab_command = gatesyn lint --rules chip --no-latches --portable $(ELAB_MACROS) 
 # Slow-corner synthesis of one build into build/synth/NAME. The run fails on a
 # constraint that was not applied, an unreadable report or negative setup
 # slack at a data end.
-SYNTH_SDC ?= syn/ccd_top.sdc
+SYNTH_SDC     ?= syn/ccd_top.sdc
+SYNTH_THREADS ?= 2
 
-synth_command = tools/synth.sh build/synth/$1 $(call build_top,$1) $(SYNTH_SDC) \
+synth_command = SYNTH_THREADS=$(SYNTH_THREADS) tools/synth.sh build/synth/$1 $(call build_top,$1) $(SYNTH_SDC) \
   $(call build_list,$1) $(call build_options,$1)
 
 include tools/sim2.mk
