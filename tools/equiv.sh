@@ -64,6 +64,16 @@ gatesyn ref --top "$top" --ignore-assertions "${boxes[@]}" \
 # holds, so the findings are kept for reading and do not widen the check.
 [[ -s $out_dir/in/ref.v ]] || fail "no reference was written, see $out_dir/in/findings.txt"
 
+# The stages name the macros without declaring them, and eqcheck then leaves
+# every stage out of its search ("ladder left out"). The black boxes of the
+# reference are added to the copies. Hints are never believed, so this only
+# guides the search.
+if [[ -s $out_dir/in/ref.v.boxes ]]; then
+  for stage in "$out_dir"/in/stages/*.v; do
+    cat "$out_dir/in/ref.v.boxes" >> "$stage"
+  done
+fi
+
 # -----------------------------------------------------------------------------
 # Job
 # -----------------------------------------------------------------------------
@@ -78,6 +88,8 @@ libs=(
 )
 lib_list=$(printf "'%s', " "${libs[@]}")
 
+# EQUIV_BUDGET (seconds of wall time, 3600) and EQUIV_THREADS (2) may be set
+# from the environment.
 cat > "$out_dir/job.yaml" << EOF
 input_paths:
   - ['in/ref.v', 'in/ref.v.boxes']
@@ -90,8 +102,8 @@ golden_x: free
 coarse_cells: true
 clock: ['clk']
 hints: ['in/stages']
-budget_wall_s: 3600
-threads: 2
+budget_wall_s: ${EQUIV_BUDGET:-3600}
+threads: ${EQUIV_THREADS:-2}
 report_json: report.json
 log_file: eqcheck.log
 EOF
