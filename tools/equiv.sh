@@ -67,10 +67,11 @@ gatesyn ref --top "$top" --ignore-assertions "${boxes[@]}" \
 # The stages name the macros without declaring them, and eqcheck then leaves
 # every stage out of its search ("ladder left out"). The black boxes of the
 # reference are added to the copies. Hints are never believed, so this only
-# guides the search.
+# guides the search. The stages of a large unit are written compressed in a
+# form of their own, which cannot be extended, so those are left as they are.
 if [[ -s $out_dir/in/ref.v.boxes ]]; then
   for stage in "$out_dir"/in/stages/*.v; do
-    cat "$out_dir/in/ref.v.boxes" >> "$stage"
+    gzip -t "$stage" 2> /dev/null || cat "$out_dir/in/ref.v.boxes" >> "$stage"
   done
 fi
 
