@@ -112,12 +112,11 @@ module ccd_calendar_plan
   end
 
   // ===========================================================================
-  // L1: calendar registers and the first find-first level
+  // L1: calendar register lookup and rotation
   // ===========================================================================
 
   typedef struct packed {
     logic [BUCKETS-1:0] rotated;
-    logic [GROUPS-1:0]  group_any;
     logic               overflow;
     logic               front;
     logic [BASE_W-1:0]  base;
@@ -133,18 +132,16 @@ module ccd_calendar_plan
     logic [TCONT_W-1:0]  cursor;
     logic                may_raise;
     logic                wait_done;
-    logic                wait_not_due;
     cal_view_t           ready;
     cal_view_t           waiting;
   } look_l2_t;
 
-  logic                   look_valid_l1;
-  logic                   look_valid_l2;
-  look_l2_t               look_l1;
-  look_l2_t               look_l2;
-  cal_view_t              view_l1           [CALENDARS];
-  tag_t                   vtime_l1;
-  logic      [BASE_W-1:0] vtime_distance_l1;
+  logic      look_valid_l1;
+  logic      look_valid_l2;
+  look_l2_t  look_l1;
+  look_l2_t  look_l2;
+  cal_view_t view_l1       [CALENDARS];
+  tag_t      vtime_l1;
 
   // The planned port is taken from a flop rather than the wheel input, so the
   // input delay of the wheel stays off the calendar register lookup.
@@ -175,14 +172,14 @@ module ccd_calendar_plan
     assign doubled_l1 = {2{state_plan_tenant_l1[calendar].map}};
     assign shifted_l1 = doubled_l1 >> state_plan_tenant_l1[calendar].base[BUCKET_IDX_W-1:0];
 
+    logic unused_shifted_l1;
+    assign unused_shifted_l1 = ^shifted_l1[2*BUCKETS-1:BUCKETS];
+
     always_comb begin
       view_l1[calendar].rotated  = shifted_l1[BUCKETS-1:0];
       view_l1[calendar].overflow = state_plan_tenant_l1[calendar].overflow;
       view_l1[calendar].front    = state_plan_tenant_l1[calendar].front;
       view_l1[calendar].base     = state_plan_tenant_l1[calendar].base;
-      for (int group = 0; group < GROUPS; group++) begin
-        view_l1[calendar].group_any[group] = |shifted_l1[group*GROUP_W+:GROUP_W];
-      end
     end
   end
 
@@ -204,14 +201,9 @@ module ccd_calendar_plan
       look_l1.may_raise   = held_l1.may_raise;
       look_l1.wait_done   = 1'b0;
     end
-    look_l1.wait_not_due = vtime_distance_l1[BASE_W-1] && (|vtime_distance_l1[BASE_W-2:0]);
   end
 
-  // Every entry of a base bucket without front entries has a key in the
-  // bucket of the base. A virtual time behind that bucket, by less than half
-  // the tag range, is before each of those keys.
   assign vtime_l1 = early_l1 ? held_l1.request.vtime : context_vtime[plan_state_port_l1];
-  assign vtime_distance_l1 = vtime_l1[TAG_W-1:BUCKET_SHIFT] - view_l1[CAL_SEL_WAIT].base;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -232,14 +224,13 @@ module ccd_calendar_plan
       look_l2.cursor        <= look_l1.cursor;
       look_l2.may_raise     <= look_l1.may_raise;
       look_l2.wait_done     <= look_l1.wait_done;
-      look_l2.wait_not_due  <= look_l1.wait_not_due;
       look_l2.ready         <= look_l1.ready;
       look_l2.waiting       <= look_l1.waiting;
     end
   end
 
   // ===========================================================================
-  // L2: step decision and second find-first level
+  // L2: step decision and find-first
   // ===========================================================================
 
   typedef struct packed {
@@ -261,11 +252,16 @@ module ccd_calendar_plan
   logic                        look_valid_l3;
   look_l3_t                    look_l3;
   look_l3_t                    step_l2;
+  logic      [     GROUPS-1:0] ready_group_any_l2;
+  logic      [     GROUPS-1:0] wait_group_any_l2;
   logic                        ready_nonempty_l2;
   logic                        wait_nonempty_l2;
+  logic      [     BASE_W-1:0] vtime_distance_l2;
+  logic                        wait_not_due_l2;
   logic                        wait_open_l2;
   logic                        wait_settled_l2;
   cal_view_t                   norm_view_l2;
+  logic      [     GROUPS-1:0] norm_group_any_l2;
   logic      [GROUP_IDX_W-1:0] first_group_l2;
   logic      [   MEMBER_W-1:0] first_member_l2;
   logic      [    GROUP_W-1:0] group_bits_l2;
@@ -273,14 +269,29 @@ module ccd_calendar_plan
   logic      [LIST_ADDR_W-1:0] head_address_l2;
   logic      [LIST_ADDR_W-1:0] head_address_l3;
 
-  assign ready_nonempty_l2 = (|look_l2.ready.group_any) || look_l2.ready.overflow;
-  assign wait_nonempty_l2 = (|look_l2.waiting.group_any) || look_l2.waiting.overflow;
+  // Group summaries of the rotated maps
+  always_comb begin
+    for (int group = 0; group < GROUPS; group++) begin
+      ready_group_any_l2[group] = |look_l2.ready.rotated[group*GROUP_W+:GROUP_W];
+      wait_group_any_l2[group]  = |look_l2.waiting.rotated[group*GROUP_W+:GROUP_W];
+    end
+  end
+
+  assign ready_nonempty_l2 = (|ready_group_any_l2) || look_l2.ready.overflow;
+  assign wait_nonempty_l2 = (|wait_group_any_l2) || look_l2.waiting.overflow;
+
+  // Every entry of a base bucket without front entries has a key in the
+  // bucket of the base. A virtual time behind that bucket, by less than half
+  // the tag range, is before each of those keys. The distance is taken here
+  // rather than in L1 to keep the subtraction off the register lookup.
+  assign vtime_distance_l2 = look_l2.vtime[TAG_W-1:BUCKET_SHIFT] - look_l2.waiting.base;
+  assign wait_not_due_l2 = vtime_distance_l2[BASE_W-1] && (|vtime_distance_l2[BASE_W-2:0]);
 
   // The first wait entry stays where it is when its key is known to be after
   // the virtual time, so the move step is skipped unless the select may raise
   // the virtual time to that entry.
   assign wait_settled_l2 = look_l2.waiting.rotated[0] && !look_l2.waiting.front &&
-      look_l2.wait_not_due && !(look_l2.may_raise && !ready_nonempty_l2);
+      wait_not_due_l2 && !(look_l2.may_raise && !ready_nonempty_l2);
 
   // Wait moves end for this select once the first wait entry was not moved
   assign wait_open_l2 = wait_nonempty_l2 && !look_l2.wait_done && !wait_settled_l2;
@@ -320,19 +331,21 @@ module ccd_calendar_plan
     if (step_l2.kind == UOP_NORMALIZE) begin
       step_l2.head_read  = norm_view_l2.overflow;
       step_l2.node_valid = norm_view_l2.overflow;
-      step_l2.from_map   = |norm_view_l2.group_any;
+      step_l2.from_map   = |norm_group_any_l2;
     end
     step_l2.base   = norm_view_l2.base;
     step_l2.offset = {first_group_l2, first_member_l2};
   end
 
-  // Second find-first level on the calendar being normalized
+  // Find-first on the calendar being normalized
   assign norm_view_l2 = (step_l2.calendar == CAL_SEL_WAIT) ? look_l2.waiting : look_l2.ready;
+  assign norm_group_any_l2 = (step_l2.calendar == CAL_SEL_WAIT) ? wait_group_any_l2 :
+      ready_group_any_l2;
 
   always_comb begin
     first_group_l2 = '0;
     for (int group = GROUPS - 1; group >= 0; group--) begin
-      if (norm_view_l2.group_any[group]) begin
+      if (norm_group_any_l2[group]) begin
         first_group_l2 = GROUP_IDX_W'(group);
       end
     end
