@@ -270,8 +270,12 @@ folded in one tenant per wheel turn. No tenant count of build ``k`` can
 arrive before its pass has ended, and the counts of build ``k-1`` have all
 arrived when the boundary phase ends. After a flip, the first fold of each
 tenant row after the boundary phase also writes the row into the snapshot,
-which takes 16 wheel turns. The checker of the statistics asserts that no
-tenant count arrives while the copy is open.
+which takes 16 wheel turns. When sync ``k`` is an overrun, the copy starts
+in the cycle after the flip instead. An overrun that cuts a surplus phase
+makes the tenant scheduler close that phase and send its 16 tenant beats
+before its boundary work, which would hold the copy past its limit. These
+beats of the cut build may arrive while the copy is open. The checker of the
+statistics asserts that no other tenant count does.
 
 4. Memories
 ===========

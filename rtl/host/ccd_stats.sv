@@ -8,8 +8,8 @@
 // registers. Each sync captures the port counters as they stood at the sync,
 // and an accepted commit writes that capture into the snapshot. The tenant
 // rows of a snapshot are written by the first fold of each row after the
-// boundary phase, because no tenant count of the new build can arrive before
-// the pass has ended.
+// boundary phase, or after the flip when the sync was an overrun, because no
+// tenant count of the new build can arrive before the pass has ended.
 //
 // Slot plan of bank p, in cycles after the wheel cycle of port p:
 //
@@ -416,18 +416,35 @@ module ccd_stats
   // The tenant copy of an accepted commit waits for the end of the boundary
   // phase, when the counts of the earlier builds have all reached the
   // accumulators. Each tenant row is then copied by its next fold.
+  //
+  // After an overrun sync the copy starts at once instead. An overrun that
+  // cuts a surplus phase makes the tenant scheduler close that phase and send
+  // its tenant beats before its own boundary work, which holds the boundary
+  // phase past the copy limit. Those beats may then meet the copy, and which
+  // of them the snapshot holds is left open by the specification.
   logic [PORTS-1:0]              tenant_copy_armed_q;
   logic [PORTS-1:0][TENANTS-1:0] tenant_copy_pending_q;
   logic [PORTS-1:0]              port_copy_pending_q;
   logic [PORTS-1:0]              port_copy_write;
+  logic [PORTS-1:0]              sync_overrun_q;
   logic                          flush_copy;
 
   assign flush_copy = tenant_copy_pending_q[seq_wheel_port][flush_tenant_q[seq_wheel_port]];
 
+  // Overrun events come two to nine cycles after their sync
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sync_overrun_q <= '0;
+    end else begin
+      sync_overrun_q <= (sync_overrun_q & ~frame_sync) | overrun_q;
+    end
+  end
+
   for (genvar port = 0; port < PORTS; port++) begin : g_copy
     logic copy_start;
 
-    assign copy_start = tenant_copy_armed_q[port] && (seq_all_phase[port] != PHASE_BOUNDARY);
+    assign copy_start = tenant_copy_armed_q[port] &&
+        ((seq_all_phase[port] != PHASE_BOUNDARY) || sync_overrun_q[port]);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin

@@ -30,6 +30,7 @@ module ccd_stats_sva
     input logic   [ PORTS-1:0]              flush_port_q,
     input logic   [ PORTS-1:0]              accepted_q,
     input logic   [ PORTS-1:0]              rejected_q,
+    input logic   [ PORTS-1:0]              overrun_q,
     input logic   [       4:0][  PORTS-1:0] sync_delay_q,
     input logic   [       2:0][  PORTS-1:0] build_delay_q,
     input logic   [       2:0][  PORTS-1:0] overrun_delay_q,
@@ -147,13 +148,23 @@ module ccd_stats_sva
   // may reach the port counters
   logic [PORTS-1:0] before_capture;
   logic [PORTS-1:0] copy_window;
+  logic [PORTS-1:0] cut_q;
 
   assign before_capture = frame_sync | sync_delay_q[0] | sync_delay_q[1] | sync_delay_q[2] |
       sync_delay_q[3];
 
+  // Overrun at the latest sync of the port
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cut_q <= '0;
+    end else begin
+      cut_q <= (cut_q & ~frame_sync) | overrun_q;
+    end
+  end
+
   for (genvar port = 0; port < PORTS; port++) begin : g_window
     assign copy_window[port] = (tenant_copy_armed_q[port] &&
-        seq_all_phase[port] != PHASE_BOUNDARY) || (|tenant_copy_pending_q[port]);
+        (seq_all_phase[port] != PHASE_BOUNDARY || cut_q[port])) || (|tenant_copy_pending_q[port]);
 
     flip_in_boundary_a :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -207,9 +218,11 @@ module ccd_stats_sva
   assert property (@(posedge clk) disable iff (!rst_n)
     map_sts_grant_valid |-> !copy_window[map_sts_grant_port]);
 
+  // Only the beats of a build cut by an overrun may meet the copy, since
+  // which of them the snapshot holds is not specified.
   beat_outside_copy_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-    tns_sts_tenant_valid |-> !copy_window[tns_sts_tenant_port]);
+    tns_sts_tenant_valid |-> !copy_window[tns_sts_tenant_port] || cut_q[tns_sts_tenant_port]);
 
 endmodule
 
@@ -234,10 +247,11 @@ bind ccd_stats ccd_stats_sva u_ccd_stats_sva (
     .flush_port_q          (flush_port_q),
     .accepted_q            (accepted_q),
     .rejected_q            (rejected_q),
+    .overrun_q             (overrun_q),
+    .tenant_copy_armed_q   (tenant_copy_armed_q),
     .sync_delay_q          (sync_delay_q),
     .build_delay_q         (build_delay_q),
     .overrun_delay_q       (overrun_delay_q),
-    .tenant_copy_armed_q   (tenant_copy_armed_q),
     .tenant_copy_pending_q (tenant_copy_pending_q),
     .port_copy_pending_q   (port_copy_pending_q)
 );
