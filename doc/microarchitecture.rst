@@ -69,7 +69,11 @@ finds the port in another phase is an overrun. The sequencer pulses
 ``seq_all_abort[p]``, and every unit brings its per-port work to a
 consistent stop before it gives its boundary done for the new build. The
 tenant scheduler ends its open rounds as at the end of a surplus phase, the
-packer stops queuing records, and the map writer queues the abort record.
+packer stops queuing records, and the map writer queues the abort record. A
+surplus phase cut before the tenant scheduler's first turn in it is not
+started, and the scheduler drops the done pulse of a close or statistics step
+that an abort has cut, so that the pulse cannot count for the new boundary
+phase.
 
 The abort comes in the first cycle of the new boundary phase, and the grant
 table clears the port's allocations in that cycle. Work of the cut build

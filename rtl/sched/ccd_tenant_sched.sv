@@ -511,15 +511,17 @@ module ccd_tenant_sched
         end else if (own_s3 && (state[port] == TNS_IDLE || state[port] == TNS_WAIT)) begin
           boundary_request[port] <= 1'b0;
         end
+        // A surplus phase cut before its first turn is never started
         if (seq_all_phase_start[port] && seq_all_phase[port] == PHASE_SURPLUS) begin
           surplus_request[port] <= 1'b1;
-        end else if ((seq_all_phase_start[port] && seq_all_phase[port] == PHASE_BOUNDARY) ||
+        end else if (seq_all_abort[port] ||
+                     (seq_all_phase_start[port] && seq_all_phase[port] == PHASE_BOUNDARY) ||
                      (own_s3 && state[port] == TNS_WAIT && !boundary_request[port])) begin
           surplus_request[port] <= 1'b0;
         end
         if (seq_all_abort[port]) begin
           abort_request[port] <= 1'b1;
-        end else if (own_s3 && state[port] != TNS_SURPLUS) begin
+        end else if (own_s3 && state[port] != TNS_SURPLUS && state[port] != TNS_SURPLUS_START) begin
           abort_request[port] <= 1'b0;
         end
       end
@@ -590,6 +592,10 @@ module ccd_tenant_sched
           endcase
         end
 
+        // An abort in the close or statistics step keeps their done pulse
+        // from counting for the new boundary phase.
+        if (seq_all_abort[port]) aborted[port] <= 1'b1;
+
         // Take outcome, known two cycles after the decision
         if (own_s5) begin
           if (charge_s5.turn == TURN_TAKE_NEXT || charge_s5.turn == TURN_SELECT) begin
@@ -612,7 +618,8 @@ module ccd_tenant_sched
       end else begin
         tns_seq_done[port] <= boundary_done_s7[port] ||
                               (own_s5 && charge_s5.turn == TURN_STATS &&
-                               charge_s5.tenant == TENANT_W'(TENANTS - 1) && !aborted[port]);
+                               charge_s5.tenant == TENANT_W'(TENANTS - 1) && !aborted[port] &&
+                               !seq_all_abort[port]);
       end
     end
 

@@ -392,9 +392,9 @@ module ccd_tenant_sched_tb;
     sla_tcs_op_valid = 1'b0;
   endtask
 
-  task automatic run_frame(int port, int capacity, int budget);
+  // Boundary, pass and capacity of one frame
+  task automatic frame_to_surplus(int port, int capacity, int budget);
     int previous;
-    int expected_count;
 
     // Boundary
     if (verbose) $display("%0d: port %0d boundary", cycle, port);
@@ -430,6 +430,13 @@ module ccd_tenant_sched_tb;
     plc_tns_budget[port] = RECORD_CNT_W'(budget);
     @(negedge clk);
     plc_tns_cap_valid[port] = 1'b0;
+  endtask
+
+  task automatic run_frame(int port, int capacity, int budget);
+    int previous;
+    int expected_count;
+
+    frame_to_surplus(port, capacity, budget);
 
     // Surplus
     if (verbose) $display("%0d: port %0d surplus", cycle, port);
@@ -916,6 +923,69 @@ module ccd_tenant_sched_tb;
     end
   endtask
 
+  // A sync that cuts the surplus phase, from before its first turn to well
+  // into its dispatches. Dispatches already decided may still come within one
+  // wheel turn of the abort, and the only done pulse after it must be the one
+  // of the new boundary, which starts later.
+  int dispatch_count[PORTS];
+
+  always @(posedge clk) begin
+    for (int p = 0; p < PORTS; p++) begin
+      if (tns_pck_alloc_valid && tns_pck_alloc.port == PORT_W'(p)) dispatch_count[p]++;
+    end
+  end
+
+  task automatic scenario_abort();
+    int delays[] = '{0, 1, 2, 3, 4, 5, 6, 7, 8, 9, 10, 13, 17, 30, 200, 2000};
+    foreach (delays[n]) begin
+      int abort_cycle;
+      int dispatches_late;
+      int previous;
+      reset_all();
+      configure_port(0, 8, 64, 256);
+      plan_random(0, 8);
+      run_frame(0, 20000, 200);
+      plan_random(0, 8);
+      frame_to_surplus(0, 30000, 200);
+      phase_start(0, PHASE_SURPLUS);
+      repeat (delays[n]) @(negedge clk);
+
+      // Abort in the first cycle of the new boundary phase
+      previous = done_count[0];
+      seq_all_phase[0] = PHASE_BOUNDARY;
+      seq_all_abort[0] = 1'b1;
+      abort_cycle = cycle;
+      @(negedge clk);
+      seq_all_abort[0] = 1'b0;
+      repeat (PORTS) @(negedge clk);
+      dispatches_late = dispatch_count[0];
+
+      // Late boundary start after the flip decision
+      repeat (12) @(negedge clk);
+      checks++;
+      if (done_count[0] != previous) begin
+        $display("ERROR: abort after %0d cycles: done before the new boundary started", delays[n]);
+        errors++;
+      end
+      phase_start(0, PHASE_BOUNDARY);
+      repeat (4000) @(negedge clk);
+      checks++;
+      if (done_count[0] != previous + 1) begin
+        $display("ERROR: abort after %0d cycles: %0d done pulses after the abort, one expected",
+                 delays[n], done_count[0] - previous);
+        errors++;
+      end
+      checks++;
+      if (dispatch_count[0] != dispatches_late) begin
+        $display("ERROR: abort after %0d cycles: %0d dispatches more than a wheel turn after it",
+                 delays[n], dispatch_count[0] - dispatches_late);
+        errors++;
+      end
+      if (verbose) $display("%0d: abort at %0d after %0d cycles", cycle, abort_cycle, delays[n]);
+      seq_all_phase[0] = PHASE_IDLE;
+    end
+  endtask
+
   // Turns per dispatch on a full frame
   task automatic scenario_rate(int max_alloc);
     longint cycles_before;
@@ -978,6 +1048,7 @@ module ccd_tenant_sched_tb;
       scenario_rate(1024);
       scenario_rate(64);
     end
+    if (scenario == "all" || scenario == "abort") scenario_abort();
     collect_reach();
     $display("reach: aside %0d sit-out %0d min-rate %0d clamp %0d tail-whole %0d tail-end %0d",
              reach_aside, reach_sit_out, reach_min_win, reach_clamp, reach_tail_whole,
