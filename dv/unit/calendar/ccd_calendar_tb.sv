@@ -646,7 +646,7 @@ module ccd_calendar_tb #(
     $display("ccd_calendar_tb seed=%0d operations=%0d", seed, operations);
 
     model = new();
-    watchdog_cycles = 40_000 + 400 * longint'(operations);
+    watchdog_cycles = 40_000 + 20 * longint'(operations);
     random_left = 0;
     tcs_cal_req_valid = 1'b0;
     tcs_cal_req = '0;
