@@ -392,16 +392,19 @@ module ccd_tenant_sched_tb;
     sla_tcs_op_valid = 1'b0;
   endtask
 
-  // Boundary, pass and capacity of one frame
-  task automatic frame_to_surplus(int port, int capacity, int budget);
+  // Boundary, pass and capacity of one frame. The frame after a cut skips
+  // the boundary start, because the abort that cut the frame started it.
+  task automatic frame_to_surplus(int port, int capacity, int budget, bit after_cut = 0);
     int previous;
 
     // Boundary
     if (verbose) $display("%0d: port %0d boundary", cycle, port);
-    previous = done_count[port];
     model[port].boundary();
-    phase_start(port, PHASE_BOUNDARY);
-    wait_done(port, previous);
+    if (!after_cut) begin
+      previous = done_count[port];
+      phase_start(port, PHASE_BOUNDARY);
+      wait_done(port, previous);
+    end
 
     // Pass, one port at a time on the shared channel
     if (verbose) $display("%0d: port %0d pass", cycle, port);
@@ -432,22 +435,46 @@ module ccd_tenant_sched_tb;
     plc_tns_cap_valid[port] = 1'b0;
   endtask
 
-  task automatic run_frame(int port, int capacity, int budget);
+  // A cut frame is aborted in its surplus phase while a reservation is open,
+  // and its abort starts the boundary of the next frame. The frame after a
+  // cut has no model to compare against, because the cut leaves which
+  // T-CONTs were visited unspecified.
+  task automatic run_frame(int port, int capacity, int budget, bit cut = 0, bit after_cut = 0);
     int previous;
     int expected_count;
 
-    frame_to_surplus(port, capacity, budget);
+    frame_to_surplus(port, capacity, budget, after_cut);
 
     // Surplus
     if (verbose) $display("%0d: port %0d surplus", cycle, port);
     model[port].dispatches.delete();
-    model[port].surplus(capacity, budget);
+    if (!cut && !after_cut) model[port].surplus(capacity, budget);
     seen[port].delete();
     stat_seen[port].delete();
     previous = done_count[port];
     phase_start(port, PHASE_SURPLUS);
+    if (cut) begin
+      cut_surplus(port);
+      return;
+    end
     wait_done(port, previous);
     seq_all_phase[port] = PHASE_IDLE;
+
+    // New allocations never exceed the budget
+    begin
+      bit opened[int];
+      foreach (seen[port][n]) begin
+        if (!had_allocation[port][seen[port][n].tcont]) opened[seen[port][n].tcont] = 1;
+      end
+      checks++;
+      if (opened.num() > budget) begin
+        $display("ERROR: port %0d: %0d new allocations with a budget of %0d", port, opened.num(),
+                 budget);
+        errors++;
+      end
+      if (opened.num() == budget && budget > 0) reach_budget_full++;
+    end
+    if (after_cut) return;
 
     // Dispatches in order
     expected_count = model[port].dispatches.size();
@@ -466,21 +493,6 @@ module ccd_tenant_sched_tb;
         errors++;
         break;
       end
-    end
-
-    // New allocations never exceed the budget
-    begin
-      bit opened[int];
-      foreach (seen[port][n]) begin
-        if (!had_allocation[port][seen[port][n].tcont]) opened[seen[port][n].tcont] = 1;
-      end
-      checks++;
-      if (opened.num() > budget) begin
-        $display("ERROR: port %0d: %0d new allocations with a budget of %0d", port, opened.num(),
-                 budget);
-        errors++;
-      end
-      if (opened.num() == budget && budget > 0) reach_budget_full++;
     end
 
     // Words per T-CONT and surplus turns, for the share and rate scenarios
@@ -528,6 +540,95 @@ module ccd_tenant_sched_tb;
       end
     end
   endtask
+
+  // Abort of the surplus phase, once a reservation is open
+  task automatic cut_surplus(int port);
+    int wanted;
+    int waited;
+    int previous;
+    wanted = $urandom_range(40, 1);
+    waited = 0;
+    while (waited < 40000 && !(seen[port].size() >= wanted && reserve_open[port] != '0)) begin
+      @(negedge clk);
+      waited++;
+    end
+    checks++;
+    if (waited >= 40000 || u_tns.state[port] != ccd_tenant_pkg::TNS_SURPLUS) begin
+      $display("ERROR: port %0d: no reservation open in the surplus phase to cut", port);
+      errors++;
+    end
+    previous = done_count[port];
+    seq_all_abort[port] = 1'b1;
+    seq_all_phase[port] = PHASE_BOUNDARY;
+    seq_all_phase_start[port] = 1'b1;
+    @(negedge clk);
+    seq_all_abort[port] = 1'b0;
+    seq_all_phase_start[port] = 1'b0;
+    wait_done(port, previous);
+  endtask
+
+  // ==========================================================================
+  // Reservations across the end of a surplus phase
+  // ==========================================================================
+
+  logic [PORTS-1:0][TENANTS-1:0] reserve_open;
+
+  for (genvar p = 0; p < PORTS; p++) begin : g_reserve_tap
+    assign reserve_open[p] = u_tns.u_budget.g_port[p].reserve_open;
+  end
+
+  // Phase ends by cause
+  localparam int EndCapacity = 0;
+  localparam int EndNoCandidate = 1;
+  localparam int EndAbort = 2;
+
+  int                                            reach_end     [    3];
+  int                                            reach_end_open[    3];
+  ccd_tenant_pkg::tns_state_e                    state_before  [PORTS];
+  logic                       [RECORD_CNT_W-1:0] budget_set    [PORTS];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      foreach (state_before[p]) state_before[p] = ccd_tenant_pkg::TNS_IDLE;
+    end else begin
+      for (int p = 0; p < PORTS; p++) begin
+        if (state_before[p] == ccd_tenant_pkg::TNS_SURPLUS &&
+            u_tns.state[p] == ccd_tenant_pkg::TNS_CLOSE) begin
+          int cause;
+          if (u_tns.aborted[p]) cause = EndAbort;
+          else if (u_tns.capacity[p] < CAP_W'(MIN_GRANT) + CAP_W'(cfg_all_hmax[p]))
+            cause = EndCapacity;
+          else cause = EndNoCandidate;
+          reach_end[cause]++;
+          if (reserve_open[p] != '0) reach_end_open[cause]++;
+        end
+        state_before[p] = u_tns.state[p];
+
+        // The budget of a build is exactly B until its surplus phase runs
+        if (plc_tns_cap_valid[p]) begin
+          budget_set[p] = plc_tns_budget[p];
+          checks++;
+          if (reserve_open[p] != '0) begin
+            $display("ERROR: port %0d: reservations %h of the last build open at the new budget",
+                     p, reserve_open[p]);
+            errors++;
+          end
+        end
+        if (u_tns.state[p] == ccd_tenant_pkg::TNS_SURPLUS_START &&
+            u_tns.budget[p] != budget_set[p]) begin
+          $display("ERROR: port %0d: budget %0d at the surplus start, set to %0d", p,
+                   u_tns.budget[p], budget_set[p]);
+          errors++;
+        end
+      end
+      if (tns_tcs_cmd_valid && tns_tcs_cmd.op == SCHED_END_PHASE &&
+          reserve_open[tns_tcs_cmd.port] != '0) begin
+        $display("ERROR: port %0d: reservations %h open at the end of the phase", tns_tcs_cmd.port,
+                 reserve_open[tns_tcs_cmd.port]);
+        errors++;
+      end
+    end
+  end
 
   // Scenario reach, summed over the ports of the model
   int     reach_aside;
@@ -986,6 +1087,51 @@ module ccd_tenant_sched_tb;
     end
   endtask
 
+  // Many T-CONTs without an allocation and rounds of one 16-word dispatch,
+  // so that most dispatches end a round and reserve, the last one included
+  function automatic void plan_reserve(int port, bit some_guaranteed);
+    for (int i = 0; i < ActiveTconts; i++) begin
+      plan[port][i] = '{
+          tenant: i % 16,
+          onu: i % 12,
+          profile: i % 4,
+          weight_na: $urandom_range(63, 0),
+          weight_be: $urandom_range(63, 0),
+          na: $urandom_range(200, 0),
+          be: $urandom_range(600, 100),
+          guaranteed: some_guaranteed && (i % 5 == 0),
+          leave: 0
+      };
+    end
+  endfunction
+
+  // Surplus phases that end with a reservation open, by capacity or by an
+  // abort, each followed by a build with a budget of zero to four. A short
+  // frame is repeated until its last dispatch leaves a reservation open.
+  task automatic scenario_reserve_end(int frames);
+    int tries;
+    int open_before;
+    reset_all();
+    configure_port(0, 16, 16, 16);
+    for (int frame = 0; frame < frames; frame++) begin
+      tries = 0;
+      open_before = reach_end_open[EndCapacity];
+      while (reach_end_open[EndCapacity] == open_before && tries < 16) begin
+        plan_reserve(0, 0);
+        run_frame(0, $urandom_range(600, 300), 200);
+        tries++;
+      end
+      plan_reserve(0, 1);
+      run_frame(0, 38000, $urandom_range(4, 0));
+    end
+    for (int frame = 0; frame < frames; frame++) begin
+      plan_reserve(0, 0);
+      run_frame(0, 38000, 200, .cut(1));
+      plan_reserve(0, 1);
+      run_frame(0, 38000, frame % 3, .after_cut(1));
+    end
+  endtask
+
   // Turns per dispatch on a full frame
   task automatic scenario_rate(int max_alloc);
     longint cycles_before;
@@ -1049,6 +1195,7 @@ module ccd_tenant_sched_tb;
       scenario_rate(64);
     end
     if (scenario == "all" || scenario == "abort") scenario_abort();
+    if (scenario == "all" || scenario == "reserve_end") scenario_reserve_end(10);
     collect_reach();
     $display("reach: aside %0d sit-out %0d min-rate %0d clamp %0d tail-whole %0d tail-end %0d",
              reach_aside, reach_sit_out, reach_min_win, reach_clamp, reach_tail_whole,
@@ -1060,7 +1207,17 @@ module ccd_tenant_sched_tb;
     $display("reach: take with round end none %0d promote %0d set-aside %0d select %0d",
              reach_follow[TAKE_NONE], reach_follow[TAKE_PROMOTE], reach_follow[TAKE_SET_ASIDE],
              reach_follow[TAKE_SELECT]);
+    $display("reach: phase end by capacity %0d, %0d with a reservation open",
+             reach_end[EndCapacity], reach_end_open[EndCapacity]);
+    $display("reach: phase end without candidates %0d, %0d with a reservation open",
+             reach_end[EndNoCandidate], reach_end_open[EndNoCandidate]);
+    $display("reach: phase end by abort %0d, %0d with a reservation open", reach_end[EndAbort],
+             reach_end_open[EndAbort]);
     if (scenario == "all" || scenario == "budget") require(reach_aside > 0, "a set-aside");
+    if (scenario == "all" || scenario == "reserve_end") begin
+      require(reach_end_open[EndCapacity] > 0, "a capacity end with a reservation open");
+      require(reach_end_open[EndAbort] > 0, "an abort with a reservation open");
+    end
     if (scenario == "all" || scenario == "share") begin
       require(reach_continue > 0, "a round continued as current");
       require(reach_lookahead_hold > 0, "a look-ahead selection held off the wait calendar");
