@@ -541,32 +541,6 @@ module ccd_tenant_sched_tb;
     end
   endtask
 
-  // Abort of the surplus phase, once a reservation is open
-  task automatic cut_surplus(int port);
-    int wanted;
-    int waited;
-    int previous;
-    wanted = $urandom_range(40, 1);
-    waited = 0;
-    while (waited < 40000 && !(seen[port].size() >= wanted && reserve_open[port] != '0)) begin
-      @(negedge clk);
-      waited++;
-    end
-    checks++;
-    if (waited >= 40000 || u_tns.state[port] != ccd_tenant_pkg::TNS_SURPLUS) begin
-      $display("ERROR: port %0d: no reservation open in the surplus phase to cut", port);
-      errors++;
-    end
-    previous = done_count[port];
-    seq_all_abort[port] = 1'b1;
-    seq_all_phase[port] = PHASE_BOUNDARY;
-    seq_all_phase_start[port] = 1'b1;
-    @(negedge clk);
-    seq_all_abort[port] = 1'b0;
-    seq_all_phase_start[port] = 1'b0;
-    wait_done(port, previous);
-  endtask
-
   // ==========================================================================
   // Reservations across the end of a surplus phase
   // ==========================================================================
@@ -629,6 +603,32 @@ module ccd_tenant_sched_tb;
       end
     end
   end
+
+  // Abort of the surplus phase, once a reservation is open
+  task automatic cut_surplus(int port);
+    int wanted;
+    int waited;
+    int previous;
+    wanted = $urandom_range(40, 1);
+    waited = 0;
+    while (waited < 40000 && !(seen[port].size() >= wanted && reserve_open[port] != '0)) begin
+      @(negedge clk);
+      waited++;
+    end
+    checks++;
+    if (waited >= 40000 || u_tns.state[port] != ccd_tenant_pkg::TNS_SURPLUS) begin
+      $display("ERROR: port %0d: no reservation open in the surplus phase to cut", port);
+      errors++;
+    end
+    previous = done_count[port];
+    seq_all_abort[port] = 1'b1;
+    seq_all_phase[port] = PHASE_BOUNDARY;
+    seq_all_phase_start[port] = 1'b1;
+    @(negedge clk);
+    seq_all_abort[port] = 1'b0;
+    seq_all_phase_start[port] = 1'b0;
+    wait_done(port, previous);
+  endtask
 
   // Scenario reach, summed over the ports of the model
   int     reach_aside;
