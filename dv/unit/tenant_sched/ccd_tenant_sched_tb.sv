@@ -1029,6 +1029,9 @@ module ccd_tenant_sched_tb;
   // wheel turn of the abort, and the only done pulse after it must be the one
   // of the new boundary, which starts later.
   int dispatch_count[PORTS];
+  int reach_abort_before_turn;
+  int reach_abort_before_dispatch;
+  int reach_abort_after_dispatch;
 
   always @(posedge clk) begin
     for (int p = 0; p < PORTS; p++) begin
@@ -1041,6 +1044,7 @@ module ccd_tenant_sched_tb;
     foreach (delays[n]) begin
       int abort_cycle;
       int dispatches_late;
+      int dispatches_before;
       int previous;
       reset_all();
       configure_port(0, 8, 64, 256);
@@ -1049,7 +1053,13 @@ module ccd_tenant_sched_tb;
       plan_random(0, 8);
       frame_to_surplus(0, 30000, 200);
       phase_start(0, PHASE_SURPLUS);
+      dispatches_before = dispatch_count[0];
       repeat (delays[n]) @(negedge clk);
+
+      // Reach by the state the abort finds
+      if (u_tns.state[0] != ccd_tenant_pkg::TNS_SURPLUS) reach_abort_before_turn++;
+      else if (dispatch_count[0] == dispatches_before) reach_abort_before_dispatch++;
+      else reach_abort_after_dispatch++;
 
       // Abort in the first cycle of the new boundary phase
       previous = done_count[0];
@@ -1207,6 +1217,8 @@ module ccd_tenant_sched_tb;
     $display("reach: take with round end none %0d promote %0d set-aside %0d select %0d",
              reach_follow[TAKE_NONE], reach_follow[TAKE_PROMOTE], reach_follow[TAKE_SET_ASIDE],
              reach_follow[TAKE_SELECT]);
+    $display("reach: abort before the first turn %0d, before a dispatch %0d, after dispatches %0d",
+             reach_abort_before_turn, reach_abort_before_dispatch, reach_abort_after_dispatch);
     $display("reach: phase end by capacity %0d, %0d with a reservation open",
              reach_end[EndCapacity], reach_end_open[EndCapacity]);
     $display("reach: phase end without candidates %0d, %0d with a reservation open",
@@ -1214,6 +1226,10 @@ module ccd_tenant_sched_tb;
     $display("reach: phase end by abort %0d, %0d with a reservation open", reach_end[EndAbort],
              reach_end_open[EndAbort]);
     if (scenario == "all" || scenario == "budget") require(reach_aside > 0, "a set-aside");
+    if (scenario == "all" || scenario == "abort") begin
+      require(reach_abort_before_turn > 0, "an abort before the first surplus turn");
+      require(reach_abort_after_dispatch > 0, "an abort after surplus dispatches");
+    end
     if (scenario == "all" || scenario == "reserve_end") begin
       require(reach_end_open[EndCapacity] > 0, "a capacity end with a reservation open");
       require(reach_end_open[EndAbort] > 0, "an abort with a reservation open");
