@@ -266,16 +266,16 @@ their reasons and the hit count of every cover point, and writes the missed
 lines and arms into its report. Every cover point that no test hits fails
 the target, and no point is waived.
 
-The figures below were measured by ``make coverage`` over the data of one
-run of every test of ``make test``. The two tests that ended in a failure
-(``top_all_granted`` and ``top_worst_case``, both listed as known failures)
-wrote no coverage data and are not counted.
+The figures below were measured by ``make coverage`` in one run of
+``.ci/run``, over the data of every test of ``make test``. The two tests
+that ended in a failure (``top_all_granted`` and ``top_worst_case``, both
+listed as known failures) wrote no coverage data and are not counted.
 
 =====================  ===========  ==========================================
 Measure                Target       Measured
 =====================  ===========  ==========================================
-Line coverage          90% or more  98.96% (4,771 of 4,821 lines)
-Branch coverage        90% or more  97.93% (1,894 of 1,934 arms)
+Line coverage          90% or more  99.09% (4,785 of 4,829 lines)
+Branch coverage        90% or more  97.99% (1,901 of 1,940 arms)
 Cover points           every one    44 of 44 hit
 =====================  ===========  ==========================================
 
@@ -295,8 +295,8 @@ Point                                   Hits
 ``cover_pack_split``                      74
 ``cover_pack_frame_end``                  75
 ``cover_poll``                            17
-``cover_meet_stats_snapshot``              3
-``cover_head_weight_change``              22
+``cover_meet_stats_snapshot``             21
+``cover_head_weight_change``              16
 ``cover_result_ok``                  143,863
 ``cover_result_busy``                     82
 ``cover_result_bad_table``                 2
@@ -308,7 +308,7 @@ Point                                   Hits
 ``cover_commit_discarded``                16
 ``cover_meet_commit_sync``                 1
 ``cover_meet_hint_sync``                   1
-``cover_meet_report_pass``               172
+``cover_meet_report_pass``               169
 ``cover_meet_report_sync``                 1
 ``cover_meet_report_repeat``               5
 ``cover_meet_write_commit``               80
@@ -318,11 +318,11 @@ Point                                   Hits
 ``cover_meet_ind_init``                    1
 ``cover_meet_stream_reset``                4
 ``cover_meet_quiet_pending``               1
-``cover_meet_ports_interleave``        6,772
+``cover_meet_ports_interleave``        6,754
 ``cover_hint_late``                       72
 ``cover_quiet_placed``                    17
 ``cover_quiet_deferred``                   9
-``cover_grant_backpressure``          71,607
+``cover_grant_backpressure``          71,872
 ``cover_overrun``                         16
 ``cover_reset_boundary``                   1
 ``cover_reset_pass``                       5
