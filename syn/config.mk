@@ -51,6 +51,12 @@ export PLACE_DENSITY     ?= 0.60
 # track of the die edge holds, so pins may take every track.
 export PLACE_PINS_ARGS    = -min_distance 1 -min_distance_in_tracks
 
+# The placer's 26,628 port bits need a second layer pair at the die edge
+ifeq ($(DESIGN_NAME),ccd_placer)
+  export IO_PLACER_H = M4 M6
+  export IO_PLACER_V = M5 M7
+endif
+
 # Hold is repaired with some margin at the fast corner, because the port
 # budgets have a minimum delay of zero.
 export HOLD_SLACK_MARGIN  = 20
