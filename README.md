@@ -56,10 +56,11 @@ slang, Verible and SymbiYosys.
 | `make coverage` | line and branch coverage of the shipped RTL and every cover point, from the data of the last `make test` |
 | `make mutants` | each row of `dv/mutants/mutants.tsv` (deliberate test bugs) applied to a copy and run against its test |
 | `make formal` | proofs of `dv/formal` and one top-level test in the second simulator |
+| `make formal-deep` | the calendar list proof at a greater depth, outside CI |
 | `make test-long` | full-length top-level runs, outside CI because of their simulation time |
 | `make synth SYNTH_BUILD=name` | slow-corner synthesis and timing of one build at 3.215 ns |
 | `make pnr`, `make pnr.name` | layout of every unit, or of one, from `syn/config.mk` and `syn/ccd_top.sdc`, then equivalence of the routed netlist |
-| `make gate-sim`, `make gate-reset` | a test on a synthesized netlist in the second simulator, and reset from an unknown state |
+| `make gate-sim`, `make gate-reset` | `top_merge_frame_end` over six frames on the synthesized block netlist in the second simulator, and reset from an unknown state |
 
 The block is far past the size that the layout flow takes in one piece, so it
 is laid out unit by unit from one config and one SDC. The wiring between the
@@ -73,12 +74,12 @@ print their figures on lines that start with `FIGURE`.
 
 | Use case | Figure | Target | Measured | Make target (test) |
 | --- | --- | --- | --- | --- |
-| One, full load | last record of every map after its sync, round of 1,024 words | at most 34,000 cycles | 15,964 cycles over 600 maps | `make test-long` (`top_full_load_long`, 64 frames) |
+| One, full load | last record of every map after its sync, round of 1,024 words | at most 34,000 cycles | 15,396 cycles over 600 maps | `make test-long` (`top_full_load_long`, 64 frames) |
 | One, full load | granted words plus overhead | at least 99% of the frame | 99.856% (lowest map) | `make test-long` (`top_full_load_long`) |
 | One, full load | non-assured words against the weighted share, weights 1 to 64, 64 frames | within 1% | 0.724% (largest over every port and tenant) | `make test-long` (`top_full_load_long`) |
 | One, full load | last record at a round of 80 words, and at the specification's smallest round and grain with a commit every frame | at most 34,000 cycles | not met, see known issues | `make test` (`top_all_granted`, `top_worst_case`) |
 | Two, reconfiguration | each commit governs exactly the second frame after it | every commit | 1,536 of 1,536 accepted commits | `make test-long` (`top_reconfig_long`, 200 frames, a commit in every frame) |
-| Two, reconfiguration | no untouched T-CONT misses an assured word | every map | 104,034 T-CONT maps checked | `make test-long` (`top_reconfig_long`) |
+| Two, reconfiguration | no untouched T-CONT misses an assured word | every map | 104,482 T-CONT maps checked | `make test-long` (`top_reconfig_long`) |
 | Two, reconfiguration | no grant names a disabled T-CONT | every map | 3,584 maps of T-CONTs under a deleted tenant | `make test-long` (`top_reconfig_long`) |
 | Two, reconfiguration | an oversubscribing commit is rejected with the old generation intact | every one | 64 rejected, old generation kept | `make test-long` (`top_reconfig_long`) |
 | Three, fronthaul | fixed grants on their programmed start words | every frame | 300 placements checked | `make test-long` (`top_fronthaul_long`, 40 frames) |
@@ -93,50 +94,56 @@ print their figures on lines that start with `FIGURE`.
 | Guaranteed service | every map equal to the model, round trips of one to three frames | every map | 1,600 maps and 167,040 records equal over 200 frames | `make test-long` (`top_guaranteed_long`) |
 | Statistics | snapshot rows equal to the model, commit every frame | every word | 0 of 34,816 words differ over 64 frames, and 0 of 8,704 with the stream stalled over 16 frames | `make test-long` (`top_stats_snapshot_long`, `top_stats_snapshot_stall_long`) |
 
-The full-length runs were measured on the RTL before the calendar select
-change, which moves no record, only the cycle of each. The short CI run of
-`top_full_load` on the present RTL gave 14,772 cycles. Every full-length run
-was run once. `top_all_granted_long` and `top_worst_case_long` failed as
-listed below, and every other one passed, `top_reconfig_long` with 1,697 maps
-and 174,603 records equal to the model.
+Every full-length run of `make test-long` was run once on this RTL, each
+with every checker bound. `top_all_granted_long` and `top_worst_case_long`
+failed as listed below, and the other 19 passed with every map equal to the
+model, `top_reconfig_long` with 1,697 maps and 174,913 records.
 
 | Check | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Line coverage of the shipped RTL | at least 90% | 98.96% (4,758 of 4,808 lines) | `make coverage` |
-| Branch coverage of the shipped RTL | at least 90% | 97.93% (1,892 of 1,932 arms) | `make coverage` |
-| Cover points of `doc/test_plan.rst` | every one | 33 of 44, 11 listed as known misses | `make coverage` |
+| Line coverage of the shipped RTL | at least 90% | 99.09% (4,785 of 4,829 lines) | `make coverage` |
+| Branch coverage of the shipped RTL | at least 90% | 97.99% (1,901 of 1,940 arms) | `make coverage` |
+| Cover points of `doc/test_plan.rst` | every one | 44 of 44 | `make coverage` |
+| Tests | every one passes | 48 of 50 pass, `top_all_granted` and `top_worst_case` fail as listed | `make test` |
 | Mutants (deliberate test bugs) killed | every one, at most two waived | 29 of 31, M07 and M25 waived | `make mutants` |
-| Proofs | every property proved | FIFO and stream slice unbounded, calendar lists bounded at depth 30, others not proved (`doc/proofs.rst`) | `make formal` |
+| Proofs | every property proved | 6 of 6 tasks pass: FIFO, stream slice and tenant selection unbounded, calendar lists and packer record order bounded at depth 30, allocation budget and dispatch size at depth 46 (`doc/proofs.rst`) | `make formal` |
 | Second simulator, `top_guaranteed` with every checker | pass | passed, 64 maps equal to the model | `make formal` |
-| Worst setup slack of the whole block, 3.215 ns, slow corner | 0 ps or more | -5.8 ps (1,096,085 cells, 241,860 registers) | `make synth` |
-| Layout of the units, every net routed, no violation, setup and hold at both corners | every unit | 8 of 12 units pass, equivalence proved on each | `make pnr.<build>` |
-| Netlist from an unknown state leaves reset with every control output known | pass | passed on the block netlist | `make gate-reset` |
-| CI, `bash .ci/run` on eight cores | at most 30 minutes | 37 min 11 s with other jobs running, 169 CPU-minutes | `.ci/run` |
+| Worst setup slack of the whole block, 3.215 ns, slow corner | 0 ps or more | +213.9 ps (1,104,928 cells, 242,000 registers) | `make synth SYNTH_BUILD=top` |
+| Layout of the units, every net routed, no violation, setup and hold at both corners, equivalence | every unit | all 12 units laid out on this RTL with every net routed, no violation and no negative slack; equivalence proved on 11, undecided on `ccd_cfg_bank` | `make pnr.<build>` |
+| Netlist from an unknown state leaves reset with every control output known | pass | passed on the block netlist of this RTL, 20,014 cycles | `make gate-reset` |
+| Top-level test on the synthesized block netlist | pass | passed, `top_merge_frame_end` on port 0 over six frames, 41 maps equal to the model, 1,577 s of wall time | `make gate-sim` |
+| CI, `bash .ci/run` on eight cores | at most 30 minutes | 16 min 2 s and 120 CPU-minutes with nothing else running, measured before the tenant scheduler test gained its abort and reservation scenarios (about one CPU-minute more) | `.ci/run` |
+| CI, `bash .ci/run` on two cores | well under 120 minutes | 59 min 48 s and 118 CPU-minutes, exit 0 | `.ci/run` |
+
+The CI times were measured in a clean clone with an empty home folder by
+`/usr/bin/time -v bash .ci/run` on eight cores, and by
+`JOBS=2 taskset -c 0,1 /usr/bin/time -v bash .ci/run` on two. During the
+two-core run the other six processors ran full-length tests and layouts.
 
 The synthesis figure comes from the netlist with wire loads from area. Its
-worst path runs from a wheel register of `ccd_packer` to its room register
-(`room_s1`). An earlier synthesis run of the block on the RTL before the
-calendar select change gave +181 ps on the same path. Worst slack of each
-unit on its own, from `make synth SYNTH_BUILD=name`:
+worst path runs through the tenant winner selection of `ccd_tenant_sched`
+(`u_select.leaf_s1`). Worst slack of each unit on its own, from
+`make synth SYNTH_BUILD=name`:
 
 | Unit | Worst slack (ps) |
 | --- | --- |
-| `ccd_calendar` | +217 |
+| `ccd_calendar` | +276.1 |
 | `ccd_cfg_bank` | +252 |
 | `ccd_frame_seq` | +1,891 |
 | `ccd_map_writer` | +601 |
-| `ccd_packer` | +387 |
-| `ccd_placer` | +661 |
+| `ccd_packer` | +463.5 |
+| `ccd_placer` | +661.3 |
 | `ccd_regs` | +1,806 |
-| `ccd_report_ingest` | +382 |
-| `ccd_sla_engine` | +585 |
-| `ccd_stats` | +517 |
+| `ccd_report_ingest` | +381.6 |
+| `ccd_sla_engine` | +550.8 |
+| `ccd_stats` | +509.4 |
 | `ccd_tcont_sched` | +280 |
-| `ccd_tenant_sched` | +234 |
+| `ccd_tenant_sched` | +99.7 |
 
-`ccd_map_writer`, `ccd_packer`, `ccd_report_ingest` and `ccd_sla_engine` were
-not synthesized again since their RTL last changed. Layout figures of each
-unit are in `tools/README.rst`, section 6.
+`ccd_map_writer` was not synthesized alone since its RTL last changed, and
+`ccd_tenant_sched` and `ccd_stats` were synthesized by `make pnr.<build>`
+with the same script. Layout figures of each unit are in `tools/README.rst`,
+section 6.
 
 ## Features
 
@@ -145,7 +152,8 @@ every unit checker bound and every map compared against the reference model
 in `dv/model/`.
 
 - Eight ports on one port wheel, each with its own frame sync, build phases
-  and overrun handling (`top_backpressure_overrun`), and reset in mid-traffic
+  and overrun handling, in which no allocation of a cut build reaches the
+  next map (`top_backpressure_overrun`, `packer`), and reset in mid-traffic
   on every interface (`top_reset_traffic`).
 - Report ingest with the four-frame history and the accumulator of grants
   since a report, stale and moved reports, the utilization estimate of
@@ -168,6 +176,15 @@ in `dv/model/`.
   indirect access (`host`, `top_malformed`, `top_stats_snapshot`,
   `top_stats_snapshot_stall`).
 
+## Release status
+
+This revision is a candidate for release 1.0 and is not yet released. Every
+feature of the requirements is built and runs at the top level, and no known
+issue below is a data corruption or a hang. Every unit is laid out on this
+RTL. Before a release, the equivalence check of `ccd_cfg_bank` must end and
+pass, and the missed deadline at small rounds (first entry below) must be met
+or accepted as a limit of the release.
+
 ## Known issues
 
 Each entry gives the reason. Tests listed here still run in `make test` and
@@ -175,14 +192,11 @@ are reported as known failures without failing CI.
 
 | Issue | Reason and best figure |
 | --- | --- |
-| `top_all_granted` and `top_worst_case` fail: builds overrun at a round of 80 words and at the smallest round and grain | A round end now carries its next take, and a calendar select can start in the turn it is planned, but a select still takes several port turns from request to answer and selects of different ports wait behind each other in the scheduler's request queue. Latest map 85,187 cycles at a round of 80 words (`top_all_granted`, before the checkers were bound), against 34,000. The deadline holds at a round of 1,024 words. |
-| Packer checker fires after overruns | With every checker bound, `top_all_granted` and `top_worst_case` stop on `surplus_request_in_surplus_a`, and `top_all_granted_long` and `top_worst_case_long` on `pass_request_in_pass_a`: an allocation reaches the packer outside its phase after a sync has cut a build. Not yet investigated. Only overrunning builds are affected, and the map checker compares maps after such a cut by the map rules only. |
-| `top_cover_host` fails | The directed coverage case does not end before its cycle watchdog. Its refusal codes match once the start-up commit has settled, and the step that waits has not been found. Its nine cover points are listed as known misses. |
-| Cover points not reached | 11 of 44, each listed with its reason in `dv/coverage/ccd_cover_known_misses.txt`. |
+| `top_all_granted` and `top_worst_case` fail: builds overrun at a round of 80 words and at the smallest round and grain | A round end carries its next take, and a calendar select can start in the turn it is planned, but a select still takes several port turns from request to answer and selects of different ports wait behind each other in the scheduler's request queue. Latest map 85,187 cycles at a round of 80 words (`top_all_granted`, with every checker bound, before the last calendar timing change), against 34,000. The deadline holds at a round of 1,024 words. Both tests now stop at the first map past the deadline, on `build_within_deadline_a`, so the rest of each run is not checked. Earlier runs of both to their end showed no other checker firing. |
+| Token debits after an overrun | A pass visit that finishes after an overrun has cut its pass still writes its T-CONT's token buckets, while its allocation is dropped, so those words are lost to that T-CONT once per overrun. The specification leaves the cut build's visits unspecified, so this is allowed, but it is a cost that a cleaner cut would avoid. |
 | Mutants M07 and M25 are waived | They change only which macro tiling implements a memory, which no test can tell apart by function. |
-| Proofs | The calendar lists are proved only to depth 30, which misses two of the three calendar mutants. Record order, burst overhead, the allocation budget and the progress bounds are not proved (`doc/proofs.rst`, section 4). |
-| Timing | The whole block misses by 5.8 ps at the slow corner in synthesis. Four units (`ccd_tenant_sched`, `ccd_tcont_sched`, `ccd_placer`, `ccd_cfg_bank`) and the wiring between units are not laid out, and `ccd_calendar` was laid out before its present RTL. |
-| Netlist test | No top-level test has yet passed on the synthesized netlist of the block. A run of `top_guaranteed` had not ended after 45 minutes. |
-| CI time | 37 minutes on eight cores with other jobs running, against 30. A run restricted to two cores was started beside other work and had not ended when this was written. The start-up configuration through the host is 44% of a short top-level test. |
+| Proofs are bounded | The calendar lists and the packer record order are proved to depth 30 and the allocation budget and dispatch size to depth 46. Depth 33 of the calendar (`make formal-deep`) finds mutant M24, and M27 was not found within depth 34. The tenant scheduler proof never reaches a second build. That a port's build ends within its bound is checked only in simulation (`build_within_deadline_a`). See `doc/proofs.rst`. |
+| Layout of `ccd_cfg_bank` | Its layout passes, but the equivalence check of its routed netlist ended undecided after its budget of 3,600 s, with 9,058 compare points open, so the unit does not pass `make pnr.host_cfg_bank`. The wiring between the units is not laid out. See `tools/README.rst`, sections 6 and 7. |
+| Netlist test | The synthesized block simulates at about 150 cycles a second in the second simulator, so the netlist test is one port over six frames (`top_merge_frame_end`), not a full eight-port test. |
 | Memory area | An ingest entry is 350 bits, so each port needs eight 256x256 macros for it. |
 | Module size | `ccd_top` is about 735 lines of wiring, past the guide of about 600 lines, and is left whole. |
