@@ -133,25 +133,14 @@ module ccd_packer_formal
   // Reset and port wheel
   // ===========================================================================
 
-  logic started = 1'b0;
+  logic started;
 
-  always_ff @(posedge clk) begin
-    started <= 1'b1;
-  end
-
-  always_comb begin
-    if (!started) begin
-      assume (!rst_n);
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      seq_wheel_port <= '0;
-    end else begin
-      seq_wheel_port <= seq_wheel_port + 1'b1;
-    end
-  end
+  ccd_formal_wheel u_wheel (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .started       (started),
+      .seq_wheel_port(seq_wheel_port)
+  );
 
   // ===========================================================================
   // Sequencer

@@ -16,9 +16,9 @@ reach_taken: expect fail
 abc bmc3
 
 [script]
-bounded: read_slang -DFORMAL -GREACH=0 ccd_reset_sync.sv ccd_pkg.sv ccd_sched_pkg.sv ccd_tenant_pkg.sv ccd_tag_inc.sv ccd_tag_rebase.sv ccd_tenant_select.sv ccd_tenant_grant.sv ccd_tenant_budget.sv ccd_tenant_tags.sv ccd_tenant_accounts.sv ccd_tenant_sched.sv ccd_tenant_sched_sva.sv ccd_tenant_sched_formal.sv --top ccd_tenant_sched_formal
-reach_dispatch: read_slang -DFORMAL -GREACH=1 ccd_reset_sync.sv ccd_pkg.sv ccd_sched_pkg.sv ccd_tenant_pkg.sv ccd_tag_inc.sv ccd_tag_rebase.sv ccd_tenant_select.sv ccd_tenant_grant.sv ccd_tenant_budget.sv ccd_tenant_tags.sv ccd_tenant_accounts.sv ccd_tenant_sched.sv ccd_tenant_sched_sva.sv ccd_tenant_sched_formal.sv --top ccd_tenant_sched_formal
-reach_taken: read_slang -DFORMAL -GREACH=2 ccd_reset_sync.sv ccd_pkg.sv ccd_sched_pkg.sv ccd_tenant_pkg.sv ccd_tag_inc.sv ccd_tag_rebase.sv ccd_tenant_select.sv ccd_tenant_grant.sv ccd_tenant_budget.sv ccd_tenant_tags.sv ccd_tenant_accounts.sv ccd_tenant_sched.sv ccd_tenant_sched_sva.sv ccd_tenant_sched_formal.sv --top ccd_tenant_sched_formal
+bounded: read_slang -DFORMAL -GREACH=0 ccd_reset_sync.sv ccd_pkg.sv ccd_sched_pkg.sv ccd_tenant_pkg.sv ccd_tag_inc.sv ccd_tag_rebase.sv ccd_tenant_select.sv ccd_tenant_grant.sv ccd_tenant_budget.sv ccd_tenant_tags.sv ccd_tenant_accounts.sv ccd_tenant_sched.sv ccd_tenant_sched_sva.sv ccd_formal_wheel.sv ccd_tenant_sched_formal.sv --top ccd_tenant_sched_formal
+reach_dispatch: read_slang -DFORMAL -GREACH=1 ccd_reset_sync.sv ccd_pkg.sv ccd_sched_pkg.sv ccd_tenant_pkg.sv ccd_tag_inc.sv ccd_tag_rebase.sv ccd_tenant_select.sv ccd_tenant_grant.sv ccd_tenant_budget.sv ccd_tenant_tags.sv ccd_tenant_accounts.sv ccd_tenant_sched.sv ccd_tenant_sched_sva.sv ccd_formal_wheel.sv ccd_tenant_sched_formal.sv --top ccd_tenant_sched_formal
+reach_taken: read_slang -DFORMAL -GREACH=2 ccd_reset_sync.sv ccd_pkg.sv ccd_sched_pkg.sv ccd_tenant_pkg.sv ccd_tag_inc.sv ccd_tag_rebase.sv ccd_tenant_select.sv ccd_tenant_grant.sv ccd_tenant_budget.sv ccd_tenant_tags.sv ccd_tenant_accounts.sv ccd_tenant_sched.sv ccd_tenant_sched_sva.sv ccd_formal_wheel.sv ccd_tenant_sched_formal.sv --top ccd_tenant_sched_formal
 prep -top ccd_tenant_sched_formal
 # The winner selection and the tags answer freely, under the selection rule
 # that the harness assumes
@@ -38,4 +38,5 @@ rtl/sched/ccd_tenant_tags.sv
 rtl/sched/ccd_tenant_accounts.sv
 rtl/sched/ccd_tenant_sched.sv
 rtl/sva/ccd_tenant_sched_sva.sv
+dv/formal/ccd_formal_wheel.sv
 dv/formal/ccd_tenant_sched_formal.sv
