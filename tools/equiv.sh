@@ -67,11 +67,43 @@ gatesyn ref --top "$top" --ignore-assertions "${boxes[@]}" \
 # The stages name the macros without declaring them, and eqcheck then leaves
 # every stage out of its search ("ladder left out"). The black boxes of the
 # reference are added to the copies. Hints are never believed, so this only
-# guides the search. The stages of a large unit are written compressed in a
-# form of their own, which cannot be extended, so those are left as they are.
+# guides the search. A large unit's stages are written as one gzip member
+# whose header time field holds a length that eqcheck checks ("it is too
+# long"), so such a stage is unpacked, extended and packed again with that
+# field grown by the added bytes.
+extend_packed() {
+  python3 - "$1" "$2" << 'EOF_PY'
+import struct, sys, zlib
+stage, boxes_file = sys.argv[1], sys.argv[2]
+raw = open(stage, "rb").read()
+flags = raw[3]
+if raw[:3] != b"\x1f\x8b\x08" or flags & 0x06:
+    sys.exit("unexpected gzip header in " + stage)
+size_field = struct.unpack("<I", raw[4:8])[0]
+end = 10
+for bit in (0x08, 0x10):
+    if flags & bit:
+        end = raw.index(b"\x00", end) + 1
+text = zlib.decompressobj(-15).decompress(raw[end:])
+boxes = open(boxes_file, "rb").read()
+if not text.endswith(b"\n"):
+    boxes = b"\n" + boxes
+data = text + boxes
+head = raw[:4] + struct.pack("<I", size_field + len(boxes)) + raw[8:end]
+packer = zlib.compressobj(6, zlib.DEFLATED, -15)
+body = packer.compress(data) + packer.flush()
+tail = struct.pack("<II", zlib.crc32(data), len(data) & 0xFFFFFFFF)
+open(stage, "wb").write(head + body + tail)
+EOF_PY
+}
+
 if [[ -s $out_dir/in/ref.v.boxes ]]; then
   for stage in "$out_dir"/in/stages/*.v; do
-    gzip -t "$stage" 2> /dev/null || cat "$out_dir/in/ref.v.boxes" >> "$stage"
+    if gzip -t "$stage" 2> /dev/null; then
+      extend_packed "$stage" "$out_dir/in/ref.v.boxes" || fail "stage $stage could not be extended"
+    else
+      cat "$out_dir/in/ref.v.boxes" >> "$stage"
+    fi
   done
 fi
 
