@@ -24,8 +24,8 @@ Configuration is held in two generations and a commit takes effect at a frame
 boundary without disturbing service.
 
 This document specifies everything that can be seen at the ports and
-registers. The rules are exact: a reference model written from this document
-predicts every grant record bit for bit.
+registers. The rules are exact, so a reference model written from this
+document predicts every grant record bit for bit.
 
 1.1 Sizes and constants
 -----------------------
@@ -58,45 +58,45 @@ Name                   Value     Meaning
 The ports of ``ccd_top`` are listed in the table below. All are synchronous
 to ``clk`` except ``rst_n``.
 
-=====================  =====  ======  ==============================================
-Port                   Dir    Width   Description
-=====================  =====  ======  ==============================================
-``clk``                in     1       311.04 MHz clock
-``rst_n``              in     1       asynchronous reset, active low
-``frame_sync``         in     8       one-cycle pulse per port at each frame start
-``s_axis_report_tvalid`` in   1       report stream valid
-``s_axis_report_tready`` out  1       report stream ready
-``s_axis_report_tdata``  in   64      report record (section 5.1)
-``s_axis_report_tid``    in   3       port of the record
-``s_axis_hint_tvalid``   in   1       hint stream valid
-``s_axis_hint_tready``   out  1       hint stream ready
-``s_axis_hint_tdata``    in   64      hint record (section 5.2)
-``s_axis_hint_tid``      in   3       port of the hint
-``m_axis_grant_tvalid``  out  1       grant stream valid
-``m_axis_grant_tready``  in   1       grant stream ready
-``m_axis_grant_tdata``   out  64      grant record (section 6)
-``m_axis_grant_tid``     out  3       port of the record
-``m_axis_grant_tuser``   out  16      frame number of the map
-``m_axis_grant_tlast``   out  1       last record of a port-map
-``s_axil_awvalid``     in     1       AXI4-Lite write address valid
-``s_axil_awready``     out    1       write address ready
-``s_axil_awaddr``      in     12      write byte address
-``s_axil_wvalid``      in     1       write data valid
-``s_axil_wready``      out    1       write data ready
-``s_axil_wdata``       in     32      write data
-``s_axil_wstrb``       in     4       write strobes
-``s_axil_bvalid``      out    1       write response valid
-``s_axil_bready``      in     1       write response ready
-``s_axil_bresp``       out    2       write response (OKAY or SLVERR)
-``s_axil_arvalid``     in     1       read address valid
-``s_axil_arready``     out    1       read address ready
-``s_axil_araddr``      in     12      read byte address
-``s_axil_rvalid``      out    1       read data valid
-``s_axil_rready``      in     1       read data ready
-``s_axil_rdata``       out    32      read data
-``s_axil_rresp``       out    2       read response (OKAY or SLVERR)
-``irq``                out    1       level interrupt
-=====================  =====  ======  ==============================================
+========================  =====  ======  ==============================================
+Port                      Dir    Width   Description
+========================  =====  ======  ==============================================
+``clk``                   in     1       311.04 MHz clock
+``rst_n``                 in     1       asynchronous reset, active low
+``frame_sync``            in     8       one-cycle pulse per port at each frame start
+``s_axis_report_tvalid``  in     1       report stream valid
+``s_axis_report_tready``  out    1       report stream ready
+``s_axis_report_tdata``   in     64      report record (section 5.1)
+``s_axis_report_tid``     in     3       port of the record
+``s_axis_hint_tvalid``    in     1       hint stream valid
+``s_axis_hint_tready``    out    1       hint stream ready
+``s_axis_hint_tdata``     in     64      hint record (section 5.2)
+``s_axis_hint_tid``       in     3       port of the hint
+``m_axis_grant_tvalid``   out    1       grant stream valid
+``m_axis_grant_tready``   in     1       grant stream ready
+``m_axis_grant_tdata``    out    64      grant record (section 6)
+``m_axis_grant_tid``      out    3       port of the record
+``m_axis_grant_tuser``    out    16      frame number of the map
+``m_axis_grant_tlast``    out    1       last record of a port-map
+``s_axil_awvalid``        in     1       AXI4-Lite write address valid
+``s_axil_awready``        out    1       write address ready
+``s_axil_awaddr``         in     12      write byte address
+``s_axil_wvalid``         in     1       write data valid
+``s_axil_wready``         out    1       write data ready
+``s_axil_wdata``          in     32      write data
+``s_axil_wstrb``          in     4       write strobes
+``s_axil_bvalid``         out    1       write response valid
+``s_axil_bready``         in     1       write response ready
+``s_axil_bresp``          out    2       write response (OKAY or SLVERR)
+``s_axil_arvalid``        in     1       read address valid
+``s_axil_arready``        out    1       read address ready
+``s_axil_araddr``         in     12      read byte address
+``s_axil_rvalid``         out    1       read data valid
+``s_axil_rready``         in     1       read data ready
+``s_axil_rdata``          out    32      read data
+``s_axil_rresp``          out    2       read response (OKAY or SLVERR)
+``irq``                   out    1       level interrupt
+========================  =====  ======  ==============================================
 
 The streams follow AXI4-Stream rules. A transfer takes place in a cycle in
 which TVALID and TREADY are both high. The AXI4-Lite port follows AXI4-Lite
@@ -226,7 +226,8 @@ otherwise accepts at least one record every eight cycles.
 5.2 Hint stream
 ---------------
 
-Each transfer on ``s_axis_hint`` is one hint. TID gives the port.
+Each transfer on ``s_axis_hint`` is one hint. TID gives the port. The
+fields are given in the table below.
 
 ========  ===========  ==================================================
 Bits      Field        Meaning
@@ -263,6 +264,7 @@ the sync that starts build ``frame - 1`` has ``d = 2`` and is timely.
 
 Each transfer on ``m_axis_grant`` carries one record. TID is the port, TUSER
 the frame number of the map, and TLAST marks the last record of a port-map.
+The fields of the record are given in the table below.
 
 ========  ===========  ==================================================
 Bits      Field        Meaning
@@ -318,7 +320,7 @@ layouts below. Bits not listed read as zero and are ignored on write.
 7.1 T-CONT table (table 0, index 0 to 1,023)
 --------------------------------------------
 
-The T-CONT entry holds the service level of one T-CONT.
+The T-CONT entry holds the service level of one T-CONT in the fields below.
 
 =======  =======  ==============  ==========================================
 Word     Bits     Field           Meaning
@@ -341,6 +343,8 @@ A write with ``fixed`` from 1 to 15 is refused with status ``BAD_VALUE``.
 7.2 ONU table (table 1, index 0 to 255)
 ---------------------------------------
 
+The ONU entry holds the burst profile of one ONU.
+
 =======  =======  ==============  ==========================================
 Word     Bits     Field           Meaning
 =======  =======  ==============  ==========================================
@@ -349,6 +353,8 @@ DATA0    1:0      profile         burst profile of the ONU
 
 7.3 Tenant table (table 2, index 0 to 15)
 -----------------------------------------
+
+The tenant entry holds the enable, weight and rates of one tenant.
 
 =======  =======  ==============  ==========================================
 Word     Bits     Field           Meaning
@@ -362,6 +368,8 @@ DATA1    31:16    max_rate        maximum surplus words per frame
 7.4 Burst profile table (table 3, index 0 to 3)
 -----------------------------------------------
 
+The profile entry holds the burst overhead of one profile.
+
 =======  =======  ==============  ==========================================
 Word     Bits     Field           Meaning
 =======  =======  ==============  ==========================================
@@ -373,7 +381,8 @@ The largest overhead of the four profiles of a port is written ``HMAX``.
 7.5 Placement table (table 4, index 0 to 15)
 --------------------------------------------
 
-A placement reserves a fixed position in the frame for one T-CONT.
+A placement reserves a fixed position in the frame for one T-CONT. Its
+entry holds the fields below.
 
 =======  =======  ==============  ==========================================
 Word     Bits     Field           Meaning
@@ -393,6 +402,8 @@ A write with ``words`` below 16 and ``enable`` set is refused with status
 
 7.6 Port parameters (table 5, index 0)
 --------------------------------------
+
+The port entry holds the parameters below, with their reset values.
 
 =======  =======  ==============  =========  ==================================
 Word     Bits     Field           Reset      Meaning
@@ -522,7 +533,7 @@ The demand of a non-reporting T-CONT is ``est``.
 
 Every T-CONT records the ONU, tenant and weights that it last ran with. Build
 ``k`` compares them with the active entry. A T-CONT whose ONU differs has
-moved: its report becomes invalid, ``acc`` and ``est`` become zero and it
+moved. Its report becomes invalid, ``acc`` and ``est`` become zero and it
 takes the move mark ``m = k + 1``. A T-CONT that is disabled gets the same
 treatment in every build in which it is disabled. A move mark is dropped in
 the first build ``k`` with ``m < k - 4``, because every report it would
@@ -555,8 +566,8 @@ section 9.
 best-effort bucket ``BB``, all zero after reset, and the values ``GP``
 (planned words) and ``NP`` (non-assured offer) from the previous build.
 
-1. Charge. ``S = max(0, G(k) - GP)``, ``n = min(S, NP)``;
-   ``BN = BN - n``; ``BB = max(0, BB - (S - n))``.
+1. Charge. With ``S = max(0, G(k) - GP)`` and ``n = min(S, NP)``,
+   ``BN = BN - n`` and ``BB = max(0, BB - (S - n))``.
 2. Refill. ``BA = min(BA + assured, DA)`` with ``DA = max(assured, 16)`` when
    ``assured`` is above zero and zero otherwise.
    ``BN = min(BN + nonassured, 2 * nonassured)``,
@@ -570,8 +581,8 @@ removed from the scheduler. Steps 10.2 to 10.5 are skipped for it.
 -------------------
 
 If ``T`` holds a region in frame ``k+1`` (section 11), it gets nothing else
-in that frame: ``GP`` is the region's words, ``NP`` is zero, it is removed
-from the scheduler, and steps 10.3 to 10.5 are skipped.
+in that frame. ``GP`` is the region's words and ``NP`` is zero, the T-CONT
+is removed from the scheduler, and steps 10.3 to 10.5 are skipped.
 
 10.3 Guaranteed grant
 ---------------------
@@ -734,27 +745,30 @@ A T-CONT is inserted into its tenant's ready calendar with key ``f[i]`` when
 Calendar. Each calendar has a base ``cb``, a multiple of 2^16, 64 buckets
 that are lists in insertion order, and an overflow list in insertion order.
 A key ``x`` goes to the head of the bucket of ``cb`` when ``x`` is before
-``cb``, to the overflow list when ``x - cb`` (taken as a signed number) is at least
-``64 * 2^16``, and to the end of bucket ``(x >> 16) mod 64`` otherwise. An insertion into
-an empty calendar first sets ``cb`` to ``x`` with the low 16 bits cleared.
-The first entry of a calendar is found as follows: if the bucket of ``cb``
+``cb``, to the overflow list when ``x - cb`` (taken as a signed number) is
+at least ``64 * 2^16``, and to the end of bucket ``(x >> 16) mod 64``
+otherwise. An insertion into an empty calendar first sets ``cb`` to ``x``
+with the low 16 bits cleared.
+
+When the first entry of a calendar is looked up and the bucket of ``cb``
 is empty, ``cb`` moves to the base of the first non-empty bucket counting
-up from ``cb`` modulo 64, or if every bucket is empty, to the key of the
-first overflow entry with the low 16 bits cleared, and then every overflow
-entry whose key now falls inside the horizon is taken off the overflow list,
-in list order, and filed as an insertion would file it. The first entry is the head of the bucket of ``cb``. The
-base of bucket ``b`` is ``cb + ((b - (cb >> 16)) mod 64) * 2^16``. Removal
-takes an entry out of its list and never moves ``cb``.
+up from ``cb`` modulo 64. If every bucket is empty, ``cb`` moves instead to
+the key of the first overflow entry with the low 16 bits cleared. Every
+overflow entry whose key then falls inside the horizon is taken off the
+overflow list, in list order, and filed as an insertion would file it. The
+first entry is the head of the bucket of ``cb``. The base of bucket ``b`` is
+``cb + ((b - (cb >> 16)) mod 64) * 2^16``. Removal takes an entry out of
+its list and never moves ``cb``.
 
 Selection. Selecting a T-CONT for tenant ``t`` is done as follows:
 
 1. While the wait calendar is not empty and the key of its first entry is
    at or before ``v[t]``, its first entry moves to the ready calendar with
    key ``f[i]``.
-2. Only when the tenant has no current T-CONT: if the ready calendar is
-   empty and the wait calendar is not, ``v[t]`` becomes the larger of
-   ``v[t]`` and the key of the first entry of the wait calendar, and step 1
-   is repeated.
+2. If the tenant has no current T-CONT, the ready calendar is empty and
+   the wait calendar is not, ``v[t]`` becomes the larger of ``v[t]`` and
+   the key of the first entry of the wait calendar, and step 1 is repeated.
+   A tenant with a current T-CONT skips this step.
 3. The first entry of the ready calendar is removed and selected. If the
    ready calendar is empty, no T-CONT is selected.
 
@@ -796,10 +810,10 @@ In step 10.5 of the pass, with ``NA`` and ``BE`` from 10.4:
    ``s[i] = f[i] = v[new tenant]``. If the surplus demand is above zero,
    ``f[i] = s[i] + INC(L[i], wc[i])`` and it is inserted in the new
    tenant's calendar.
-3. Otherwise, for a T-CONT in a calendar: if the surplus demand is zero it
-   is removed. Else if a weight differs from the recorded one, it is
-   removed, ``f[i] = s[i] + INC(L[i], wc[i])`` and it is inserted again.
-   Else it stays where it is with its tags.
+3. Otherwise, a T-CONT in a calendar is removed if the surplus demand is
+   zero. Else if a weight differs from the recorded one, it is removed,
+   ``f[i] = s[i] + INC(L[i], wc[i])`` and it is inserted again. Else it
+   stays where it is with its tags.
 4. Otherwise, for a T-CONT in no calendar with surplus demand above zero,
    ``s[i] = max(f[i], v[t])``, ``f[i] = s[i] + INC(L[i], wc[i])``, and it is
    inserted.
@@ -844,14 +858,15 @@ capacity ``C`` is below ``16 + HMAX`` or there is no candidate.
 At the end of the phase every tenant's current T-CONT ends its round, and
 is inserted when 16 words or more remain. Then its next T-CONT and every
 T-CONT set aside are inserted again, in that order, with their tags
-unchanged. A reserved allocation that received no words gives no record. A T-CONT can hold at most one allocation in a
-frame, and its guaranteed and surplus words merge into it.
+unchanged. A reserved allocation that received no words gives no record.
+A T-CONT can hold at most one allocation in a frame, and its guaranteed and
+surplus words merge into it.
 
 14. Packing
 ===========
 
 The allocations of a frame are grouped by ONU. Within an ONU they are kept
-in the order in which they were created: the pass creates allocations in
+in the order in which they were created. The pass creates allocations in
 visit order, and the surplus phase creates them in dispatch order. ONUs are
 packed in ascending index, each as one burst when no region is in the way.
 
@@ -861,8 +876,9 @@ allocations, with ``H`` its profile's overhead and ``rs`` the start of the
 next region at or after the cursor (``FRAME_WORDS`` if none):
 
 1. If ``H`` plus the words of the remaining allocations fit in
-   ``rs - cursor``, the burst is placed: overhead first, then the
-   allocations back to back. The cursor moves to the end of the burst.
+   ``rs - cursor``, the burst is placed with its overhead first and the
+   allocations back to back after it. The cursor moves to the end of the
+   burst.
 2. Otherwise allocations are placed after the overhead while whole ones
    fit. For the first that does not fit, with ``room`` the words left before
    ``rs`` and ``a`` its size, ``p = min(room, a - 16)``. If ``p >= 16`` the
@@ -884,7 +900,7 @@ Each port keeps the live counters below, 32 bits each, wrapping. At each
 accepted commit the live counters of the port are copied into its snapshot.
 Both are read through the indirect tables of section 17.
 
-Per tenant (index 0 to 15):
+The counters of each tenant (index 0 to 15) are listed below.
 
 =======  ===================  ===============================================
 Word     Counter              Counts
@@ -895,7 +911,7 @@ DATA2    unmet_words          surplus demand at the pass less surplus words
 DATA3    starved_frames       frames with surplus demand and no surplus word
 =======  ===================  ===============================================
 
-Per port (index 16):
+The counters of the port (index 16) are listed below.
 
 =======  =======  ===================  ======================================
 Word     Bits     Counter              Counts
@@ -993,16 +1009,17 @@ Bit    Cause               Raised when
 17. Indirect access
 ===================
 
-``IND_ADDR`` selects an entry: index in bits 9:0, port in bits 14:12, table
-in bits 19:16 and, for reads of configuration tables, the generation in bit
-24 (0 shadow, 1 active). A write of 1 to ``IND_CMD`` reads the entry into
-``IND_DATA0`` to ``IND_DATA3``. A write of 2 writes ``IND_DATA0`` to
-``IND_DATA3`` into the shadow entry. The write response of ``IND_CMD`` is
-given when the access is done, which takes at most 64 cycles, and
-``IND_STATUS`` then holds its result code.
+``IND_ADDR`` selects an entry. It holds the index in bits 9:0, the port in
+bits 14:12, the table in bits 19:16 and, for reads of configuration tables,
+the generation in bit 24 (0 shadow, 1 active). A write of 1 to
+``IND_CMD`` reads the entry into ``IND_DATA0`` to ``IND_DATA3``. A write of
+2 writes ``IND_DATA0`` to ``IND_DATA3`` into the shadow entry. The write
+response of ``IND_CMD`` is given when the access is done, which takes at
+most 64 cycles, and ``IND_STATUS`` then holds its result code.
 
 The tables are 0 to 5 as in section 7, 8 for the live statistics and 9 for
-the statistics snapshot (index 0 to 16, read only).
+the statistics snapshot (index 0 to 16, read only). The result codes of an
+access are listed below.
 
 ======  ==============  =====================================================
 Code    Name            Meaning
@@ -1024,7 +1041,7 @@ operation gets ``BAD_VALUE`` before any other code.
 ==========
 
 Every error is counted, sets a sticky cause in ``IRQ_STATUS`` and can raise
-the interrupt.
+the interrupt. The table below gives the action taken on each error.
 
 =============================================  ===============================
 Condition                                      Action
@@ -1047,24 +1064,24 @@ unmapped AXI4-Lite address                     ``SLVERR`` (16)
 The table gives the outcome wherever two requests can meet on one address or
 resource.
 
-============================================  ==================================
-Requests                                      Outcome
-============================================  ==================================
-commit and sync of its port in one cycle      commit before the sync, flips now
-hint and the sync starting its build          hint before the sync, timely
-report and the pass visiting its T-CONT       report used by the next build
-report and sync in one cycle                  report before the sync
-two records of one kind, T-CONT and stamp     the later one is used
-indirect write and commit of one port         bus order, write refused after
-``CMD`` and ``IND_CMD`` writes                bus order
-sync during initialization                    counted, no build
-register read in the first cycle after reset  answered
-indirect access during initialization         refused with ``BUSY``
+==============================================  ==================================
+Requests                                        Outcome
+==============================================  ==================================
+commit and sync of its port in one cycle        commit before the sync, flips now
+hint and the sync starting its build            hint before the sync, timely
+report and the pass visiting its T-CONT         report used by the next build
+report and sync in one cycle                    report before the sync
+two records of one kind, T-CONT and stamp       the later one is used
+indirect write and commit of one port           bus order, write refused after
+``CMD`` and ``IND_CMD`` writes                  bus order
+sync during initialization                      counted, no build
+register read in the first cycle after reset    answered
+indirect access during initialization           refused with ``BUSY``
 stream transfer in the first cycle after reset  not accepted, TREADY low
-quiet request while one is pending            refused with ``BUSY``
-statistics read during the snapshot copy      old or new value per word
+quiet request while one is pending              refused with ``BUSY``
+statistics read during the snapshot copy        old or new value per word
 records of different ports on the grant stream  order free
-============================================  ==================================
+==============================================  ==================================
 
 20. Arithmetic bounds
 =====================
