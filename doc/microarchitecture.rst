@@ -46,7 +46,9 @@ Module                  Holds
 
 ``ccd_frame_seq`` steps each port through the phases of ``ccd_pkg::phase_e``.
 Each phase starts with a one-cycle ``seq_all_phase_start[p]`` and ends when
-every unit that takes part has pulsed its done signal for that port.
+every unit that takes part has pulsed its done signal for that port. The
+phases are listed below with their work and the units whose done pulses end
+them.
 
 ==========  ============================================  ======================
 Phase       Work                                          Done from
@@ -64,9 +66,9 @@ to about 50 while a commit's admission check is still running. The report
 ingest, the placer and the tenant scheduler read the active tables in their
 boundary work, so the sequencer gives them a late boundary start
 (``seq_all_phase_start_late[p]``) in the cycle of the bank's boundary done.
-A sync that
-finds the port in another phase is an overrun. The sequencer pulses
-``seq_all_abort[p]``, and every unit brings its per-port work to a
+
+A sync that finds the port in another phase is an overrun. The sequencer
+pulses ``seq_all_abort[p]``, and every unit brings its per-port work to a
 consistent stop before it gives its boundary done for the new build. The
 tenant scheduler ends its open rounds as at the end of a surplus phase, the
 packer stops queuing records, and the map writer queues the abort record. A
@@ -85,7 +87,10 @@ the packer within one wheel turn of it. The grant table therefore takes an
 allocation only in the phase of its source, pass or surplus, and never in an
 abort cycle, and drops the rest.
 
-The budgets below are worst cases in cycles from the sync.
+The budgets below are given in cycles from the sync. They hold at a round
+(``max_alloc``) of 1,024 words. Smaller rounds can exceed them, and builds
+overrun the deadline at a round of 80 words and at the smallest round and
+grain, as the known issues of the README describe.
 
 ==========  =========================  =========
 Phase       Rate per port              Ends by
@@ -109,6 +114,9 @@ of ``ccd_pkg``.
 3.1 Sequencing
 --------------
 
+The frame sequencer drives the signals below to every unit, and each unit
+returns its own done signals.
+
 ===============================  =====  =========  ==========================================
 Signal                           Width  From       Meaning
 ===============================  =====  =========  ==========================================
@@ -127,7 +135,7 @@ Signal                           Width  From       Meaning
 
 The frame count of port ``p`` changes in the cycle after its sync, so a
 transfer stamped with ``seq_all_frame[p]`` in the sync cycle takes the count
-before the sync, as the specification requires.
+before the sync, as the Interface Specification, section 4.2, requires.
 
 3.2 Configuration
 -----------------
@@ -138,7 +146,8 @@ pass reads every T-CONT in its pass phase, and the placer reads the T-CONT of
 each enabled placement in its boundary phase. ``ccd_cfg_read_share`` merges
 the two requesters onto the bank's one read port and returns each answer to
 the unit that asked. Both issue only in their port's wheel cycle and in
-different phases, so they never meet.
+different phases, so they never meet. The signals of the pass and of the
+active generation are listed below.
 
 ==============================  ===========  ===========================================
 Signal                          From         Meaning
@@ -164,22 +173,25 @@ The placer's read requests are ``plc_cfg_tcont_req_*`` and its answers
 3.3 Pass and scheduler
 ----------------------
 
-===============================  ===========  ===========================================
-Signal                           From         Meaning
-===============================  ===========  ===========================================
-``sla_tcs_op_valid``, ``_ready`` sla, tcs     ``pass_op_t``
-``sla_tcs_op``                   sla          one per visited T-CONT
-``sla_tns_pass_valid``           sla          per T-CONT with a grant or surplus
-``sla_tns_pass_port``            sla          port
-``sla_tns_pass_tenant``          sla          tenant
-``sla_tns_pass_guaranteed``      sla          guaranteed words of the T-CONT
-``sla_tns_pass_surplus``         sla          surplus demand of the T-CONT
-``sla_pck_alloc_valid``          sla          guaranteed allocation
-``sla_pck_alloc``                sla          ``alloc_req_t``
-``tcs_cal_req_valid``, ``_ready`` tcs, cal    ``cal_req_t``
-``cal_tcs_resp_valid``           cal          ``cal_resp_t``
-``cal_tcs_occupied[p][t]``       cal          tenant has calendar entries
-===============================  ===========  ===========================================
+The pass feeds the two schedulers and the packer, and the T-CONT scheduler
+drives the calendar, through the signals below.
+
+=================================  ===========  ===========================================
+Signal                             From         Meaning
+=================================  ===========  ===========================================
+``sla_tcs_op_valid``, ``_ready``   sla, tcs     ``pass_op_t``
+``sla_tcs_op``                     sla          one per visited T-CONT
+``sla_tns_pass_valid``             sla          per T-CONT with a grant or surplus
+``sla_tns_pass_port``              sla          port
+``sla_tns_pass_tenant``            sla          tenant
+``sla_tns_pass_guaranteed``        sla          guaranteed words of the T-CONT
+``sla_tns_pass_surplus``           sla          surplus demand of the T-CONT
+``sla_pck_alloc_valid``            sla          guaranteed allocation
+``sla_pck_alloc``                  sla          ``alloc_req_t``
+``tcs_cal_req_valid``, ``_ready``  tcs, cal     ``cal_req_t``
+``cal_tcs_resp_valid``             cal          ``cal_resp_t``
+``cal_tcs_occupied[p][t]``         cal          tenant has calendar entries
+=================================  ===========  ===========================================
 
 The tenant scheduler and the T-CONT scheduler exchange their own signals.
 A dispatch that ends a round carries the take that follows when the T-CONT
@@ -197,6 +209,7 @@ its first step in that turn without a START. The MOVE check is skipped when
 the base bucket is occupied, nothing was filed ahead of it and the tenant
 virtual time is behind the wait calendar's base bucket, because no wait
 entry can then be due.
+
 The tenant scheduler sends dispatches to the packer on
 ``tns_pck_alloc_valid`` and ``tns_pck_alloc`` (``alloc_req_t``), and asks
 whether a T-CONT or an ONU already holds an allocation with
@@ -208,20 +221,23 @@ query included.
 3.4 Regions and packing
 -----------------------
 
-================================  ===========  ==========================================
-Signal                            From         Meaning
-================================  ===========  ==========================================
-``plc_all_region[p][n]``          plc          ``region_t``, ascending ``region_start``
-``plc_all_region_count[p]``       plc          regions of the build, 0 to 17
-``pck_plc_alloc_count[p]``        pck          allocations after the pass
-``pck_plc_alloc_words[p]``        pck          their words
-``pck_plc_overhead_words[p]``     pck          overhead of the ONUs holding them
-``plc_tns_cap_valid[p]``          plc          pulse, capacity step done
-``plc_tns_capacity[p]``           plc          capacity ``C`` (17 bits)
-``plc_tns_budget[p]``             plc          allocation budget ``B`` (9 bits)
-``pck_map_rec_valid``, ``_ready`` pck, map     ``map_rec_t``
-``map_ing_hist_valid``            map          ``hist_update_t``
-================================  ===========  ==========================================
+The signals below carry the regions of each build, the capacity step, the
+map records and the grant history.
+
+=================================  ===========  ==========================================
+Signal                             From         Meaning
+=================================  ===========  ==========================================
+``plc_all_region[p][n]``           plc          ``region_t``, ascending ``region_start``
+``plc_all_region_count[p]``        plc          regions of the build, 0 to 17
+``pck_plc_alloc_count[p]``         pck          allocations after the pass
+``pck_plc_alloc_words[p]``         pck          their words
+``pck_plc_overhead_words[p]``      pck          overhead of the ONUs holding them
+``plc_tns_cap_valid[p]``           plc          pulse, capacity step done
+``plc_tns_capacity[p]``            plc          capacity ``C`` (17 bits)
+``plc_tns_budget[p]``              plc          allocation budget ``B`` (9 bits)
+``pck_map_rec_valid``, ``_ready``  pck, map     ``map_rec_t``
+``map_ing_hist_valid``             map          ``hist_update_t``
+=================================  ===========  ==========================================
 
 The region list holds placement and hint regions from the boundary phase
 and, after the capacity step, a placed quiet window. It is stable from then
@@ -235,7 +251,7 @@ configuration bank and the statistics, and quiet-window requests to the
 placer. Each is a request with a done pulse and a result code
 (``ccd_pkg::result_e``). Every ``CMD`` write carries the stamp of its port.
 Events for interrupts and statistics are one-cycle pulses with a port, one
-per source and cycle:
+per source and cycle. The events and their sources are listed below.
 
 =============================================  =======================================
 Events                                         Source
@@ -288,19 +304,19 @@ Tables over 4,096 bits are ``ccd_ram_sp`` or ``ccd_ram_1r1w`` instances, one
 per port, and map to the ASAP7 macros. The table below gives the plan per
 port.
 
-==========================  =======  ========  =================================
-Table                       Entries  Bits      Owner
-==========================  =======  ========  =================================
-T-CONT configuration        1,024    208       cfg (both generations)
-ONU configuration           512      2         cfg
-ingest state                1,024    350       ing
-SLA state                   1,024    about 110 sla
-tag table                   1,024    about 110 tcs
-calendar nodes              1,024    about 90  cal
-calendar list heads, tails  2,080    20        cal
-grant table                 1,024    about 40  pck
-statistics                  33       128       sts (live tenants, snapshot)
-==========================  =======  ========  =================================
+==========================  =======  =========  =================================
+Table                       Entries  Bits       Owner
+==========================  =======  =========  =================================
+T-CONT configuration        1,024    208        cfg (both generations)
+ONU configuration           512      2          cfg
+ingest state                1,024    350        ing
+SLA state                   1,024    about 110  sla
+tag table                   1,024    about 110  tcs
+calendar nodes              1,024    about 90   cal
+calendar list heads, tails  2,080    20         cal
+grant table                 1,024    about 40   pck
+statistics                  33       128        sts (live tenants, snapshot)
+==========================  =======  =========  =================================
 
 Tenant, profile, placement and port tables, tenant scheduler state,
 calendar occupancy maps and hints are registers.
