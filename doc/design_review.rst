@@ -13,8 +13,8 @@ The architecture plan was reviewed against the requirements before design
 work started. Each fault below was shown with a concrete failing case worked
 step by step through the plan, and the plan was fixed. A second reading of
 the plan added the cases of section 3. The test column names the make target
-and the test that covers the case. The README lists every test that does not
-pass yet.
+and the test that covers the case. Tests that do not pass are in the
+known-issues list of the README.
 
 2. First review
 ===============
@@ -39,7 +39,8 @@ The table lists the faults of the first review.
      - Demand is the report less an accumulator of every grant since the
        report, so it never ages to zero. A T-CONT that got no grant for the
        poll interval is polled with the minimum grant, reserved in admission.
-     - ``make test``: ``top_all_granted``, ``top_stale_report``
+     - ``make test``: ``top_all_granted`` (a known failure, which stops at
+       its first map past the deadline), ``top_stale_report``
    * - DR-2
      - critical
      - One port-wide quantum under the 256-allocation cap left the frame half
@@ -83,7 +84,8 @@ The table lists the faults of the first review.
        map could hold 290 allocations.
      - The budget deducts guaranteed allocations, polls, two per region and
        two for a placed quiet window. Admission checks the same count.
-     - map checker (every test), ``packer``, ``top_quiet_window``
+     - ``make test``, map checker of every top-level test, ``packer``,
+       ``top_quiet_window``
    * - DR-7
      - major
      - With a commit every frame, writes made after a commit but before its
@@ -125,12 +127,13 @@ The table lists the faults of the first review.
      - ``make test``: ``top_full_load`` (last record cycle of each port),
        ``top_all_granted`` and ``top_worst_case`` (rounds of 80 and 32
        words), idle-turn bound in the tenant scheduler's checker. The two
-       short-round tests still fail and are listed in the README.
+       short-round tests fail and are in the known-issues list of the
+       README.
    * - DR-12
      - minor
      - One TREADY on the grant stream stops every port, not one.
-     - The specification states that a stall stops every packer and that a
-       sync arriving during it is an overrun.
+     - The Interface Specification, sections 4.4 and 18, states that a stall
+       stops every packer and that a sync arriving during it is an overrun.
      - ``make test``: ``top_backpressure_overrun``
    * - DR-13
      - minor
@@ -138,12 +141,13 @@ The table lists the faults of the first review.
        small assured bucket.
      - A tenant under 16 tokens is not a candidate, and an assured grant under
        16 words waits in its bucket.
-     - map checker (every test)
+     - ``make test``, map checker of every top-level test
 
 3. Second review
 ================
 
-The table lists the cases of the second reading. Each held for the plan.
+The table lists the cases of the second reading. Each case failed on the
+plan and was fixed as shown.
 
 .. list-table::
    :header-rows: 1
