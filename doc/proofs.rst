@@ -11,39 +11,43 @@ Changchun-DBA Proofs
 
 The proofs run in SymbiYosys, which reads the SystemVerilog through slang.
 Its reader takes immediate assertions and clocked assertions of one
-expression, so every proved property is written in one of those forms. The
+expression, so every formal property is written in one of those forms. The
 bound checkers hold these forms under ``ifdef FORMAL`` beside their
 concurrent assertions, which the simulators check. Checker text that the
 prover cannot read, such as implications, ``$past`` and shadow queues, is
 kept under ``ifndef FORMAL``. A harness in ``dv/formal`` instantiates each
 unit, asserts reset in the first cycle and leaves every other input free
-unless a table below states an assumption. Configuration that the
-specification changes only between builds is held in a register that only
-holds itself, so it takes one free value for the whole trace.
+unless a table below states an assumption. Configuration that changes only
+between builds (the Interface Specification, section 8) is held in a
+register that only holds itself, so it takes one free value for the whole
+trace.
 
 Some jobs cut part of the unit with ``cutpoint``. A cut output takes a free
-value in every cycle, so a property proved with the cut also holds for the
-unit as built. Where a cut part must still keep a rule, the harness assumes
-that rule, and the rule is proved on the part by its own job.
+value in every cycle, so a property that holds with the cut also holds for
+the unit as built. Where a cut part must still keep a rule, the harness
+assumes that rule, and the rule is proved on the part by its own job.
 
-``make formal`` runs every job and fails on a failed, undecided or crashed
-task, or on a task past its time limit. A proof is unbounded when it was
-closed by property-directed reachability (``abc pdr``). A bounded check
-(``abc bmc3``) holds only for traces from reset up to its depth, which is
-given with it. Each bounded job also runs reach tasks, in which one case of
-interest is asserted never to happen. Such a task must fail within the
-depth, which shows that the bounded check sees that case.
+``make formal`` runs every SymbiYosys job. A proof task must pass, a
+bounded task must find no failure within its depth, and a reach task must
+fail within its depth. The target fails when a task ends otherwise, is
+undecided or crashes, or when a job runs past its time limit of 1,200 s. A
+proof is unbounded when property-directed reachability (``abc pdr``) closes
+it. A bounded check (``abc bmc3``) holds only for traces from reset up to
+its depth, which is given with it, and finds no failure within that depth
+rather than proving the property. Each bounded job also runs reach tasks, in
+which one case of interest is asserted never to happen. Such a task fails
+within the depth, which shows that the bounded check sees that case.
 
 2. Results
 ==========
 
-The table lists every job of ``make formal``. The times are wall-clock times
-of each job in one run of all of them, two jobs at a time and two solver
-processes per job, on an eight-core machine shared with other work. That
-run took 5 min 13 s in all, and the second simulator run of section 7 took
-46 s more. The packer time is from a later run of that job alone, after the
-packer came to select its region and cursor one cycle ahead of the turn and
-the harness gained the packing phase assumption of section 4.2.
+The table lists the six jobs of ``make formal`` with their results. The
+times are wall-clock times of each job in one run of ``make formal``, two
+jobs at a time and two solver processes per job, on an eight-core machine
+shared with other work. In that run the six jobs took 5 min 13 s in all and
+the second simulator run of section 7 took 46 s. The packer time comes from
+a separate run of the packer job alone, with the packing phase assumption
+of section 4.2, and not from that run of ``make formal``.
 
 .. list-table::
    :header-rows: 1
@@ -106,7 +110,8 @@ reordered puts a different value at the head when the watched one is due.
 
 Four faults were applied by hand to copies of the FIFO and the slice, and
 both the proof and the unit tests were run on each copy. They are
-deliberate test bugs, and no make target repeats these runs.
+deliberate test bugs, and no make target repeats these runs. The table
+gives the result of each.
 
 =====  ==============================================  ==========================  ======================================
 Fault  Change                                          Proof                       Unit tests
@@ -200,8 +205,8 @@ list membership.
 The sweep ends 4 cycles after reset, and port 4 issues in cycles 4, 12, 20
 and 28. Depth 30 therefore covers every sequence of up to three operations
 on one port, or an insert followed by a select that takes two turns. Longer
-sequences are not covered. The reach tasks fail at the frames below, each
-within the depth.
+sequences are not covered. The reach tasks of ``make formal`` fail at the
+frames below, each within the depth.
 
 =====================================================  =======
 Case                                                   Frame
@@ -213,9 +218,10 @@ reinsert of a listed node                              20
 insert that moves a node to another tenant             20
 =====================================================  =======
 
-The three calendar rows of the mutant table, which are deliberate test bugs,
+The three calendar rows of the Mutant table, which are deliberate test bugs,
 were applied by hand to copies of the calendar, and the bounded task was run
-on each copy. No make target repeats these runs.
+at depth 30 on each copy, with the banks of the idle ports cut. No make
+target repeats these runs. The table gives the result of each.
 
 =====  ===============================================  =============================
 Row    Change                                           Result
@@ -225,16 +231,16 @@ M24    stage 1 link read turned into a write            not found within depth 3
 M27    base of a normalize taken from the wrong source  not found within depth 30
 =====  ===============================================  =============================
 
-These runs were repeated on the present harness, with the banks of the idle
-ports cut. M24 and M27 need more operations on one port than depth 30
-allows before their effect reaches a checked value. A bounded run of the M24
-copy to depth 48, outside ``make formal``, failed at frame 32 after 7 min
-13 s, so depth 33 finds M24. A run of the M27 copy found no failure up to
-depth 34 in 16 min and was then stopped.
+M24 and M27 need more operations on one port than depth 30 allows before
+their effect reaches a checked value. Two further hand runs, outside every
+make target, looked deeper. The bounded task on the M24 copy, run to depth
+48, failed at frame 32 after 7 min 13 s, so depth 33 finds M24. The bounded
+task on the M27 copy found no failure up to depth 34 in 16 min and was
+stopped there.
 
 ``make formal-deep`` runs the bounded task alone at depth 33. It is kept
-out of ``make formal`` because of its run time. Its last run found no
-failure within the depth in 8 min 46 s.
+out of ``make formal`` because of its run time. On the shipped calendar it
+finds no failure within depth 33, in 8 min 46 s (``make formal-deep``).
 
 4. Packer record order
 ======================
@@ -315,7 +321,8 @@ of a map closes it.
      - the first piece of each burst starts at least its profile's overhead
        after the end of the record before it
 
-The reach tasks fail at the frames below, each within the depth.
+The reach tasks of ``make formal`` fail at the frames below, each within the
+depth.
 
 =====================================================  =======
 Case                                                   Frame
@@ -326,8 +333,9 @@ last record of a map that is not empty                 20
 =====================================================  =======
 
 A piece that follows another piece of the same burst takes four turns of
-its port to be sent, and a reach run for it found none within depth 32. Such
-pieces are therefore not covered by the bounded check.
+its port to be sent. A hand reach run for it, outside every make target,
+found none within depth 32. Such pieces are therefore not covered by the
+bounded check.
 
 5. Tenant scheduler
 ===================
@@ -339,7 +347,7 @@ The job reads the tenant scheduler with ``TENANTS`` at 2 and every other
 size as shipped, from a copy of the package in
 ``build/formal/sizes/tenant_sched``. The winner selection is cut, because
 its comparator trees are built for sixteen tenants. The harness assumes the
-rule that ``ccd_tenant_select`` proves at full size: each request is
+rule that ``ccd_tenant_select`` proves at full size. Each request is
 answered three cycles later, a winner is one of the candidates of its
 request, and there is a winner exactly when there is a candidate. The tag
 unit is cut too, so tags, virtual times and finish tags are free.
@@ -390,7 +398,8 @@ The properties are the proof forms of the tenant scheduler checker.
      - a port has at most ``TENANTS + 1`` surplus turns in a row without a
        dispatch while the T-CONT scheduler holds no work of it
 
-The reach tasks fail at the frames below, each within the depth.
+The reach tasks of ``make formal`` fail at the frames below, each within the
+depth.
 
 =====================================================  =======
 Case                                                   Frame
@@ -404,9 +413,10 @@ T-CONT, so the second case also shows such a round end. A port reaches its
 surplus phase after five turns at the earliest, and its first dispatch
 leaves stage 5 at frame 44. Depth 46 therefore covers the first surplus
 turn of the earliest ports and no later one. The end of a surplus phase,
-a second build and configuration commits are not reached. One bounded run
-of the same harness to depth 64, outside ``make formal``, found no failure
-in 5 min 26 s, which covers the second surplus turn of every port.
+a second build and configuration commits are not reached. A hand run of the
+same harness to depth 64, outside every make target, found no failure
+within that depth in 5 min 26 s. That depth covers the second surplus turn
+of every port.
 
 Because no second build is reached, the check does not cover a reservation
 that is still open when a surplus phase ends. Such a reservation is cleared
@@ -428,14 +438,15 @@ by the assertion or testbench check named.
      - Checked instead by
    * - record order and burst overhead beyond depth 30, and with more than
        two packing ports
-     - Property-directed reachability did not close within ten minutes on
-       the packer harness, and a deeper bounded check takes longer than the
-       target allows.
+     - In a hand run outside every make target, property-directed
+       reachability did not close within ten minutes on the packer harness.
+       A deeper bounded check takes longer than the CI time target allows.
      - ``map_records_ascending_a`` and ``map_burst_overhead_a`` in the
        top-level tests and the packer unit test
    * - allocation budget and dispatch size beyond depth 46
-     - Property-directed reachability did not close within fifteen minutes
-       on the tenant harness.
+     - In a hand run outside every make target, property-directed
+       reachability did not close within fifteen minutes on the tenant
+       harness.
      - ``budget_range_a`` and ``grant_or_round_end_a`` of the tenant
        scheduler checker
    * - a port's build ends within ``DEADLINE`` cycles of its sync
@@ -446,7 +457,7 @@ by the assertion or testbench check named.
    * - calendar lists beyond depth 30, or 33 in ``make formal-deep``
      - Induction does not close on the list memories without invariants
        that tie them to the membership shadow, and these are not written. A
-       deeper bounded check takes longer than the target allows.
+       deeper bounded check takes longer than the CI time target allows.
      - the calendar checker in the calendar unit tests
 
 ``build_within_deadline_a`` counts from each accepted sync of a port until
@@ -458,23 +469,24 @@ deadline holds only for a stream that is never stalled.
 7. Second simulator
 ===================
 
-``make test-sim2`` runs the ``top_guaranteed`` test in the second simulator,
-in four states, with the checkers of every unit bound. The run is judged
-like a test of ``make test``: the exit code, any error or failed assertion
-in the log, and the TEST PASSED line.
+``make test-sim2``, which ``make formal`` runs beside the proofs, runs the
+``top_guaranteed`` test in the second simulator with four-state values and
+the checkers of every unit bound, ``ccd_map_order_sva`` and
+``ccd_build_bound_sva`` included. The run is judged like a test of
+``make test`` by its exit code, any error or failed assertion in the log,
+and the TEST PASSED line.
 
 The second simulator does not read the Verilator configuration files of the
 testbench list, so they are left out of its run. It also starts the initial
 procedures in another order than Verilator. The order is not defined by the
-language, and the test selection now waits for the host driver handle before
-it reads it.
+language, so the test selection waits for the host driver handle before it
+reads it.
 
-The frame sequencer checker first failed in this run, on ``wheel_steps_a``
-in the cycle after reset is released, because ``disable iff`` reads the
-current reset while ``$past`` returns the value under reset. The assertion
-now starts only after a cycle out of reset. The top-level tests of both
-simulators bind every unit checker since that change.
+The frame sequencer checker holds ``wheel_steps_a`` off until one cycle
+after reset is released. In that first cycle ``disable iff`` reads the
+current reset while ``$past`` returns the value under reset, so without
+the hold-off the assertion fails in the second simulator. The top-level
+tests of both simulators bind every unit checker.
 
-The last run of ``make test-sim2`` passed, with ``ccd_map_order_sva`` and
-``ccd_build_bound_sva`` bound. It compared 64 maps with the model without a
-difference and reported no violation of a ``unique case``.
+``make test-sim2`` passes, with 64 maps equal to the model and no violation
+of a ``unique case``.
