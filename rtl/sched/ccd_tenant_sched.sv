@@ -279,7 +279,9 @@ module ccd_tenant_sched
         if (take_s3) begin
           if (!take_pending_s3 && settling_s3) begin
             turn_s3.turn = TURN_NONE;
-          end else if (!tcs_tns_idle[port_s3]) begin
+          end else if (!tcs_tns_idle[port_s3] || abort_request[port_s3]) begin
+            // A take issued in the abort turn would be marked pending after
+            // the close, and the next build would start with it.
             turn_s3.turn = TURN_NONE;
           end else if (tcs_tns_current_valid[port_s3][tenant_s3]) begin
             continued_s3 = 1'b1;

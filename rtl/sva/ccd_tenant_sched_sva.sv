@@ -28,6 +28,8 @@ module ccd_tenant_sched_sva
     input logic         [PORT_W-1:0]                   port_s0,
     input logic         [PORT_W-1:0]                   port_s3,
     input tns_state_e                                  state_s3,
+    input tns_state_e                                  state              [PORTS],
+    input logic         [ PORTS-1:0]                   take_pending,
     input tag_t         [ PORTS-1:0][     TENANTS-1:0] tenant_start,
     input logic         [ PORTS-1:0][     TENANTS-1:0] start_write_s7,
     input tag_t                                        start_read_s7
@@ -126,6 +128,11 @@ module ccd_tenant_sched_sva
     budget_no_underflow_a :
     assert property (@(posedge clk) disable iff (!rst_n)
       !plc_tns_cap_valid[port] |-> budget_spent[port] <= budget[port]);
+
+    // A take of one build never carries into the next
+    take_within_surplus_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !(state[port] inside {TNS_SURPLUS, TNS_SURPLUS_START}) |-> !take_pending[port]);
 
 `endif
 
@@ -253,6 +260,8 @@ bind ccd_tenant_sched ccd_tenant_sched_sva u_ccd_tenant_sched_sva (
     .port_s0            (port_s0),
     .port_s3            (port_s3),
     .state_s3           (state_s3),
+    .state              (state),
+    .take_pending       (take_pending),
     .tenant_start       (tenant_start),
     .start_write_s7     (start_write_s7),
     .start_read_s7      (start_read_s7)
