@@ -52,13 +52,24 @@ bind ccd_top ccd_cover_top u_ccd_cover_top (
 );
 
 bind ccd_calendar_plan ccd_cover_calendar u_ccd_cover_calendar (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .step_valid   (look_valid_l3),
-    .step_kind    (look_l3.kind),
-    .step_from_map(look_l3.from_map),
-    .step_base    (look_l3.base),
-    .step_offset  (look_l3.offset)
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .step_valid         (look_valid_l3),
+    .step_kind          (look_l3.kind),
+    .step_from_map      (look_l3.from_map),
+    .step_base          (look_l3.base),
+    .step_offset        (look_l3.offset),
+    .look_valid         (look_valid_l2),
+    .look_port          (look_l2.port),
+    .look_walk_active   (look_l2.walk_active),
+    .look_wait_done     (look_l2.wait_done),
+    .look_may_raise     (look_l2.may_raise),
+    .look_ready_nonempty(ready_nonempty_l2),
+    .look_wait_occupied (look_l2.waiting.rotated[0]),
+    .look_wait_front    (look_l2.waiting.front),
+    .look_wait_not_due  (wait_not_due_l2),
+    .look_wait_base     (look_l2.waiting.base),
+    .select_update      (pipe_plan_select_s3)
 );
 
 bind ccd_tcont_bank ccd_cover_aside u_ccd_cover_aside (
@@ -95,8 +106,8 @@ bind ccd_sla_engine ccd_cover_poll u_ccd_cover_poll (
 );
 
 bind ccd_report_ingest ccd_cover_ingest u_ccd_cover_ingest (
-    .clk         (clk),
-    .rst_n       (rst_n),
+    .clk(clk),
+    .rst_n(rst_n),
     .demand_visit(lane_a_op_s2 == LANE_OP_DEMAND),
     .demand_stale(lane_a_stale_s2),
     .demand_moved(lane_a_ctx_s2.reporting ? u_lane_a_demand.report_stale_move :

@@ -1,19 +1,34 @@
 // ============================================================================
-// ccd_cover_calendar.sv  Calendar base wrap and overflow return
+// ccd_cover_calendar.sv  Calendar base wrap, overflow return and move skip
 // ============================================================================
 
 module ccd_cover_calendar
   import ccd_pkg::*;
   import ccd_calendar_pkg::*;
 (
-    input logic                    clk,
-    input logic                    rst_n,
-    input logic                    step_valid,
-    input uop_e                    step_kind,
-    input logic                    step_from_map,
-    input logic [      BASE_W-1:0] step_base,
-    input logic [BUCKET_IDX_W-1:0] step_offset
+    input logic                              clk,
+    input logic                              rst_n,
+    input logic                              step_valid,
+    input uop_e                              step_kind,
+    input logic                              step_from_map,
+    input logic           [      BASE_W-1:0] step_base,
+    input logic           [BUCKET_IDX_W-1:0] step_offset,
+    input logic                              look_valid,
+    input logic           [      PORT_W-1:0] look_port,
+    input logic                              look_walk_active,
+    input logic                              look_wait_done,
+    input logic                              look_may_raise,
+    input logic                              look_ready_nonempty,
+    input logic                              look_wait_occupied,
+    input logic                              look_wait_front,
+    input logic                              look_wait_not_due,
+    input logic           [      BASE_W-1:0] look_wait_base,
+    input select_update_t                    select_update
 );
+
+  // ==========================================================================
+  // Base wrap and overflow return
+  // ==========================================================================
 
   logic [BUCKET_IDX_W:0] bucket_reached;
 
@@ -27,5 +42,80 @@ module ccd_cover_calendar
   // Overflow entries filed back into the buckets
   cover_calendar_overflow_return: cover property (@(posedge clk)
       rst_n && step_valid && step_kind == UOP_WALK);
+
+  // ==========================================================================
+  // Wait move refused although v[t] is behind the wait base
+  // ==========================================================================
+
+  // Both cases below are planned as a move of the head of the wait base
+  // bucket, whose outcome comes back five cycles later on the select update.
+  localparam int unsigned OutcomeDelay = 5;
+
+  typedef struct packed {
+    logic              raise;
+    logic              front;
+    logic [PORT_W-1:0] port;
+    logic [BASE_W-1:0] wait_base;
+  } planned_move_t;
+
+  logic                       skip_candidate;
+  logic                       raise_refused;
+  logic                       front_refused;
+  planned_move_t              planned_move      [OutcomeDelay];
+  planned_move_t              outcome_move;
+  logic                       outcome_here;
+  logic                       outcome_due;
+  logic          [BASE_W-1:0] head_distance;
+  logic                       head_behind;
+
+  assign skip_candidate = look_valid && !look_walk_active && !look_wait_done &&
+      look_wait_occupied && look_wait_not_due;
+
+  // Raising select on an empty ready calendar, nothing filed ahead
+  assign raise_refused = skip_candidate && !look_wait_front && look_may_raise &&
+      !look_ready_nonempty;
+
+  // Front flag of the wait base bucket alone stops the skip
+  assign front_refused = skip_candidate && look_wait_front &&
+      !(look_may_raise && !look_ready_nonempty);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int stage = 0; stage < OutcomeDelay; stage++) planned_move[stage] <= '0;
+    end else begin
+      planned_move[0] <= '{
+          raise: raise_refused,
+          front: front_refused,
+          port: look_port,
+          wait_base: look_wait_base
+      };
+      for (int stage = 1; stage < OutcomeDelay; stage++) begin
+        planned_move[stage] <= planned_move[stage-1];
+      end
+    end
+  end
+
+  assign outcome_move  = planned_move[OutcomeDelay-1];
+  assign outcome_here  = select_update.valid && select_update.port == outcome_move.port;
+
+  // A taken move that did not write v[t] found its key due
+  assign outcome_due   = !select_update.wait_done && !select_update.vtime_write;
+
+  // Start key of the moved head against the wait base the planner saw
+  assign head_distance = select_update.vtime[TAG_W-1:BUCKET_SHIFT] - outcome_move.wait_base;
+  assign head_behind   = head_distance[BASE_W-1];
+
+  cover_calendar_raise_refuses_skip: cover property (@(posedge clk) rst_n && raise_refused);
+
+  // v[t] rose to the key of the first wait entry
+  cover_calendar_raise_to_wait: cover property (@(posedge clk)
+      rst_n && outcome_here && outcome_move.raise && select_update.vtime_write);
+
+  cover_calendar_front_refuses_skip: cover property (@(posedge clk) rst_n && front_refused);
+
+  // The head was filed ahead of the base and was due, so a skip would have
+  // left it in the wait calendar
+  cover_calendar_front_entry_due: cover property (@(posedge clk)
+      rst_n && outcome_here && outcome_move.front && head_behind && outcome_due);
 
 endmodule
