@@ -2,6 +2,7 @@
 dv/coverage/ccd_cover_top.sv
 dv/coverage/ccd_cover_calendar.sv
 dv/coverage/ccd_cover_aside.sv
+dv/coverage/ccd_cover_tcont.sv
 dv/coverage/ccd_cover_tenant.sv
 dv/coverage/ccd_cover_packer.sv
 dv/coverage/ccd_cover_hint.sv

@@ -72,6 +72,23 @@ bind ccd_calendar_plan ccd_cover_calendar u_ccd_cover_calendar (
     .select_update      (pipe_plan_select_s3)
 );
 
+bind ccd_top ccd_cover_tcont u_ccd_cover_tcont (
+    .clk           (clk),
+    .rst_n         (sync_rst_n),
+    .tenant_state  (u_tenant_sched.state),
+    .tenant_aborted(u_tenant_sched.aborted),
+    .cmd_pending   (u_tcont_sched.cmd_pending),
+    .cmd_held      (u_tcont_sched.cmd_held),
+    .follow_valid  (u_tcont_sched.follow_valid),
+    .follow_tenant (u_tcont_sched.follow_tenant),
+    .select_pending(tcs_tns_select_pending),
+    .op_valid_s0   (u_tcont_sched.valid_s0),
+    .op_s0         (u_tcont_sched.op_s0),
+    .phase_step_s0 (u_tcont_sched.take_phase_end_s0),
+    .op_valid_s7   (u_tcont_sched.valid_s7),
+    .op_s7         (u_tcont_sched.op_s7)
+);
+
 bind ccd_tcont_bank ccd_cover_aside u_ccd_cover_aside (
     .clk       (clk),
     .rst_n     (rst_n),
