@@ -26,17 +26,126 @@ Measure                Target       Counted over
 =====================  ===========  ==========================================
 Line coverage          90% or more  files of ``rtl/ccd_top.f`` and the wrappers
 Branch coverage        90% or more  the same files
-Cover points           every one    the points of section 3
+Cover points           every one    the points of section 4
 =====================  ===========  ==========================================
 
 The checkers under ``rtl/sva`` and the simulation models of the memory macros
 are not counted. Code that no test elaborates, such as a generate branch that
 no build selects, produces no coverage point and is not counted either.
 
-2. Line and branch coverage
+2. Map checks
+=============
+
+2.1 Checks
+----------
+
+The map checker reads every port-map on the grant stream. The model of each
+build is given the same syncs, reports, hints and host writes as the block,
+and the checker compares each record of the map with the model's prediction.
+The checks in the table below are made on each map that was not cut by an
+overrun. Those not made in every test are turned on by the tests whose
+traffic gives them a meaning.
+
+=========================  ===========================  ==========================================
+Check                      Made in                      Rule
+=========================  ===========================  ==========================================
+Model comparison           every test                   every record equals the model's record
+Record rules               every test                   kinds, order, fields and frame edge of
+                                                        the records, one map per build
+Deadline                   every test                   map ends within ``DEADLINE`` cycles of
+                                                        its sync while ``TREADY`` stayed high
+Guaranteed service         most tests                   fixed words, and assured words of a
+                                                        backlogged T-CONT
+Fixed placements           fronthaul and window tests   fixed placement on its start word
+Timely hints               fronthaul tests              hint granted in full at its placement
+Occupancy bound            ``top_occupancy_bound``      no T-CONT above its demand bound, polls
+                                                        aside
+Surplus lag                ``top_full_load``,           tenant and T-CONT lag within the bounds
+                           ``top_weight_raise``         of section 2.3
+=========================  ===========================  ==========================================
+
+2.2 Fluid reference
+-------------------
+
+The surplus lag is measured against a fluid two-level GPS. The words that
+count at both levels are the surplus words of a T-CONT without a region,
+which are its granted words less its guaranteed grant ``fixed + a``
+(Changchun-DBA Interface Specification, section 10.3). A tenant's words are
+the sum over its T-CONTs.
+
+For each map the surplus words of all tenants are shared among the
+backlogged tenants by tenant weight. The fluid words of each tenant are then
+shared among its T-CONTs that have surplus demand, by water filling with the
+rules of the T-CONT level (sections 10.4 and 13.3). A T-CONT takes its
+``NA`` words at ``weight_na`` and then its ``BE`` words at ``weight_be``,
+and it is never given more than ``NA + BE`` words in a frame. Fluid words
+and granted words are summed per tenant and per T-CONT from the map at which
+the test starts the reference, and the lag is the fluid sum less the granted
+sum. A positive lag means the T-CONT is behind its share.
+
+2.3 Lag bounds
+--------------
+
+A backlogged tenant must not lag its fluid share by more than
+``max_alloc + HMAX`` words, the bound of the requirements.
+
+A T-CONT must not lag its two-level fluid share ``F`` by more than
+
+``max_alloc + HMAX + grain + 3 * (max_alloc + 15) + 0.002 * F``
+
+words. With the reset port parameters (``max_alloc`` 1,024, ``grain`` 64)
+and ``HMAX`` of 48 words this is 4,253 words plus 0.2% of ``F``. The terms
+come from the rules of the specification as listed in the table below.
+
+=======================  ===========================  ====================================================
+Term                     Words                        Reason
+=======================  ===========================  ====================================================
+Tenant lag               ``max_alloc + HMAX``         The tenant's words trail its fluid share by at most
+                                                      the tenant bound. The T-CONT's part of that shortfall
+                                                      is its weight ratio in the tenant, at most all of it.
+Tenant lead at start     ``grain``                    A tenant wins only with ``S[t] <= V`` and a dispatch
+                                                      is at most ``grain`` words (section 13.5), so it is
+                                                      at most one dispatch ahead when the reference starts.
+Round in service         ``max_alloc + 15``           The T-CONT level is WF2Q+ over rounds that are not
+                                                      preempted. A round is at most ``max_alloc`` words, or
+                                                      15 more when the rest would be below 16 (13.3).
+Look-ahead round         ``max_alloc + 15``           The next T-CONT is chosen when a round starts, so a
+                                                      T-CONT that becomes eligible during a round is served
+                                                      at most one round late (13.3).
+T-CONT lead at start     ``max_alloc + 15``           A round starts only with ``s[i] <= v[t]``, so a T-CONT
+                                                      is at most one round ahead when the reference starts.
+Tag rounding             ``0.002 * F``                Each charge is within 0.1% of exact (section 20), and
+                                                      the shares of two T-CONTs drift by at most the sum of
+                                                      their errors.
+=======================  ===========================  ====================================================
+
+The burst overhead adds no T-CONT term, because it is taken from the
+capacity and the fluid shares only the words that were granted. A round cut
+by the end of the surplus phase is charged with the words it served (13.3),
+so the frame edge adds no term either.
+
+The bound holds under the conditions below, which the full-load and
+weight-raise plans meet by construction.
+
+* No T-CONT is set aside under a spent allocation budget (13.3). A T-CONT set
+  aside gets nothing for the rest of the phase, whatever its share.
+* Every tenant has a minimum rate of zero, since the minimum-rate rule lets a
+  tenant run ahead of its weight (13.5).
+* The T-CONTs of a tenant keep their surplus demand and class weights, and
+  none reaches the end of its ``NA`` words in the fluid. The weight ratio of
+  the tenant-lag term is then fixed over the run.
+
+The checker counts the set-asides and the tenants that broke the last
+condition and prints them with the lag figures. A lag above the bound fails
+the test whether or not the conditions held, and the failure message names
+them. The truncation of ``INC(q, W[t])`` in the tenant virtual time, where
+``W[t]`` can be far above 64, is not covered by section 20 and is not part
+of the bound.
+
+3. Line and branch coverage
 ===========================
 
-2.1 Collection
+3.1 Collection
 --------------
 
 ``make coverage`` needs every test of ``make test`` built with line and user
@@ -55,7 +164,7 @@ and does not fail the target, so its lines count only where other tests
 reach them. A test that passed the run but was not judged a pass, for
 example on an error line in its log, is merged and listed in the report.
 
-2.2 Counting rules
+3.2 Counting rules
 ------------------
 
 The simulator gives coverage points, each with a source file, a line, a
@@ -74,7 +183,7 @@ lines and branches.
 * The percentage is the number of covered lines or arms over all lines or
   arms of the counted files, less the exclusions.
 
-2.3 Exclusions
+3.3 Exclusions
 --------------
 
 Exclusions sit in ``dv/coverage/ccd_cover_exclusions.txt``, one line range
@@ -82,10 +191,10 @@ of one file per row, each with its reason. An exclusion removes every point
 and line in its range. A row without a reason, or one that matches no point,
 fails ``make coverage``.
 
-3. Cover points
+4. Cover points
 ===============
 
-3.1 Collection
+4.1 Collection
 --------------
 
 Cover properties in bound modules under ``dv/coverage`` collect the points.
@@ -100,7 +209,7 @@ do not read the cover modules. The tables below name, for each point, the
 test planned to reach it. Which points were hit, and how often, is reported
 by ``make coverage`` alone.
 
-3.2 Register interface
+4.2 Register interface
 ----------------------
 
 Each result code is counted when the write response of an ``IND_CMD`` or
@@ -117,7 +226,7 @@ Point                        Event                                        Planne
 ``cover_result_slverr``      read or write response ``SLVERR``            ``top_cover_host``
 ===========================  ===========================================  ===========================
 
-3.3 Commits
+4.3 Commits
 -----------
 
 The table lists the commit outcomes of the Changchun-DBA Interface
@@ -131,7 +240,7 @@ Point                        Event                                        Planne
 ``cover_commit_discarded``   a ``DISCARD`` done with ``OK``               ``top_reconfig``
 ===========================  ===========================================  ===========================
 
-3.4 Requests that meet
+4.4 Requests that meet
 ----------------------
 
 The points below follow the rows of the Changchun-DBA Interface
@@ -169,7 +278,7 @@ Point                            Meeting                                        
                                  is open                                         several ports
 ===============================  ==============================================  ===========================
 
-3.5 Scheduling, regions and packing
+4.5 Scheduling, regions and packing
 -----------------------------------
 
 The points below are bound into the unit that decides the event.
@@ -199,8 +308,11 @@ after its region. The packer checker asserts that no allocation is dropped
 at the frame end. The frame-end point therefore counts the tightest case
 that can occur, a frame filled up to its last word.
 
-3.6 Inputs, stream and builds
+4.6 Inputs, stream and builds
 -----------------------------
+
+The points below count the input records, the grant stream and the build
+phases that a reset meets.
 
 ===================================  ==============================================  ===========================
 Point                                Event                                           Planned test
@@ -224,7 +336,7 @@ A reset counts for the phases that the ports were in when ``rst_n`` fell,
 and only after an earlier reset was released, because the first reset meets
 the random initial state.
 
-4. Directed cases
+5. Directed cases
 =================
 
 The directed cases below reach points that the other top-level tests do not.
@@ -258,7 +370,7 @@ The set-aside case counts, in every map from two frames after traffic starts,
 the surplus T-CONTs that received words, and fails unless the count equals
 the budget left by the fixed grants (``MAX_RECORDS`` less 250).
 
-5. Results
+6. Results
 ==========
 
 ``make coverage`` prints the line and branch percentages, the exclusions with
