@@ -153,7 +153,7 @@ class ccd_model_port;
   endfunction
 
   // ===========================================================================
-  // Table helpers
+  // Table functions
   // ===========================================================================
 
   function tcont_cfg_t active_tcont(int i);

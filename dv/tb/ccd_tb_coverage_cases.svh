@@ -7,7 +7,7 @@
 `ifndef CCD_NETLIST
 
   // ==========================================================================
-  // Helpers
+  // Common tasks
   // ==========================================================================
 
   function automatic void expect_result(string what, result_e got, result_e want);

@@ -30,8 +30,8 @@ package ccd_tb_pkg;
     input int active
   );
 
-  // Helpers live in a class so that the simulator calls them rather than
-  // copying their bodies into every caller.
+  // Common functions live in a class so that the simulator calls them rather
+  // than copying their bodies into every caller.
   int errors;
   int error_limit = 40;
   bit stop_at_error;
