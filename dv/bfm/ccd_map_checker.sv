@@ -56,6 +56,20 @@ module ccd_map_checker
   int     splits_seen;
   int     end_gap_min;
 
+  // Largest surplus lags against the two-level fluid reference
+  int     lag_maps;
+  int     lag_tconts_checked;
+  real    tenant_lag_max;
+  real    tenant_lag_limit;
+  real    tcont_lag_max;
+  real    tcont_lag_limit;
+  string  tcont_lag_where;
+  int     lag_varied_tenants;
+  real    lag_unplaced;
+  bit     lag_started           [PORTS];
+  int     lag_aside_base        [PORTS];
+  int     lag_asides;
+
   // Words of every grant record queued since reset, by the tenant of the map,
   // and of each map, by frame * TENANTS + tenant
   longint tenant_granted        [PORTS] [TENANTS];
@@ -133,6 +147,16 @@ module ccd_map_checker
     disabled_checked      = 0;
     splits_seen           = 0;
     end_gap_min           = FRAME_WORDS;
+    lag_maps              = 0;
+    lag_tconts_checked    = 0;
+    tenant_lag_max        = -1.0e30;
+    tenant_lag_limit      = 0.0;
+    tcont_lag_max         = -1.0e30;
+    tcont_lag_limit       = 0.0;
+    tcont_lag_where       = "";
+    lag_varied_tenants    = 0;
+    lag_unplaced          = 0.0;
+    lag_asides            = 0;
     marker_tcont          = -1;
     not_ready_cycle       = -1;
     sync_pending          = '0;
@@ -147,6 +171,8 @@ module ccd_map_checker
       model_open[p]        = 1'b0;
       last_done_frame[p]   = -1;
       open[p]              = 1'b0;
+      lag_started[p]       = 1'b0;
+      lag_aside_base[p]    = 0;
     end
     foreach (tenant_granted[p, t]) tenant_granted[p][t] = 0;
     foreach (tenant_surplus[p, t]) tenant_surplus[p][t] = 0;
@@ -662,14 +688,22 @@ module ccd_map_checker
     end
   endfunction
 
-  // Tenant surplus against the fluid reference
+  // Tenant and T-CONT surplus against the two-level fluid reference. Every
+  // tag charge is within 0.1% of exact, so two T-CONTs' shares can drift
+  // apart by twice that.
+  localparam real TagRounding = 0.002;
+
   function automatic void lag(int p);
-    ccd_port_cfg cfg;
-    int          got_words [TENANTS];
-    int          weight    [TENANTS];
-    bit          backlogged[TENANTS];
-    int          capacity;
-    real         limit;
+    ccd_port_cfg               cfg;
+    int                        got_words [TENANTS];
+    int                        weight    [TENANTS];
+    bit                        backlogged[TENANTS];
+    ccd_gps_pkg::gps_tcont_t   tcont     [TCONTS];
+    int                        capacity;
+    int                        round_max;
+    int                        asides;
+    real                       limit;
+    real                       tcont_base;
     cfg = cur_cfg[p];
     foreach (got_words[t]) begin
       got_words[t]  = 0;
@@ -683,30 +717,109 @@ module ccd_map_checker
               i
           ) && population.mode[p][i] == QUEUE_BACKLOG && (tc.nonassured > 0 || tc.besteffort > 0))
         backlogged[tc.tenant] = 1'b1;
+      tcont[i] = '{
+          tenant: int'(tc.tenant),
+          weight_na: int'(tc.weight_na) + 1,
+          weight_be: int'(tc.weight_be) + 1,
+          na: 0,
+          be: 0,
+          got: 0
+      };
+      if (cfg.serves(i) && !is_placed(cfg, i)) model.surplus_offer(p, i, tcont[i].na, tcont[i].be);
     end
     foreach (touched[p][n]) begin
       int i, extra;
       i = touched[p][n];
       if (is_placed(cfg, i)) continue;
       extra = grant_sum[p][i] - model.guaranteed_words(p, i);
-      if (extra > 0) got_words[cfg.tcont[i].tenant] += extra;
+      if (extra > 0) begin
+        got_words[cfg.tcont[i].tenant] += extra;
+        tcont[i].got = extra;
+      end
     end
     capacity = 0;
     foreach (got_words[t]) capacity += got_words[t];
     gps.frame(p, capacity, weight, backlogged, got_words);
+    gps.frame_tconts(p, tcont);
+    lag_maps++;
+
+    // Set-asides since the reference started, which the bound leaves out
+    asides = model.events(p, "aside");
+    if (!lag_started[p]) lag_aside_base[p] = asides;
+    lag_started[p] = 1'b1;
+
     limit = real'(cfg.port.max_alloc) + real'(cfg.hmax());
-    foreach (backlogged[t])
-    if (backlogged[t] && gps.lag(p, t) > limit)
-      fail($sformatf(
-           "map checker: port %0d frame %0d tenant %0d lags the fluid share by %0.1f words, limit %0.0f",
-           p,
-           cur_frame[p],
-           t,
-           gps.lag(
-               p, t
-           ),
-           limit
-           ));
+    foreach (backlogged[t]) begin
+      if (!backlogged[t]) continue;
+      if (gps.lag(p, t) > tenant_lag_max) begin
+        tenant_lag_max   = gps.lag(p, t);
+        tenant_lag_limit = limit;
+      end
+      if (gps.lag(p, t) > limit)
+        fail($sformatf(
+             "map checker: port %0d frame %0d tenant %0d lags the fluid share by %0.1f words, limit %0.0f",
+             p,
+             cur_frame[p],
+             t,
+             gps.lag(
+                 p, t
+             ),
+             limit
+             ));
+    end
+
+    // T-CONT lag: the tenant bound and the tenant's lead at the start passed
+    // down whole, a round in service, a round of look-ahead, a round of lead
+    // at the start, and the tag rounding of the fluid share
+    round_max  = int'(cfg.port.max_alloc) + MIN_GRANT - 1;
+    tcont_base = limit + real'(cfg.port.grain) + 3.0 * real'(round_max);
+    for (int i = 0; i < TCONTS; i++) begin
+      real tcont_limit, seen;
+      int  t;
+      if (gps.tcont_fluid(p, i) == 0.0 && gps.tcont_words(p, i) == 0.0) continue;
+      t           = tcont[i].tenant;
+      tcont_limit = tcont_base + TagRounding * gps.tcont_fluid(p, i);
+      seen        = gps.tcont_lag(p, i);
+      lag_tconts_checked++;
+      if (seen > tcont_lag_max) begin
+        tcont_lag_max   = seen;
+        tcont_lag_limit = tcont_limit;
+        tcont_lag_where = $sformatf("port %0d frame %0d tenant %0d T-CONT %0d", p, cur_frame[p], t, i);
+      end
+      if (seen > tcont_limit)
+        fail($sformatf(
+             "map checker: port %0d frame %0d tenant %0d T-CONT %0d lags the two-level fluid share by %0.1f words (fluid %0.1f, granted %0.0f), limit %0.1f, weights %s, %0d set-asides since the reference started",
+             p,
+             cur_frame[p],
+             t,
+             i,
+             seen,
+             gps.tcont_fluid(
+                 p, i
+             ),
+             gps.tcont_words(
+                 p, i
+             ),
+             tcont_limit,
+             gps.tenant_steady(
+                 p, t
+             ) ? "steady" : "varied",
+             asides - lag_aside_base[p]
+             ));
+    end
+
+    // Conditions of the T-CONT bound, for the figures
+    lag_varied_tenants = 0;
+    lag_unplaced       = 0.0;
+    lag_asides         = 0;
+    for (int q = 0; q < PORTS; q++) begin
+      if (!lag_started[q]) continue;
+      lag_asides += model.events(q, "aside") - lag_aside_base[q];
+      for (int t = 0; t < TENANTS; t++) begin
+        if (!gps.tenant_steady(q, t)) lag_varied_tenants++;
+        lag_unplaced += gps.tenant_unplaced(q, t);
+      end
+    end
   endfunction
 
   // Full-load figures over the measured frames

@@ -232,6 +232,8 @@
       st.tc[i].demand     = d;
       st.tc[i].guaranteed = 0;
       st.tc[i].surplus    = 0;
+      st.tc[i].offer_na   = 0;
+      st.tc[i].offer_be   = 0;
 
       // disabled
       if (!c.enable || !tn[c.tenant].enable) begin
@@ -297,6 +299,8 @@
       ts.np = na;
       st.tc[i] = ts;
       st.tc[i].guaranteed = fixed_assured;
+      st.tc[i].offer_na   = na;
+      st.tc[i].offer_be   = be;
 
       if (g > 0) begin
         alloc_words[i] = g;

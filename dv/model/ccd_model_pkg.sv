@@ -90,6 +90,8 @@ package ccd_model_pkg;
     int          demand;
     int          guaranteed;
     int          surplus;
+    int          offer_na;
+    int          offer_be;
   } tcont_state_t;
 
   typedef struct {
@@ -489,6 +491,15 @@ package ccd_model_pkg;
     function int tcont_surplus(int port, int tcont);
       if (!port_ok(port) || tcont < 0 || tcont >= TCONTS) return 0;
       return port_model[port].st.tc[tcont].surplus;
+    endfunction
+
+    // Surplus demand NA and BE of the last pass
+    function void surplus_offer(int port, int tcont, output int na, output int be);
+      na = 0;
+      be = 0;
+      if (!port_ok(port) || tcont < 0 || tcont >= TCONTS) return;
+      na = port_model[port].st.tc[tcont].offer_na;
+      be = port_model[port].st.tc[tcont].offer_be;
     endfunction
 
     // Scheduler events since reset: overflow, base_wrap, tag_wrap, aside, dispatch

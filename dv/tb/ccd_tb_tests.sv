@@ -707,6 +707,24 @@ module ccd_tb_tests;
   // full_load and all_granted
   // ==========================================================================
 
+  // Largest surplus lags against the fluid reference, and the conditions of
+  // the T-CONT bound over the run
+  function automatic void lag_figure(string name);
+    if (ccd_tb_top.u_checker.lag_maps == 0) begin
+      fail("no map was checked against the fluid reference");
+      return;
+    end
+    $display(
+        "FIGURE %s: largest tenant lag %0.1f words (limit %0.0f), largest T-CONT lag %0.1f words at %s (limit %0.1f), %0d maps",
+        name, ccd_tb_top.u_checker.tenant_lag_max, ccd_tb_top.u_checker.tenant_lag_limit,
+        ccd_tb_top.u_checker.tcont_lag_max, ccd_tb_top.u_checker.tcont_lag_where,
+        ccd_tb_top.u_checker.tcont_lag_limit, ccd_tb_top.u_checker.lag_maps);
+    $display(
+        "FIGURE %s_conditions: %0d set-asides, %0d tenants with varied T-CONT weights or demand, %0.1f fluid words above the T-CONTs' demand",
+        name, ccd_tb_top.u_checker.lag_asides, ccd_tb_top.u_checker.lag_varied_tenants,
+        ccd_tb_top.u_checker.lag_unplaced);
+  endfunction
+
   // Latest last record after its sync over the maps of every port. A map cut
   // by an overrun has no last record, so it is counted late instead.
   function automatic longint build_figure(string name, int round);
@@ -846,6 +864,7 @@ module ccd_tb_tests;
            SHARE_FRAMES
            ));
     if (ccd_tb_top.u_checker.utilization_min < 99.0) fail("utilization target missed");
+    lag_figure("full_load_lag");
     measure_on = 1'b0;
     quiesce();
     final_checks();
@@ -1584,6 +1603,7 @@ module ccd_tb_tests;
     $display(
         "FIGURE weight_raise: tenant %0d led V by %0d tag units and took %0.1f%% of the next three maps",
         leader, lead, 100.0 * share);
+    lag_figure("weight_raise_lag");
     if (lead <= 0) fail("no tenant start tag led the virtual time when the weight was raised");
     if (share < 0.5) fail("the raised tenant did not take most of the frame");
     final_checks();
