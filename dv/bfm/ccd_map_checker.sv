@@ -742,6 +742,13 @@ module ccd_map_checker
     gps.frame(p, capacity, weight, backlogged, got_words);
     gps.frame_tconts(p, tcont);
     lag_maps++;
+    if (gps.fill_error() > 0.01)
+      fail($sformatf(
+           "map checker: port %0d frame %0d T-CONT fluid shares differ from their tenant's by %0.3f words",
+           p,
+           cur_frame[p],
+           gps.fill_error()
+           ));
 
     // Set-asides since the reference started, which the bound leaves out
     asides = model.events(p, "aside");

@@ -32,6 +32,7 @@ package ccd_gps_pkg;
     local bit tcont_started[];
     local bit tenant_varied[][GpsTenants];
     local real unplaced[][GpsTenants];
+    local real sum_error;
 
     function new(int ports);
       port_count    = ports;
@@ -44,6 +45,7 @@ package ccd_gps_pkg;
       tcont_started = new[ports];
       tenant_varied = new[ports];
       unplaced      = new[ports];
+      sum_error     = 0.0;
       for (int p = 0; p < ports; p++) clear(p);
     endfunction
 
@@ -134,6 +136,7 @@ package ccd_gps_pkg;
       real level_low [GpsTenants];
       real level_high[GpsTenants];
       real demand    [GpsTenants];
+      real placed    [GpsTenants];
       int  members   [GpsTenants][$];
 
       if (port < 0 || port >= port_count) return;
@@ -141,6 +144,7 @@ package ccd_gps_pkg;
       // Level that fills every T-CONT
       foreach (demand[t]) begin
         demand[t]     = 0.0;
+        placed[t]     = 0.0;
         level_low[t]  = 0.0;
         level_high[t] = 0.0;
       end
@@ -190,8 +194,17 @@ package ccd_gps_pkg;
         else if (weight != first_weight[port][i]) tenant_varied[port][c.tenant] = 1'b1;
         tcont_share[port][i] += fluid;
         tcont_got[port][i] += real'(c.got);
+        placed[c.tenant] += fluid;
       end
       tcont_started[port] = 1'b1;
+
+      // The T-CONT shares must add up to the tenant's fluid or its demand
+      foreach (placed[t]) begin
+        real error;
+        error = placed[t] - ((last_fluid[port][t] < demand[t]) ? last_fluid[port][t] : demand[t]);
+        if (error < 0.0) error = -error;
+        if (error > sum_error) sum_error = error;
+      end
     endfunction
 
     // -------------------------------------------------------------------------
@@ -227,6 +240,11 @@ package ccd_gps_pkg;
     function real tenant_unplaced(int port, int tenant);
       if (port < 0 || port >= port_count || tenant < 0 || tenant >= GpsTenants) return 0.0;
       return unplaced[port][tenant];
+    endfunction
+
+    // Largest difference between a tenant's fluid and the sum of its T-CONT shares
+    function real fill_error();
+      return sum_error;
     endfunction
 
     function bit tenant_steady(int port, int tenant);
