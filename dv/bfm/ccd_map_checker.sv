@@ -694,16 +694,16 @@ module ccd_map_checker
   localparam real TagRounding = 0.002;
 
   function automatic void lag(int p);
-    ccd_port_cfg               cfg;
-    int                        got_words [TENANTS];
-    int                        weight    [TENANTS];
-    bit                        backlogged[TENANTS];
-    ccd_gps_pkg::gps_tcont_t   tcont     [TCONTS];
-    int                        capacity;
-    int                        round_max;
-    int                        asides;
-    real                       limit;
-    real                       tcont_base;
+    ccd_port_cfg             cfg;
+    int                      got_words  [TENANTS];
+    int                      weight     [TENANTS];
+    bit                      backlogged [TENANTS];
+    ccd_gps_pkg::gps_tcont_t tcont      [ TCONTS];
+    int                      capacity;
+    int                      round_max;
+    int                      asides;
+    real                     limit;
+    real                     tcont_base;
     cfg = cur_cfg[p];
     foreach (got_words[t]) begin
       got_words[t]  = 0;
@@ -782,16 +782,17 @@ module ccd_map_checker
     tcont_base = limit + real'(cfg.port.grain) + 3.0 * real'(round_max);
     for (int i = 0; i < TCONTS; i++) begin
       real tcont_limit, seen;
-      int  t;
+      int t;
       if (gps.tcont_fluid(p, i) == 0.0 && gps.tcont_words(p, i) == 0.0) continue;
       t           = tcont[i].tenant;
       tcont_limit = tcont_base + TagRounding * gps.tcont_fluid(p, i);
       seen        = gps.tcont_lag(p, i);
       lag_tconts_checked++;
       if (seen > tcont_lag_max) begin
-        tcont_lag_max   = seen;
+        tcont_lag_max = seen;
         tcont_lag_limit = tcont_limit;
-        tcont_lag_where = $sformatf("port %0d frame %0d tenant %0d T-CONT %0d", p, cur_frame[p], t, i);
+        tcont_lag_where =
+            $sformatf("port %0d frame %0d tenant %0d T-CONT %0d", p, cur_frame[p], t, i);
       end
       if (seen > tcont_limit)
         fail($sformatf(

@@ -137,7 +137,7 @@ package ccd_gps_pkg;
       real level_high[GpsTenants];
       real demand    [GpsTenants];
       real placed    [GpsTenants];
-      int  members   [GpsTenants][$];
+      int  members   [GpsTenants] [$];
 
       if (port < 0 || port >= port_count) return;
 
@@ -186,7 +186,7 @@ package ccd_gps_pkg;
         fluid = 0.0;
         if (c.na + c.be > 0) begin
           weight = (c.na > 0) ? c.weight_na : c.weight_be;
-          fluid = fill(c, level_low[c.tenant]);
+          fluid  = fill(c, level_low[c.tenant]);
           if (fluid >= real'(c.na) && c.na > 0) tenant_varied[port][c.tenant] = 1'b1;
           if (c.na == 0 && fluid >= real'(c.be)) tenant_varied[port][c.tenant] = 1'b1;
         end
