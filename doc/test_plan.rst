@@ -81,7 +81,9 @@ rules of the T-CONT level (sections 10.4 and 13.3). A T-CONT takes its
 and it is never given more than ``NA + BE`` words in a frame. Fluid words
 and granted words are summed per tenant and per T-CONT from the map at which
 the test starts the reference, and the lag is the fluid sum less the granted
-sum. A positive lag means the T-CONT is behind its share.
+sum. A positive lag means the T-CONT is behind its share. A map whose T-CONT
+shares do not add up to their tenant's fluid words, or to the tenant's
+surplus demand when that is smaller, fails the check.
 
 2.3 Lag bounds
 --------------
@@ -124,8 +126,9 @@ capacity and the fluid shares only the words that were granted. A round cut
 by the end of the surplus phase is charged with the words it served (13.3),
 so the frame edge adds no term either.
 
-The bound holds under the conditions below, which the full-load and
-weight-raise plans meet by construction.
+The bound holds under the conditions below. The full-load and weight-raise
+plans are built to meet them, and their runs report no set-aside and no
+varied tenant (section 6.2).
 
 * No T-CONT is set aside under a spent allocation budget (13.3). A T-CONT set
   aside gets nothing for the rest of the phase, whatever its share.
@@ -138,9 +141,20 @@ weight-raise plans meet by construction.
 The checker counts the set-asides and the tenants that broke the last
 condition and prints them with the lag figures. A lag above the bound fails
 the test whether or not the conditions held, and the failure message names
-them. The truncation of ``INC(q, W[t])`` in the tenant virtual time, where
-``W[t]`` can be far above 64, is not covered by section 20 and is not part
-of the bound.
+them.
+
+Three rules of the specification are not part of the bound. A dispatch can
+take up to 15 words above ``grain`` to end a round (13.5), which the
+tenant-lead term leaves out. The truncation of ``INC(q, W[t])`` in the
+tenant virtual time, where ``W[t]`` can be far above 64, is not covered by
+section 20. The calendars file keys by buckets of 2^16 tag units and keep
+insertion order within a bucket (13.3), so a T-CONT can be selected after
+others whose tags are up to one bucket later, in the ready calendar by
+finish tag and in the wait calendar by start tag. A bucket is 16 words at
+weight one, so each calendar can hold back a T-CONT of weight ``w`` by up to
+about ``16 * w`` words more than exact WF2Q+ would. None of the three is
+included, so a lag above the bound can come from them as well as from a
+fault.
 
 3. Line and branch coverage
 ===========================
@@ -373,6 +387,9 @@ the budget left by the fixed grants (``MAX_RECORDS`` less 250).
 6. Results
 ==========
 
+6.1 Coverage
+------------
+
 ``make coverage`` prints the line and branch percentages, the exclusions with
 their reasons and the hit count of every cover point, and writes the missed
 lines and arms into its report. Every cover point that no test hits fails
@@ -453,3 +470,25 @@ Test                           Wall time
 ``top_cover_reset_phases``     67 s
 ``top_cover_set_aside``        62 s
 =============================  ==========
+
+6.2 Surplus lag
+---------------
+
+The lag figures below were printed by the tests named, each run by
+``make build/test/NAME/result`` (the long run with the time limit of
+``make test-long``). Each T-CONT limit is the bound of section 2.3 for the
+T-CONT with the largest lag. Every run reported no set-aside, no varied
+tenant and no fluid words above the T-CONTs' demand.
+
+========================  =====  ================  ==================  ==================================
+Test                      Maps   Tenant lag        T-CONT lag          T-CONT with the largest lag
+                                 (limit 1,072)     (limit)
+========================  =====  ================  ==================  ==================================
+``top_full_load``         60     67.9              1,149.4 (4,255.3)   port 4, tenant 14, T-CONT 78
+``top_weight_raise``      66     170.1             1,577.7 (4,262.3)   port 0, tenant 0, T-CONT 368
+``top_full_load_long``    540    74.4              3,140.6 (4,268.5)   port 4, tenant 13, T-CONT 29
+========================  =====  ================  ==================  ==================================
+
+The largest lag of the long run is three rounds, well above the one round of
+exact WF2Q+, and it came at frame 71, near the end of the run. Whether it
+keeps growing in longer runs has not been measured.
