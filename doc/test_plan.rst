@@ -490,5 +490,4 @@ Test                      Maps   Tenant lag        T-CONT lag          T-CONT wi
 ========================  =====  ================  ==================  ==================================
 
 The largest lag of the long run is three rounds, well above the one round of
-exact WF2Q+, and it came at frame 71, near the end of the run. Whether it
-keeps growing in longer runs has not been measured.
+exact WF2Q+, and it came at frame 71, near the end of the run.
