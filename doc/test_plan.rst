@@ -56,8 +56,8 @@ Deadline                   every test                   map ends within ``DEADLI
                                                         its sync while ``TREADY`` stayed high
 Guaranteed service         most tests                   fixed words, and assured words of a
                                                         backlogged T-CONT
-Fixed placements           fronthaul and window tests   fixed placement on its start word
-Timely hints               fronthaul tests              hint granted in full at its placement
+Fixed placements           tests with placements        fixed placement on its start word
+Timely hints               tests with hints             hint granted in full at its placement
 Occupancy bound            ``top_occupancy_bound``      no T-CONT above its demand bound, polls
                                                         aside
 Surplus lag                ``top_full_load``,           tenant and T-CONT lag within the bounds
