@@ -42,9 +42,9 @@ no build selects, produces no coverage point and is not counted either.
 The map checker reads every port-map on the grant stream. The model of each
 build is given the same syncs, reports, hints and host writes as the block,
 and the checker compares each record of the map with the model's prediction.
-The checks in the table below are made on each map that was not cut by an
-overrun. Those not made in every test are turned on by the tests whose
-traffic gives them a meaning.
+The checks are listed in the table below. Those from guaranteed service
+down are made only on maps that were not cut by an overrun, and only in the
+tests that turn them on, whose traffic gives them a meaning.
 
 =========================  ===========================  ==========================================
 Check                      Made in                      Rule
