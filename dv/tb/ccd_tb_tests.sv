@@ -2086,10 +2086,13 @@ module ccd_tb_tests;
       "small_demand":         test_small_demand(min_maps);
       "worst_case":           test_worst_case(min_maps);
       "stats_snapshot":       test_stats_snapshot(min_maps);
+      "review_select_wait", "review_select_order", "review_close_take", "review_chain_budget":
+      run_review_case(name, min_maps);
       default:                run_coverage_case(name, min_maps);
     endcase
   endtask
 
   `include "ccd_tb_coverage_cases.svh"
+  `include "ccd_tb_review_cases.svh"
 
 endmodule
