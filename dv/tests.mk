@@ -30,6 +30,11 @@ TEST.top_small_demand         := ccd_tb_top dv/tb/ccd_tb.f +test=small_demand +s
 TEST.top_worst_case           := ccd_tb_top dv/tb/ccd_tb.f +test=worst_case +seed=1 +frames=3
 TEST.top_stats_snapshot       := ccd_tb_top dv/tb/ccd_tb.f +test=stats_snapshot +seed=1 +frames=3
 TEST.top_stats_snapshot_stall := ccd_tb_top dv/tb/ccd_tb.f +test=stats_snapshot +seed=1 +stall +frames=4
+TEST.top_review_select_wait   := ccd_tb_top dv/tb/ccd_tb.f +test=review_select_wait +seed=1 +frames=12
+TEST.top_review_select_order  := ccd_tb_top dv/tb/ccd_tb.f +test=review_select_order +seed=1 +frames=12
+TEST.top_review_close_take    := ccd_tb_top dv/tb/ccd_tb.f +test=review_close_take +seed=1 +frames=16
+TEST.top_review_chain_budget  := ccd_tb_top dv/tb/ccd_tb.f +test=review_chain_budget +seed=1 +frames=6
+TEST.top_review_chain_budget_aligned := ccd_tb_top dv/tb/ccd_tb.f +test=review_chain_budget +seed=1 +aligned +frames=6
 
 # Start order in CI, longest run first, from the run times of the last CI run.
 # Tests not named here start after these.
@@ -72,3 +77,5 @@ LONG_TEST.top_stats_snapshot_stall_long := ccd_tb_top dv/tb/ccd_tb.f +test=stats
 
 KNOWN_FAILURE.top_worst_case      := at a round and grain of 32 words the surplus phase is too slow and maps end past the deadline
 KNOWN_FAILURE.top_worst_case_long := $(KNOWN_FAILURE.top_worst_case)
+KNOWN_FAILURE.top_review_chain_budget := with 48 allocation-less T-CONTs set aside one select at a time in each tenant's take, builds miss the deadline and the run stops at the first late map
+KNOWN_FAILURE.top_review_chain_budget_aligned := $(KNOWN_FAILURE.top_review_chain_budget)
