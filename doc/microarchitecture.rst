@@ -75,7 +75,8 @@ packer stops queuing records, and the map writer queues the abort record. A
 surplus phase cut before the tenant scheduler's first turn in it is not
 started, and the scheduler drops the done pulse of a close or statistics step
 that an abort has cut, so that the pulse cannot count for the new boundary
-phase.
+phase. The tenant scheduler issues no take in the turn that sees the abort,
+so that no take is left pending for the next build.
 
 The abort comes in the first cycle of the new boundary phase, and the grant
 table clears the port's allocations in that cycle. Work of the cut build
@@ -84,13 +85,17 @@ stays consistent, and its allocations must not reach the new build. The pass
 drops the allocation and the tenant beat of every visit that finishes after
 its pass was cut. A surplus dispatch decided before the abort still reaches
 the packer within one wheel turn of it. The grant table therefore takes an
-allocation only in the phase of its source, pass or surplus, and never in an
-abort cycle, and drops the rest.
+allocation only in the phase of its source, pass or surplus, and never in the
+abort cycle of the allocation's own port, and drops the rest.
 
 The budgets below are given in cycles from the sync. They hold at a round
-(``max_alloc``) of 1,024 words. Smaller rounds can exceed them, and builds
-overrun the deadline at a round of 80 words and at the smallest round and
-grain, as the known issues of the README describe.
+(``max_alloc``) of 1,024 words when a take needs one calendar select. The
+surplus budget counts one dispatch per turn and leaves out the selects of
+set-aside chains, their overflow filings and the close of the phase, which
+take one calendar operation per port turn each. Smaller rounds, and tenants
+whose takes set aside long chains of T-CONTs without an allocation, exceed
+the budgets, and such builds overrun the deadline, as the known issues of the
+README describe.
 
 ==========  =========================  =========
 Phase       Rate per port              Ends by
@@ -205,10 +210,26 @@ tenant may have to sit out.
 A calendar select takes a START, a MOVE check of the wait calendar and a
 POP, one per port turn. A select that is already held by the calendar five
 cycles before its port's turn is planned from the held request and issues
-its first step in that turn without a START. The MOVE check is skipped when
-the base bucket is occupied, nothing was filed ahead of it and the tenant
-virtual time is behind the wait calendar's base bucket, because no wait
-entry can then be due.
+its first step in that turn without a START. The MOVE check is skipped only
+when all of the following hold, because no wait entry can then be due and the
+virtual time cannot be raised to one:
+
+* the base bucket of the wait calendar is occupied;
+* no entry was filed at the head of that bucket with a key behind its base
+  (a flag set by such an insertion and cleared when the wait base is
+  written);
+* the tenant virtual time, as of the request, is behind the wait base bucket
+  by less than half the tag range;
+* the select is not one that may raise the virtual time while the ready
+  calendar is empty. A select may raise it when its tenant has no current
+  T-CONT, which is a select or set-aside take, and not a promotion or the
+  look-ahead select of a round start.
+
+The tenant scheduler closes a surplus phase, at its end or at an abort, only
+when the T-CONT scheduler holds no work of the port: no command, no queued
+take or follow-on select, no round end in its pipeline and no calendar answer
+outstanding. A take queued by the last dispatch of the phase is therefore
+carried out before the close ends the rounds.
 
 The tenant scheduler sends dispatches to the packer on
 ``tns_pck_alloc_valid`` and ``tns_pck_alloc`` (``alloc_req_t``), and asks
@@ -242,6 +263,13 @@ Signal                             From         Meaning
 The region list holds placement and hint regions from the boundary phase
 and, after the capacity step, a placed quiet window. It is stable from then
 until the next boundary. The packer reads it in its packing phase.
+
+The packer reads the next region, the cursor and the words left of a port in
+the cycle before that port's turn, from its own register copy of the port
+wheel one port ahead, and holds them in registers for the turn. The last
+write of the port's previous turn lands at its offset 3, four cycles
+earlier, so a cursor moved to a region's end by a burst cut at that region
+is already the one read, with the region after it.
 
 3.5 Host side
 -------------
