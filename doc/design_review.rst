@@ -208,3 +208,88 @@ plan and was fixed as shown.
      - Admission keeps two allocations for a quiet window and the allocation
        it may split, and a placed window takes two from the budget.
      - ``make test``: ``host``, ``top_quiet_window``
+
+4. Review of later changes
+==========================
+
+Five changes made after the second reading were reviewed in the same way:
+the round-end take with the early calendar select, the packer's early read
+of its region and cursor, the grant table's phase rule after an overrun, the
+snapshot copy after an overrun, and the abort of a surplus phase before its
+first turn. The table lists the cases found. DR-22 was found when DR-21 was
+worked through the RTL. No case was found in the snapshot copy.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 9 35 30 20
+
+   * - ID
+     - Severity
+     - Failing case
+     - Fix
+     - Test or run
+   * - DR-20
+     - critical
+     - The plan skipped the MOVE check of a select when "the base bucket" was
+       occupied, nothing was filed ahead of it and the virtual time was
+       behind the wait base. A tenant whose only other T-CONT left, with a
+       weight-1 T-CONT far ahead in its wait calendar, then sat out in every
+       frame, and an entry filed ahead of the wait base was passed over.
+     - The plan now names the wait calendar and all four conditions of the
+       skip, including the front flag and a select that may raise the
+       virtual time on an empty ready calendar, as the RTL has them.
+     - ``make test``: ``top_review_select_wait``,
+       ``top_review_select_order``, and the cover points
+       ``cover_calendar_raise_refuses_skip`` (``top_cover_set_aside``) and
+       ``cover_calendar_front_refuses_skip`` (``top_full_load``)
+   * - DR-21
+     - critical
+     - The plan's close ended only open rounds. When the last dispatch of a
+       phase queued the promotion of the next T-CONT, the close would either
+       miss that round or run before the take, leaving T-CONTs outside every
+       calendar.
+     - The plan now states that the close starts only when the T-CONT
+       scheduler holds no work of the port, so a queued take is carried out
+       first, as the RTL does.
+     - ``make test``: ``top_review_close_take``, and the cover points
+       ``cover_close_take_queued`` and ``cover_close_after_take``
+       (``top_full_load``)
+   * - DR-22
+     - major
+     - A take issued in the turn that saw an abort was marked pending two
+       cycles later, after the port had left the surplus phase. It survived
+       the close, and the next build started by carrying it out ahead of the
+       tenant-level choice.
+     - The tenant scheduler issues no take in a turn that sees an abort.
+       ``take_within_surplus_a`` checks that no take is pending outside the
+       surplus phase.
+     - ``make test``: ``tenant_sched``, whose abort scenario fails the
+       assertion on the earlier RTL
+   * - DR-23
+     - major
+     - The surplus budget counted one dispatch per turn. With 15 assured and
+       49 allocation-less weight-64 T-CONTs in each tenant, each take sets
+       aside a chain of T-CONTs one select at a time, and the chains, their
+       overflow filings and the close take several thousand port turns.
+     - None in this release. The plan states the limit of its budgets, and
+       the deadline miss is a known issue.
+     - ``make test``: ``top_review_chain_budget`` and
+       ``top_review_chain_budget_aligned``, known failures
+   * - DR-24
+     - minor
+     - The plan let the grant table refuse an allocation in "an abort
+       cycle", which read literally would drop an assured allocation of
+       another port that arrived in the abort cycle of the overrunning one.
+     - The plan names the abort of the allocation's own port, as the RTL
+       does.
+     - ``make test``: ``top_backpressure_overrun`` compares the maps of the
+       other ports with the model across each overrun. The exact cycle is
+       not forced.
+   * - DR-25
+     - minor
+     - The plan did not describe the packer's early read of its region and
+       cursor, so a cursor moved by a burst cut at a region in one turn
+       could not be checked against the read for the next.
+     - The plan now states that the read comes one cycle before the port's
+       turn, four cycles after the last write of its previous turn.
+     - ``make test``: ``packer``, ``top_merge_frame_end``
