@@ -502,4 +502,7 @@ Test                      Maps   Tenant lag        T-CONT lag          T-CONT wi
 ========================  =====  ================  ==================  ==================================
 
 The largest lag of the long run is three rounds, well above the one round of
-exact WF2Q+, and it came at frame 71, near the end of the run.
+exact WF2Q+, and it came at frame 71, near the end of the run. The same test
+over 200 frames, ``top_full_load_soak``, exceeds the T-CONT bound for
+T-CONTs of weight 55 and 58 in tenants 13 and 14, with no set-aside and no
+varied tenant, and is listed as a known failure.

@@ -57,6 +57,7 @@ LONG_TEST.top_backpressure_overrun_long := ccd_tb_top dv/tb/ccd_tb.f +test=backp
 LONG_TEST.top_reset_traffic_long        := ccd_tb_top dv/tb/ccd_tb.f +test=reset_traffic +seed=1 +frames=10
 LONG_TEST.top_malformed_long            := ccd_tb_top dv/tb/ccd_tb.f +test=malformed +seed=1 +frames=16
 LONG_TEST.top_full_load_long            := ccd_tb_top dv/tb/ccd_tb.f +test=full_load +seed=1 +frames=64
+LONG_TEST.top_full_load_soak            := ccd_tb_top dv/tb/ccd_tb.f +test=full_load +seed=1 +frames=200
 LONG_TEST.top_all_granted_long          := ccd_tb_top dv/tb/ccd_tb.f +test=all_granted +seed=1 +frames=128
 LONG_TEST.top_reconfig_long             := ccd_tb_top dv/tb/ccd_tb.f +test=reconfig +seed=1 +frames=200
 LONG_TEST.top_reconfig_ready_long       := ccd_tb_top dv/tb/ccd_tb.f +test=reconfig +seed=3 +ready=60 +frames=40
@@ -79,3 +80,4 @@ KNOWN_FAILURE.top_worst_case      := at a round and grain of 32 words the surplu
 KNOWN_FAILURE.top_worst_case_long := $(KNOWN_FAILURE.top_worst_case)
 KNOWN_FAILURE.top_review_chain_budget := with 48 allocation-less T-CONTs set aside one select at a time in each tenant's take, builds miss the deadline and the run stops at the first late map
 KNOWN_FAILURE.top_review_chain_budget_aligned := $(KNOWN_FAILURE.top_review_chain_budget)
+KNOWN_FAILURE.top_full_load_soak  := heavy T-CONTs of heavy tenants fall further behind their two-level fluid share than the T-CONT lag bound allows
