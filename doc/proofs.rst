@@ -42,12 +42,10 @@ within the depth, which shows that the bounded check sees that case.
 ==========
 
 The table lists the six jobs of ``make formal`` with their results. The
-times are wall-clock times of each job in one run of ``make formal``, two
-jobs at a time and two solver processes per job, on an eight-core machine
-shared with other work. In that run the six jobs took 5 min 13 s in all and
-the second simulator run of section 7 took 46 s. The packer time comes from
-a separate run of the packer job alone, with the packing phase assumption
-of section 4.2, and not from that run of ``make formal``.
+time of a job is the wall-clock time of its longest task in the run of
+``make formal`` inside one ``.ci/run`` on the present RTL, on an eight-core
+machine shared with other work. In that run the six jobs took 4 min 31 s in
+all and the second simulator run of section 7 took 38 s.
 
 .. list-table::
    :header-rows: 1
@@ -66,7 +64,7 @@ of section 4.2, and not from that run of ``make formal``.
      - unbounded
      - depth 1, 3 and 4, width 4
      - proved
-     - 4 s
+     - 5 s
    * - ``ccd_axis_slice``
      - At most two beats are held, ready is up while there is room, valid
        is up exactly when a beat is held and the output holds while stalled.
@@ -80,13 +78,13 @@ of section 4.2, and not from that run of ``make formal``.
      - bounded, depth 30
      - section 3
      - no failure within the depth
-     - 3 min 56 s
+     - 4 min 19 s
    * - ``ccd_packer``
      - see section 4
      - bounded, depth 30
      - section 4
      - no failure within the depth
-     - 2 min 26 s
+     - 1 min 13 s
    * - ``ccd_tenant_select``
      - Every request is answered three cycles later. A winner is one of the
        candidates of its request, and there is a winner exactly when there
@@ -100,7 +98,7 @@ of section 4.2, and not from that run of ``make formal``.
      - bounded, depth 46
      - section 5
      - no failure within the depth
-     - 2 min 46 s
+     - 3 min 8 s
 
 The watched-entry properties of the FIFO and the stream slice are made by
 one checker, ``ccd_watch_order_sva``, which both unit checkers instantiate.
@@ -239,8 +237,8 @@ task on the M27 copy found no failure up to depth 34 in 16 min and was
 stopped there.
 
 ``make formal-deep`` runs the bounded task alone at depth 33. It is kept
-out of ``make formal`` because of its run time. On the shipped calendar it
-finds no failure within depth 33, in 8 min 46 s (``make formal-deep``).
+out of ``make formal`` because of its run time. On the present RTL it finds
+no failure within depth 33, in 6 min 21 s.
 
 4. Packer record order
 ======================
