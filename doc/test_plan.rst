@@ -408,79 +408,87 @@ lines and arms into its report. Every cover point that no test hits fails
 the target, and no point is waived.
 
 The figures below were measured by ``make coverage`` in one run of
-``.ci/run``, over the data of every test of ``make test``. The two tests
-that ended in a failure (``top_all_granted`` and ``top_worst_case``, both
-listed as known failures) wrote no coverage data and are not counted.
+``.ci/run`` on the present revision, over the data of every test of
+``make test``. The four tests that ended in a failure (``top_all_granted``,
+``top_worst_case``, ``top_review_chain_budget`` and
+``top_review_chain_budget_aligned``, all listed as known failures) wrote no
+coverage data and are not counted.
 
 =====================  ===========  ==========================================
 Measure                Target       Measured
 =====================  ===========  ==========================================
 Line coverage          90% or more  99.09% (4,785 of 4,829 lines)
 Branch coverage        90% or more  97.99% (1,901 of 1,940 arms)
-Cover points           every one    44 of 44 hit
+Cover points           every one    50 of 50 hit
 =====================  ===========  ==========================================
 
 The hits of each cover point in the same ``make coverage`` run, summed over
 the tests, are given in the table below.
 
-==================================  ========
-Point                                   Hits
-==================================  ========
-``cover_set_aside``                       18
-``cover_calendar_wrap``                    1
-``cover_calendar_overflow_return``         3
-``cover_hint_timely``                     70
-``cover_hint_far_ahead``                   6
-``cover_report_stale``                    84
-``cover_report_moved``                    41
-``cover_pack_split``                      74
-``cover_pack_frame_end``                  75
-``cover_poll``                            17
-``cover_meet_stats_snapshot``             21
-``cover_head_weight_change``              16
-``cover_result_ok``                  143,863
-``cover_result_busy``                     82
-``cover_result_bad_table``                 2
-``cover_result_bad_index``                 1
-``cover_result_bad_value``                 2
-``cover_result_slverr``                    2
-``cover_commit_accepted``                252
-``cover_commit_rejected``                 16
-``cover_commit_discarded``                16
-``cover_meet_commit_sync``                 1
-``cover_meet_hint_sync``                   1
-``cover_meet_report_pass``               169
-``cover_meet_report_sync``                 1
-``cover_meet_report_repeat``               5
-``cover_meet_write_commit``               80
-``cover_meet_cmd_ind_cmd``               365
-``cover_meet_sync_init``                   1
-``cover_meet_read_reset``                 28
-``cover_meet_ind_init``                    1
-``cover_meet_stream_reset``                4
-``cover_meet_quiet_pending``               1
-``cover_meet_ports_interleave``        6,754
-``cover_hint_late``                       72
-``cover_quiet_placed``                    17
-``cover_quiet_deferred``                   9
-``cover_grant_backpressure``          71,872
-``cover_overrun``                         16
-``cover_reset_boundary``                   1
-``cover_reset_pass``                       5
-``cover_reset_capacity``                   1
-``cover_reset_surplus``                    1
-``cover_reset_packing``                    2
-==================================  ========
+=====================================  ========
+Point                                      Hits
+=====================================  ========
+``cover_set_aside``                          18
+``cover_calendar_wrap``                     176
+``cover_calendar_overflow_return``            3
+``cover_calendar_raise_refuses_skip``       436
+``cover_calendar_raise_to_wait``            436
+``cover_calendar_front_refuses_skip``    13,538
+``cover_calendar_front_entry_due``        1,014
+``cover_hint_timely``                        70
+``cover_hint_far_ahead``                      6
+``cover_report_stale``                      516
+``cover_report_moved``                       41
+``cover_pack_split``                         74
+``cover_pack_frame_end``                    160
+``cover_poll``                               49
+``cover_meet_stats_snapshot``                21
+``cover_close_take_queued``                 201
+``cover_close_after_take``                  294
+``cover_head_weight_change``                 16
+``cover_result_ok``                     174,396
+``cover_result_busy``                        82
+``cover_result_bad_table``                    2
+``cover_result_bad_index``                    1
+``cover_result_bad_value``                    2
+``cover_result_slverr``                       2
+``cover_commit_accepted``                   276
+``cover_commit_rejected``                    16
+``cover_commit_discarded``                   16
+``cover_meet_commit_sync``                    1
+``cover_meet_hint_sync``                      1
+``cover_meet_report_pass``                  203
+``cover_meet_report_sync``                    1
+``cover_meet_report_repeat``                  5
+``cover_meet_write_commit``                  80
+``cover_meet_cmd_ind_cmd``                  389
+``cover_meet_sync_init``                      1
+``cover_meet_read_reset``                    31
+``cover_meet_ind_init``                       1
+``cover_meet_stream_reset``                   4
+``cover_meet_quiet_pending``                  1
+``cover_meet_ports_interleave``           9,992
+``cover_hint_late``                          72
+``cover_quiet_placed``                       17
+``cover_quiet_deferred``                      9
+``cover_grant_backpressure``             93,351
+``cover_overrun``                            24
+``cover_reset_boundary``                      1
+``cover_reset_pass``                          5
+``cover_reset_capacity``                      1
+``cover_reset_surplus``                       1
+``cover_reset_packing``                       2
+=====================================  ========
 
-The directed cases took the wall times below in that run, with two tests
-running at a time on a shared machine.
+The directed cases took the wall times below in that run, on an eight-core
+machine that also ran other jobs.
 
 =============================  ==========
 Test                           Wall time
 =============================  ==========
-``top_cover_host``             87 s
-``top_cover_reset_phases``     67 s
-``top_cover_set_aside``        62 s
+``top_cover_host``             196 s
+``top_cover_reset_phases``     121 s
+``top_cover_set_aside``        94 s
 =============================  ==========
 
 6.2 Surplus lag
