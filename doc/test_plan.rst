@@ -494,23 +494,27 @@ Test                           Wall time
 6.2 Surplus lag
 ---------------
 
-The lag figures below were printed by the tests named, each run by
-``make build/test/NAME/result`` (the long run with the time limit of
-``make test-long``). Each T-CONT limit is the bound of section 2.3 for the
+The lag figures below were printed by the tests named, the first two in
+``make test`` and the others in ``make test-long``, on the present revision. Each T-CONT limit is the bound of section 2.3 for the
 T-CONT with the largest lag. Every run reported no set-aside, no varied
 tenant and no fluid words above the T-CONTs' demand.
 
-========================  =====  ================  ==================  ==================================
-Test                      Maps   Tenant lag        T-CONT lag          T-CONT with the largest lag
-                                 (limit 1,072)     (limit)
-========================  =====  ================  ==================  ==================================
-``top_full_load``         60     67.9              1,149.4 (4,255.3)   port 4, tenant 14, T-CONT 78
-``top_weight_raise``      66     170.1             1,577.7 (4,262.3)   port 0, tenant 0, T-CONT 368
-``top_full_load_long``    540    74.4              3,140.6 (4,268.5)   port 4, tenant 13, T-CONT 29
-========================  =====  ================  ==================  ==================================
+==========================  =====  ================  ==================  ==================================
+Test                        Maps   Tenant lag        T-CONT lag          T-CONT with the largest lag
+                                   (limit 1,072)     (limit)
+==========================  =====  ================  ==================  ==================================
+``top_full_load``           60     67.9              1,149.4 (4,255.3)   port 4, tenant 14, T-CONT 78
+``top_weight_raise``        66     170.1             1,577.7 (4,262.3)   port 0, tenant 0, T-CONT 368
+``top_full_load_long``      540    74.4              3,140.6 (4,268.5)   port 4, tenant 13, T-CONT 29
+``top_weight_raise_long``   162    170.1             1,962.3 (4,277.4)   port 0, tenant 0, T-CONT 304
+``top_full_load_soak``      1,628  103.1             4,710.8 (4,307.9)   port 4, tenant 1, T-CONT 753
+==========================  =====  ================  ==================  ==================================
 
 The largest lag of the long run is three rounds, well above the one round of
 exact WF2Q+, and it came at frame 71, near the end of the run. The same test
-over 200 frames, ``top_full_load_soak``, exceeds the T-CONT bound for
-T-CONTs of weight 55 and 58 in tenants 13 and 14, with no set-aside and no
-varied tenant, and is listed as a known failure.
+over 200 frames, ``top_full_load_soak``, exceeds the T-CONT bound in 59
+checks, the largest at frame 212, with no set-aside, no varied tenant and
+every map equal to the model, and is listed as a known failure. Insertion
+order inside a calendar bucket delays heavy T-CONTs, and the start tag rule
+at the end of a round (the larger of the finish tag and the tenant virtual
+time) forgives the service they are owed, so their lag grows.
