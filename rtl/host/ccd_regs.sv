@@ -149,7 +149,7 @@ module ccd_regs
   } qw_param_t;
 
   // ---------------------------------------------------------------------------
-  // Helpers
+  // Functions
   // ---------------------------------------------------------------------------
 
   function automatic logic [DataWidth-1:0] byte_mask(logic [DataWidth/8-1:0] strobes);

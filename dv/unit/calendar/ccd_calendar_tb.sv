@@ -325,7 +325,7 @@ module ccd_calendar_tb #(
   end
 
   // ===========================================================================
-  // Directed helpers
+  // Directed tasks
   // ===========================================================================
 
   task automatic run(request_t request, output cal_resp_t response);
