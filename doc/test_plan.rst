@@ -396,6 +396,55 @@ The set-aside case counts, in every map from two frames after traffic starts,
 the surplus T-CONTs that received words, and fails unless the count equals
 the budget left by the fixed grants (``MAX_RECORDS`` less 250).
 
+The sweep tests below run the full load of the first use case of the
+requirements at each round (``max_alloc``) and grain of the sweep, both in
+the ranges of the port entry (Changchun-DBA Interface Specification, section
+7.6). Each uses the full-load plan on all eight ports: 1,024 backlogged,
+reporting T-CONTs, 64 of them with 64 assured words, 16 tenants with weights
+1 to 64 and ONUs spread over the four burst profiles, so that the allocation
+budget of 256 records is spent in the surplus phase when the rounds are
+short. Every port takes an accepted commit in every frame, which moves one
+ONU to the next burst profile and keeps the weights and demands of the
+plan. With ``_mix`` a quarter of each tenant's T-CONTs are heavy, at weight
+64 with 8,192 non-assured words a frame, and the rest light, at weights 1
+to 4 with 48 to 80 non-assured words a frame.
+
+Each test compares every map with the model and holds every map to
+``DEADLINE`` cycles, from the first map with demand on. After ten frames of
+load it measures 3 frames in ``make test`` and 32 in the ``_long`` run of
+``make test-long``, and fails when a measured frame had no commit, when a
+measured map fills less than 99% of the frame, or, over 64 frames or more,
+when a tenant's surplus words are more than 1% off its weighted share. It
+prints the latest last record after its sync over the maps since the
+measurement began, as ``FIGURE sweep_r<round>_g<grain>[_mix]_last_record``,
+with the lowest utilization and, where judged, the share error. Settings
+that miss the deadline in the present revision are listed as known failures
+in ``dv/tests.mk``.
+
+==================================  =============  =============  =================================
+Test, and its ``_long`` run         Round (words)  Grain (words)  T-CONTs
+==================================  =============  =============  =================================
+``top_sweep_r32_g32``               32             32             full-load plan
+``top_sweep_r32_g64``               32             64             full-load plan
+``top_sweep_r32_g4096``             32             4,096          full-load plan
+``top_sweep_r80_g32``               80             32             full-load plan
+``top_sweep_r80_g64``               80             64             full-load plan
+``top_sweep_r80_g4096``             80             4,096          full-load plan
+``top_sweep_r128_g32``              128            32             full-load plan
+``top_sweep_r128_g64``              128            64             full-load plan
+``top_sweep_r128_g4096``            128            4,096          full-load plan
+``top_sweep_r1024_g32``             1,024          32             full-load plan
+``top_sweep_r1024_g64``             1,024          64             full-load plan
+``top_sweep_r1024_g4096``           1,024          4,096          full-load plan
+``top_sweep_r38880_g32``            38,880         32             full-load plan
+``top_sweep_r38880_g64``            38,880         64             full-load plan
+``top_sweep_r38880_g4096``          38,880         4,096          full-load plan
+``top_sweep_r32_g32_mix``           32             32             heavy and light
+``top_sweep_r128_g32_mix``          128            32             heavy and light
+``top_sweep_r128_g64_mix``          128            64             heavy and light
+``top_sweep_r1024_g64_mix``         1,024          64             heavy and light
+==================================  =============  =============  =================================
+
 6. Results
 ==========
 

@@ -36,6 +36,27 @@ TEST.top_review_close_take    := ccd_tb_top dv/tb/ccd_tb.f +test=review_close_ta
 TEST.top_review_chain_budget  := ccd_tb_top dv/tb/ccd_tb.f +test=review_chain_budget +seed=1 +frames=6
 TEST.top_review_chain_budget_aligned := ccd_tb_top dv/tb/ccd_tb.f +test=review_chain_budget +seed=1 +aligned +frames=6
 
+# Full load at each round and grain of the sweep, a commit in every frame
+TEST.top_sweep_r32_g32       := ccd_tb_top dv/tb/ccd_tb.f +test=sweep +seed=1 +round=32 +grain=32 +frames=3
+TEST.top_sweep_r32_g64       := ccd_tb_top dv/tb/ccd_tb.f +test=sweep +seed=1 +round=32 +grain=64 +frames=3
+TEST.top_sweep_r32_g4096     := ccd_tb_top dv/tb/ccd_tb.f +test=sweep +seed=1 +round=32 +grain=4096 +frames=3
+TEST.top_sweep_r80_g32       := ccd_tb_top dv/tb/ccd_tb.f +test=sweep +seed=1 +round=80 +grain=32 +frames=3
+TEST.top_sweep_r80_g64       := ccd_tb_top dv/tb/ccd_tb.f +test=sweep +seed=1 +round=80 +grain=64 +frames=3
+TEST.top_sweep_r80_g4096     := ccd_tb_top dv/tb/ccd_tb.f +test=sweep +seed=1 +round=80 +grain=4096 +frames=3
+TEST.top_sweep_r128_g32      := ccd_tb_top dv/tb/ccd_tb.f +test=sweep +seed=1 +round=128 +grain=32 +frames=3
+TEST.top_sweep_r128_g64      := ccd_tb_top dv/tb/ccd_tb.f +test=sweep +seed=1 +round=128 +grain=64 +frames=3
+TEST.top_sweep_r128_g4096    := ccd_tb_top dv/tb/ccd_tb.f +test=sweep +seed=1 +round=128 +grain=4096 +frames=3
+TEST.top_sweep_r1024_g32     := ccd_tb_top dv/tb/ccd_tb.f +test=sweep +seed=1 +round=1024 +grain=32 +frames=3
+TEST.top_sweep_r1024_g64     := ccd_tb_top dv/tb/ccd_tb.f +test=sweep +seed=1 +round=1024 +grain=64 +frames=3
+TEST.top_sweep_r1024_g4096   := ccd_tb_top dv/tb/ccd_tb.f +test=sweep +seed=1 +round=1024 +grain=4096 +frames=3
+TEST.top_sweep_r38880_g32    := ccd_tb_top dv/tb/ccd_tb.f +test=sweep +seed=1 +round=38880 +grain=32 +frames=3
+TEST.top_sweep_r38880_g64    := ccd_tb_top dv/tb/ccd_tb.f +test=sweep +seed=1 +round=38880 +grain=64 +frames=3
+TEST.top_sweep_r38880_g4096  := ccd_tb_top dv/tb/ccd_tb.f +test=sweep +seed=1 +round=38880 +grain=4096 +frames=3
+TEST.top_sweep_r32_g32_mix   := ccd_tb_top dv/tb/ccd_tb.f +test=sweep +seed=1 +round=32 +grain=32 +mix +frames=3
+TEST.top_sweep_r128_g32_mix  := ccd_tb_top dv/tb/ccd_tb.f +test=sweep +seed=1 +round=128 +grain=32 +mix +frames=3
+TEST.top_sweep_r128_g64_mix  := ccd_tb_top dv/tb/ccd_tb.f +test=sweep +seed=1 +round=128 +grain=64 +mix +frames=3
+TEST.top_sweep_r1024_g64_mix := ccd_tb_top dv/tb/ccd_tb.f +test=sweep +seed=1 +round=1024 +grain=64 +mix +frames=3
+
 # Start order in CI, longest run first, from the run times of the last CI run.
 # Tests not named here start after these.
 TOP_TEST_ORDER := top_stale_report top_cover_host top_reset_traffic top_full_load \
@@ -71,6 +92,27 @@ LONG_TEST.top_weight_raise_long         := ccd_tb_top dv/tb/ccd_tb.f +test=weigh
 LONG_TEST.top_worst_case_long           := ccd_tb_top dv/tb/ccd_tb.f +test=worst_case +seed=1 +frames=64
 LONG_TEST.top_stats_snapshot_long       := ccd_tb_top dv/tb/ccd_tb.f +test=stats_snapshot +seed=1 +frames=64
 LONG_TEST.top_stats_snapshot_stall_long := ccd_tb_top dv/tb/ccd_tb.f +test=stats_snapshot +seed=1 +stall +frames=16
+
+# Full load at each round and grain of the sweep, a commit in every frame
+LONG_TEST.top_sweep_r32_g32_long       := ccd_tb_top dv/tb/ccd_tb.f +test=sweep +seed=1 +round=32 +grain=32 +frames=32
+LONG_TEST.top_sweep_r32_g64_long       := ccd_tb_top dv/tb/ccd_tb.f +test=sweep +seed=1 +round=32 +grain=64 +frames=32
+LONG_TEST.top_sweep_r32_g4096_long     := ccd_tb_top dv/tb/ccd_tb.f +test=sweep +seed=1 +round=32 +grain=4096 +frames=32
+LONG_TEST.top_sweep_r80_g32_long       := ccd_tb_top dv/tb/ccd_tb.f +test=sweep +seed=1 +round=80 +grain=32 +frames=32
+LONG_TEST.top_sweep_r80_g64_long       := ccd_tb_top dv/tb/ccd_tb.f +test=sweep +seed=1 +round=80 +grain=64 +frames=32
+LONG_TEST.top_sweep_r80_g4096_long     := ccd_tb_top dv/tb/ccd_tb.f +test=sweep +seed=1 +round=80 +grain=4096 +frames=32
+LONG_TEST.top_sweep_r128_g32_long      := ccd_tb_top dv/tb/ccd_tb.f +test=sweep +seed=1 +round=128 +grain=32 +frames=32
+LONG_TEST.top_sweep_r128_g64_long      := ccd_tb_top dv/tb/ccd_tb.f +test=sweep +seed=1 +round=128 +grain=64 +frames=32
+LONG_TEST.top_sweep_r128_g4096_long    := ccd_tb_top dv/tb/ccd_tb.f +test=sweep +seed=1 +round=128 +grain=4096 +frames=32
+LONG_TEST.top_sweep_r1024_g32_long     := ccd_tb_top dv/tb/ccd_tb.f +test=sweep +seed=1 +round=1024 +grain=32 +frames=32
+LONG_TEST.top_sweep_r1024_g64_long     := ccd_tb_top dv/tb/ccd_tb.f +test=sweep +seed=1 +round=1024 +grain=64 +frames=32
+LONG_TEST.top_sweep_r1024_g4096_long   := ccd_tb_top dv/tb/ccd_tb.f +test=sweep +seed=1 +round=1024 +grain=4096 +frames=32
+LONG_TEST.top_sweep_r38880_g32_long    := ccd_tb_top dv/tb/ccd_tb.f +test=sweep +seed=1 +round=38880 +grain=32 +frames=32
+LONG_TEST.top_sweep_r38880_g64_long    := ccd_tb_top dv/tb/ccd_tb.f +test=sweep +seed=1 +round=38880 +grain=64 +frames=32
+LONG_TEST.top_sweep_r38880_g4096_long  := ccd_tb_top dv/tb/ccd_tb.f +test=sweep +seed=1 +round=38880 +grain=4096 +frames=32
+LONG_TEST.top_sweep_r32_g32_mix_long   := ccd_tb_top dv/tb/ccd_tb.f +test=sweep +seed=1 +round=32 +grain=32 +mix +frames=32
+LONG_TEST.top_sweep_r128_g32_mix_long  := ccd_tb_top dv/tb/ccd_tb.f +test=sweep +seed=1 +round=128 +grain=32 +mix +frames=32
+LONG_TEST.top_sweep_r128_g64_mix_long  := ccd_tb_top dv/tb/ccd_tb.f +test=sweep +seed=1 +round=128 +grain=64 +mix +frames=32
+LONG_TEST.top_sweep_r1024_g64_mix_long := ccd_tb_top dv/tb/ccd_tb.f +test=sweep +seed=1 +round=1024 +grain=64 +mix +frames=32
 
 # -----------------------------------------------------------------------------
 # Known failures of these tests, run and reported without failing CI

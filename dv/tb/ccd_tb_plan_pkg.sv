@@ -88,6 +88,29 @@ package ccd_tb_plan_pkg;
       return c;
     endfunction
 
+    // The full-load plan at a given round and grain. With mix, a quarter of
+    // each tenant's T-CONTs are heavy, at weight 64 with the full plan's
+    // non-assured rate, and the rest light, at weights 1 to 4 with 48 to 80
+    // non-assured words a frame, so that their rounds are short. Every tenant
+    // still has far more demand than the frame holds.
+    static function ccd_port_cfg sweep(int round, int grain, bit mix);
+      ccd_port_cfg c;
+      c                = full();
+      c.port.grain     = 16'(grain);
+      c.port.max_alloc = 16'(round);
+      if (mix)
+        foreach (c.tcont[i]) begin
+          if ((i / TENANTS) % 4 == 0) begin
+            c.tcont[i].weight_na  = 6'd63;
+            c.tcont[i].nonassured = 16'd8192;
+          end else begin
+            c.tcont[i].weight_na  = 6'((i / (4 * TENANTS)) % 4);
+            c.tcont[i].nonassured = 16'(32 + 16 * ((i / TENANTS) % 4));
+          end
+        end
+      return c;
+    endfunction
+
     // Every T-CONT enabled, reporting and sharing its tenant's surplus equally.
     // Each tenant holds T-CONTs in proportion to its weight, so every T-CONT
     // is owed about the same words per frame whatever its tenant. A plan with

@@ -1685,6 +1685,168 @@ module ccd_tb_tests;
     min_maps = PORTS * n;
   endtask
 
+  // ==========================================================================
+  // sweep
+  // ==========================================================================
+
+  // One ONU moves to the next burst profile, which keeps the tenant and
+  // T-CONT weights and demands of the plan while every commit changes the
+  // active generation
+  task automatic profile_commit(input int p, input int step, output int stamp);
+    ccd_port_cfg plan;
+    int writes, u;
+    bit admits;
+    plan = mirror.shadow[p].copy();
+    u = (step * 29 + p * 3) % ONUS;
+    plan.onu[u].profile = 2'((int'(plan.onu[u].profile) + 1) % PROFILES);
+    host_take();
+    host.program_port(p, plan, writes);
+    host.commit(p, admits, stamp);
+    host_give();
+    if (!admits) fail($sformatf("port %0d step %0d plan fails admission", p, step));
+  endtask
+
+  task automatic profile_commit_every_frame(input int p, input int n);
+    for (int step = 0; step < n; step++) begin
+      int stamp;
+      wait_frames(p, 1);
+      host.settle(p);
+      profile_commit(p, step, stamp);
+      commit_stamps[p].push_back(stamp);
+    end
+  endtask
+
+  // Largest error of a tenant's non-assured words against its weighted share
+  // of the measured maps, over every port
+  function automatic real sweep_share_error();
+    real worst;
+    worst = 0.0;
+    for (int p = 0; p < PORTS; p++) begin
+      ccd_port_cfg c;
+      longint      total;
+      int          weights;
+      c       = mirror.active[p];
+      total   = 0;
+      weights = 0;
+      foreach (c.tenant[t]) begin
+        total += ccd_tb_top.u_checker.tenant_surplus[p][t];
+        weights += int'(c.tenant[t].weight) + 1;
+      end
+      foreach (c.tenant[t]) begin
+        real share, error;
+        share = real'(total) * real'(int'(c.tenant[t].weight) + 1) / real'(weights);
+        error = (share > 0.0) ? 100.0 * (real'(ccd_tb_top.u_checker.tenant_surplus[p][t]) - share) / share : 100.0;
+        if (error < 0.0) error = -error;
+        if (error > worst) worst = error;
+      end
+    end
+    return worst;
+  endfunction
+
+  // The full load at the round and grain of +round and +grain, with +mix for
+  // heavy and light T-CONTs, and a commit in every frame on every port. Every
+  // map is compared with the model and held to the deadline.
+  task automatic test_sweep(output int min_maps);
+    int n, from, round, grain, gaps, commits, late, maps;
+    bit          mix;
+    string       name;
+    longint      latest;
+    real         share_error;
+    ccd_port_cfg plan;
+    n = frames(16, 3);
+    if (!$value$plusargs("round=%d", round)) round = int'(PORT_CFG_RESET.max_alloc);
+    if (!$value$plusargs("grain=%d", grain)) grain = int'(PORT_CFG_RESET.grain);
+    mix  = $test$plusargs("mix");
+    name = $sformatf("sweep_r%0d_g%0d", round, grain);
+    if (mix) name = {name, "_mix"};
+    plan = ccd_plan::sweep(round, grain, mix);
+    if (grain < GRAIN_MIN || grain > GRAIN_MAX || round < MAX_ALLOC_MIN || round > FRAME_WORDS)
+      fail($sformatf("round %0d and grain %0d are outside the ranges of the port entry", round,
+                     grain));
+    note($sformatf("%s: round %0d words, grain %0d words, %0d frames measured", name, round, grain,
+                   n));
+    watchdog(longint'(n + 60) * FRAME_CYCLES);
+    full_load_start(plan);
+    from         = count(0) + 2;
+    measure_from = from;
+    measure_to   = from + n;
+    measure_on   = 1'b1;
+    for (int p = 0; p < PORTS; p++) begin
+      automatic int port = p;
+      ccd_tb_top.u_checker.max_build_cycles[p] = -1;
+      commit_stamps[p].delete();
+      fork
+        profile_commit_every_frame(port, n + 2);
+      join_none
+    end
+    wait fork;
+
+    // One more sync on every port flips the last commit, so that no commit
+    // is left pending when the syncs stop
+    for (int p = 0; p < PORTS; p++) begin
+      automatic int port = p;
+      fork
+        wait_frames(port, 1);
+      join_none
+    end
+    wait fork;
+    wait_all_frames(from + n, '1);
+    measure_on = 1'b0;
+    quiesce();
+
+    // Latest last record after its sync over the maps since the measurement
+    // began, finished late ones included
+    latest = -1;
+    late   = 0;
+    maps   = 0;
+    for (int p = 0; p < PORTS; p++) begin
+      if (ccd_tb_top.u_checker.max_build_cycles[p] > latest)
+        latest = ccd_tb_top.u_checker.max_build_cycles[p];
+      late += ccd_tb_top.u_checker.maps_late[p];
+      maps += ccd_tb_top.u_checker.maps_done[p];
+    end
+    $display(
+        "FIGURE %s_last_record: %0d cycles, latest of %0d maps at a round of %0d words and a grain of %0d words, %0d late or cut (target at most %0d)",
+        name, latest, maps, round, grain, late, DEADLINE);
+    if (late > 0 || latest > DEADLINE || latest < 0) fail("a map of the run missed the deadline");
+
+    gaps    = 0;
+    commits = 0;
+    for (int p = 0; p < PORTS; p++) begin
+      commits += commit_stamps[p].size();
+      for (int m = 1; m < commit_stamps[p].size(); m++)
+      gaps += frame_diff(commit_stamps[p][m], commit_stamps[p][m-1]) - 1;
+    end
+    $display(
+        "FIGURE %s_load: %0d records in the smallest predicted map, %0d commits, %0d frames without a commit, %0d set-asides and %0d dispatches on port 0",
+        name, ccd_tb_top.u_checker.predicted_records_min, commits, gaps, model.events(0, "aside"),
+        model.events(0, "dispatch"));
+    if (gaps > 0) fail($sformatf("%0d frames passed without a commit", gaps));
+
+    $display("FIGURE %s_utilization: %0.3f%% lowest map of %0d (target at least 99%%)", name,
+             ccd_tb_top.u_checker.utilization_min, ccd_tb_top.u_checker.measured_maps);
+    if (ccd_tb_top.u_checker.measured_maps < PORTS * n)
+      fail("fewer saturated maps measured than planned");
+    if (ccd_tb_top.u_checker.utilization_min < 99.0) fail("utilization target missed");
+
+    // The share target is judged over as many frames as in the full-load test
+    share_error = sweep_share_error();
+    if (n >= SHARE_FRAMES) begin
+      $display(
+          "FIGURE %s_share_error: %0.3f%% largest over %0d ports and %0d tenants in %0d frames (target at most 1%%)",
+          name, share_error, PORTS, TENANTS, n);
+      if (share_error > 1.0) fail("weighted share target missed");
+    end else
+      note($sformatf(
+           "share error %0.3f%% over %0d frames not judged, the target needs %0d",
+           share_error,
+           n,
+           SHARE_FRAMES
+           ));
+    final_checks();
+    min_maps = PORTS * n;
+  endtask
+
   typedef logic [31:0] stats_rows_t[TENANTS+1][4];
 
   // Every word of the snapshot rows against the model, and the words the
@@ -2085,6 +2247,7 @@ module ccd_tb_tests;
       "weight_raise":         test_weight_raise(min_maps);
       "small_demand":         test_small_demand(min_maps);
       "worst_case":           test_worst_case(min_maps);
+      "sweep":                test_sweep(min_maps);
       "stats_snapshot":       test_stats_snapshot(min_maps);
       "review_select_wait", "review_select_order", "review_close_take", "review_chain_budget":
       run_review_case(name, min_maps);
