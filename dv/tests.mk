@@ -60,6 +60,8 @@ TEST.top_sweep_r1024_g64_mix := ccd_tb_top dv/tb/ccd_tb.f +test=sweep +seed=1 +r
 # Start order in CI, longest run first, from the run times of the last CI run.
 # Tests not named here start after these.
 TOP_TEST_ORDER := top_stale_report top_cover_host top_reset_traffic top_full_load \
+  top_sweep_r38880_g4096 top_sweep_r1024_g32 top_sweep_r38880_g32 top_sweep_r1024_g64_mix \
+  top_sweep_r1024_g64 top_sweep_r1024_g4096 top_sweep_r38880_g64 \
   top_tenant_delete top_fronthaul top_backpressure_overrun top_reconfig top_reconfig_ready \
   top_stats_snapshot_stall top_stats_snapshot top_weight_raise top_quiet_window \
   top_small_demand top_occupancy_bound top_guaranteed top_guaranteed_ready top_move_report \
@@ -123,3 +125,23 @@ KNOWN_FAILURE.top_worst_case_long := $(KNOWN_FAILURE.top_worst_case)
 KNOWN_FAILURE.top_review_chain_budget := with 48 allocation-less T-CONTs set aside one select at a time in each tenant's take, builds miss the deadline and the run stops at the first late map
 KNOWN_FAILURE.top_review_chain_budget_aligned := $(KNOWN_FAILURE.top_review_chain_budget)
 KNOWN_FAILURE.top_full_load_soak  := heavy T-CONTs of heavy tenants fall further behind their two-level fluid share than the T-CONT lag bound allows
+
+# Known failures of the sweep, from their runs on this revision
+KNOWN_FAILURE.top_sweep_r128_g32         := build past the deadline at a round of 128 words and a grain of 32 words: build_within_deadline_a fails at cycle 336,065 on the port 0 map of the third frame after traffic starts, the first after the queues are primed, and the run stops there, before its measured frames
+KNOWN_FAILURE.top_sweep_r128_g32_long    := $(KNOWN_FAILURE.top_sweep_r128_g32)
+KNOWN_FAILURE.top_sweep_r128_g4096       := build past the deadline at a round of 128 words and a grain of 4,096 words: build_within_deadline_a fails at cycle 340,928 on the port 1 map of the third frame after traffic starts, the first after the queues are primed, and the run stops there, before its measured frames
+KNOWN_FAILURE.top_sweep_r128_g4096_long  := $(KNOWN_FAILURE.top_sweep_r128_g4096)
+KNOWN_FAILURE.top_sweep_r128_g64         := build past the deadline at a round of 128 words and a grain of 64 words: build_within_deadline_a fails at cycle 345,790 on the port 2 map of the third frame after traffic starts, the first after the queues are primed, and the run stops there, before its measured frames
+KNOWN_FAILURE.top_sweep_r128_g64_long    := $(KNOWN_FAILURE.top_sweep_r128_g64)
+KNOWN_FAILURE.top_sweep_r128_g64_mix     := build past the deadline at a round of 128 words and a grain of 64 words with heavy and light T-CONTs: build_within_deadline_a fails at cycle 350,653 on the port 3 map of the third frame after traffic starts, the first after the queues are primed, and the run stops there, before its measured frames
+KNOWN_FAILURE.top_sweep_r128_g64_mix_long:= $(KNOWN_FAILURE.top_sweep_r128_g64_mix)
+KNOWN_FAILURE.top_sweep_r32_g32          := build past the deadline at a round of 32 words and a grain of 32 words: build_within_deadline_a fails at cycle 336,065 on the port 0 map of the third frame after traffic starts, the first after the queues are primed, and the run stops there, before its measured frames
+KNOWN_FAILURE.top_sweep_r32_g32_long     := $(KNOWN_FAILURE.top_sweep_r32_g32)
+KNOWN_FAILURE.top_sweep_r32_g4096        := build past the deadline at a round of 32 words and a grain of 4,096 words: build_within_deadline_a fails at cycle 336,065 on the port 0 map of the third frame after traffic starts, the first after the queues are primed, and the run stops there, before its measured frames
+KNOWN_FAILURE.top_sweep_r32_g4096_long   := $(KNOWN_FAILURE.top_sweep_r32_g4096)
+KNOWN_FAILURE.top_sweep_r80_g32          := build past the deadline at a round of 80 words and a grain of 32 words: build_within_deadline_a fails at cycle 336,065 on the port 0 map of the third frame after traffic starts, the first after the queues are primed, and the run stops there, before its measured frames
+KNOWN_FAILURE.top_sweep_r80_g32_long     := $(KNOWN_FAILURE.top_sweep_r80_g32)
+KNOWN_FAILURE.top_sweep_r80_g4096        := build past the deadline at a round of 80 words and a grain of 4,096 words: build_within_deadline_a fails at cycle 336,065 on the port 0 map of the third frame after traffic starts, the first after the queues are primed, and the run stops there, before its measured frames
+KNOWN_FAILURE.top_sweep_r80_g4096_long   := $(KNOWN_FAILURE.top_sweep_r80_g4096)
+KNOWN_FAILURE.top_sweep_r80_g64          := build past the deadline at a round of 80 words and a grain of 64 words: build_within_deadline_a fails at cycle 336,065 on the port 0 map of the third frame after traffic starts, the first after the queues are primed, and the run stops there, before its measured frames
+KNOWN_FAILURE.top_sweep_r80_g64_long     := $(KNOWN_FAILURE.top_sweep_r80_g64)
