@@ -417,9 +417,10 @@ measured map fills less than 99% of the frame, or, over 64 frames or more,
 when a tenant's surplus words are more than 1% off its weighted share. It
 prints the latest last record after its sync over the maps since the
 measurement began, as ``FIGURE sweep_r<round>_g<grain>[_mix]_last_record``,
-with the lowest utilization and, where judged, the share error. Settings
-that miss the deadline in the present revision are listed as known failures
-in ``dv/tests.mk``.
+with the lowest utilization and, where judged, the share error. In the
+present revision every setting at a round of 32, 80 or 128 words misses the
+deadline on the first map after the queues are primed, and these are listed
+as known failures in ``dv/tests.mk``.
 
 ==================================  =============  =============  =================================
 Test, and its ``_long`` run         Round (words)  Grain (words)  T-CONTs
