@@ -412,8 +412,12 @@ to 4 with 48 to 80 non-assured words a frame.
 Each test compares every map with the model and holds every map to
 ``DEADLINE`` cycles, from the first map with demand on. After ten frames of
 load it measures 3 frames in ``make test`` and 32 in the ``_long`` run of
-``make test-long``, and fails when a measured frame had no commit, when a
-measured map fills less than 99% of the frame, or, over 64 frames or more,
+``make test-long``. ``make test`` runs six settings (rounds of 32, 80 and
+128 words at grains of 32, 64 and 4,096 words, 1,024 words at a grain of 32
+and with the mix at 64, and 38,880 words at 4,096), and ``make test-long``
+runs all of them, to keep CI within its budget on two processors. Each test
+fails when a measured frame had no commit, when a measured map fills less
+than 99% of the frame, or, over 64 frames or more,
 when a tenant's surplus words are more than 1% off its weighted share. It
 prints the latest last record after its sync over the maps since the
 measurement began, as ``FIGURE sweep_r<round>_g<grain>[_mix]_last_record``,

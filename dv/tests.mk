@@ -36,32 +36,19 @@ TEST.top_review_close_take    := ccd_tb_top dv/tb/ccd_tb.f +test=review_close_ta
 TEST.top_review_chain_budget  := ccd_tb_top dv/tb/ccd_tb.f +test=review_chain_budget +seed=1 +frames=6
 TEST.top_review_chain_budget_aligned := ccd_tb_top dv/tb/ccd_tb.f +test=review_chain_budget +seed=1 +aligned +frames=6
 
-# Full load at each round and grain of the sweep, a commit in every frame
+# Full load at six settings of the sweep, a commit in every frame. The other
+# settings run only at full length, to keep CI within its two-core budget.
 TEST.top_sweep_r32_g32       := ccd_tb_top dv/tb/ccd_tb.f +test=sweep +seed=1 +round=32 +grain=32 +frames=3
-TEST.top_sweep_r32_g64       := ccd_tb_top dv/tb/ccd_tb.f +test=sweep +seed=1 +round=32 +grain=64 +frames=3
-TEST.top_sweep_r32_g4096     := ccd_tb_top dv/tb/ccd_tb.f +test=sweep +seed=1 +round=32 +grain=4096 +frames=3
-TEST.top_sweep_r80_g32       := ccd_tb_top dv/tb/ccd_tb.f +test=sweep +seed=1 +round=80 +grain=32 +frames=3
 TEST.top_sweep_r80_g64       := ccd_tb_top dv/tb/ccd_tb.f +test=sweep +seed=1 +round=80 +grain=64 +frames=3
-TEST.top_sweep_r80_g4096     := ccd_tb_top dv/tb/ccd_tb.f +test=sweep +seed=1 +round=80 +grain=4096 +frames=3
-TEST.top_sweep_r128_g32      := ccd_tb_top dv/tb/ccd_tb.f +test=sweep +seed=1 +round=128 +grain=32 +frames=3
-TEST.top_sweep_r128_g64      := ccd_tb_top dv/tb/ccd_tb.f +test=sweep +seed=1 +round=128 +grain=64 +frames=3
 TEST.top_sweep_r128_g4096    := ccd_tb_top dv/tb/ccd_tb.f +test=sweep +seed=1 +round=128 +grain=4096 +frames=3
 TEST.top_sweep_r1024_g32     := ccd_tb_top dv/tb/ccd_tb.f +test=sweep +seed=1 +round=1024 +grain=32 +frames=3
-TEST.top_sweep_r1024_g64     := ccd_tb_top dv/tb/ccd_tb.f +test=sweep +seed=1 +round=1024 +grain=64 +frames=3
-TEST.top_sweep_r1024_g4096   := ccd_tb_top dv/tb/ccd_tb.f +test=sweep +seed=1 +round=1024 +grain=4096 +frames=3
-TEST.top_sweep_r38880_g32    := ccd_tb_top dv/tb/ccd_tb.f +test=sweep +seed=1 +round=38880 +grain=32 +frames=3
-TEST.top_sweep_r38880_g64    := ccd_tb_top dv/tb/ccd_tb.f +test=sweep +seed=1 +round=38880 +grain=64 +frames=3
 TEST.top_sweep_r38880_g4096  := ccd_tb_top dv/tb/ccd_tb.f +test=sweep +seed=1 +round=38880 +grain=4096 +frames=3
-TEST.top_sweep_r32_g32_mix   := ccd_tb_top dv/tb/ccd_tb.f +test=sweep +seed=1 +round=32 +grain=32 +mix +frames=3
-TEST.top_sweep_r128_g32_mix  := ccd_tb_top dv/tb/ccd_tb.f +test=sweep +seed=1 +round=128 +grain=32 +mix +frames=3
-TEST.top_sweep_r128_g64_mix  := ccd_tb_top dv/tb/ccd_tb.f +test=sweep +seed=1 +round=128 +grain=64 +mix +frames=3
 TEST.top_sweep_r1024_g64_mix := ccd_tb_top dv/tb/ccd_tb.f +test=sweep +seed=1 +round=1024 +grain=64 +mix +frames=3
 
 # Start order in CI, longest run first, from the run times of the last CI run.
 # Tests not named here start after these.
 TOP_TEST_ORDER := top_stale_report top_cover_host top_reset_traffic top_full_load \
-  top_sweep_r38880_g4096 top_sweep_r1024_g32 top_sweep_r38880_g32 top_sweep_r1024_g64_mix \
-  top_sweep_r1024_g64 top_sweep_r1024_g4096 top_sweep_r38880_g64 \
+  top_sweep_r38880_g4096 top_sweep_r1024_g32 top_sweep_r1024_g64_mix \
   top_tenant_delete top_fronthaul top_backpressure_overrun top_reconfig top_reconfig_ready \
   top_stats_snapshot_stall top_stats_snapshot top_weight_raise top_quiet_window \
   top_small_demand top_occupancy_bound top_guaranteed top_guaranteed_ready top_move_report \
@@ -127,27 +114,18 @@ KNOWN_FAILURE.top_review_chain_budget_aligned := $(KNOWN_FAILURE.top_review_chai
 KNOWN_FAILURE.top_full_load_soak  := heavy T-CONTs of heavy tenants fall further behind their two-level fluid share than the T-CONT lag bound allows
 
 # Known failures of the sweep, from their runs on this revision
-KNOWN_FAILURE.top_sweep_r128_g32          := build past the deadline at a round of 128 words and a grain of 32 words: build_within_deadline_a fails at cycle 336,065 on the port 0 map of frame 4, the first after the queues are primed, and the run stops there, before its measured frames
-KNOWN_FAILURE.top_sweep_r128_g32_long     := $(KNOWN_FAILURE.top_sweep_r128_g32)
-KNOWN_FAILURE.top_sweep_r128_g32_mix      := build past the deadline at a round of 128 words and a grain of 32 words with heavy and light T-CONTs: build_within_deadline_a fails at cycle 355,515 on the port 4 map of frame 4, the first after the queues are primed, and the run stops there, before its measured frames
-KNOWN_FAILURE.top_sweep_r128_g32_mix_long := $(KNOWN_FAILURE.top_sweep_r128_g32_mix)
+KNOWN_FAILURE.top_sweep_r128_g32_long     := build past the deadline at a round of 128 words and a grain of 32 words: build_within_deadline_a fails at cycle 336,065 on the port 0 map of frame 4, the first after the queues are primed, and the run stops there, before its measured frames
+KNOWN_FAILURE.top_sweep_r128_g32_mix_long := build past the deadline at a round of 128 words and a grain of 32 words with heavy and light T-CONTs: build_within_deadline_a fails at cycle 355,515 on the port 4 map of frame 4, the first after the queues are primed, and the run stops there, before its measured frames
 KNOWN_FAILURE.top_sweep_r128_g4096        := build past the deadline at a round of 128 words and a grain of 4,096 words: build_within_deadline_a fails at cycle 340,928 on the port 1 map of frame 4, the first after the queues are primed, and the run stops there, before its measured frames
 KNOWN_FAILURE.top_sweep_r128_g4096_long   := $(KNOWN_FAILURE.top_sweep_r128_g4096)
-KNOWN_FAILURE.top_sweep_r128_g64          := build past the deadline at a round of 128 words and a grain of 64 words: build_within_deadline_a fails at cycle 345,790 on the port 2 map of frame 4, the first after the queues are primed, and the run stops there, before its measured frames
-KNOWN_FAILURE.top_sweep_r128_g64_long     := $(KNOWN_FAILURE.top_sweep_r128_g64)
-KNOWN_FAILURE.top_sweep_r128_g64_mix      := build past the deadline at a round of 128 words and a grain of 64 words with heavy and light T-CONTs: build_within_deadline_a fails at cycle 350,653 on the port 3 map of frame 4, the first after the queues are primed, and the run stops there, before its measured frames
-KNOWN_FAILURE.top_sweep_r128_g64_mix_long := $(KNOWN_FAILURE.top_sweep_r128_g64_mix)
+KNOWN_FAILURE.top_sweep_r128_g64_long     := build past the deadline at a round of 128 words and a grain of 64 words: build_within_deadline_a fails at cycle 345,790 on the port 2 map of frame 4, the first after the queues are primed, and the run stops there, before its measured frames
+KNOWN_FAILURE.top_sweep_r128_g64_mix_long := build past the deadline at a round of 128 words and a grain of 64 words with heavy and light T-CONTs: build_within_deadline_a fails at cycle 350,653 on the port 3 map of frame 4, the first after the queues are primed, and the run stops there, before its measured frames
 KNOWN_FAILURE.top_sweep_r32_g32           := build past the deadline at a round of 32 words and a grain of 32 words: build_within_deadline_a fails at cycle 336,065 on the port 0 map of frame 4, the first after the queues are primed, and the run stops there, before its measured frames
 KNOWN_FAILURE.top_sweep_r32_g32_long      := $(KNOWN_FAILURE.top_sweep_r32_g32)
-KNOWN_FAILURE.top_sweep_r32_g32_mix       := build past the deadline at a round of 32 words and a grain of 32 words with heavy and light T-CONTs: build_within_deadline_a fails at cycle 336,065 on the port 0 map of frame 4, the first after the queues are primed, and the run stops there, before its measured frames
-KNOWN_FAILURE.top_sweep_r32_g32_mix_long  := $(KNOWN_FAILURE.top_sweep_r32_g32_mix)
-KNOWN_FAILURE.top_sweep_r32_g4096         := build past the deadline at a round of 32 words and a grain of 4,096 words: build_within_deadline_a fails at cycle 336,065 on the port 0 map of frame 4, the first after the queues are primed, and the run stops there, before its measured frames
-KNOWN_FAILURE.top_sweep_r32_g4096_long    := $(KNOWN_FAILURE.top_sweep_r32_g4096)
-KNOWN_FAILURE.top_sweep_r32_g64           := build past the deadline at a round of 32 words and a grain of 64 words: build_within_deadline_a fails at cycle 336,065 on the port 0 map of frame 4, the first after the queues are primed, and the run stops there, before its measured frames
-KNOWN_FAILURE.top_sweep_r32_g64_long      := $(KNOWN_FAILURE.top_sweep_r32_g64)
-KNOWN_FAILURE.top_sweep_r80_g32           := build past the deadline at a round of 80 words and a grain of 32 words: build_within_deadline_a fails at cycle 336,065 on the port 0 map of frame 4, the first after the queues are primed, and the run stops there, before its measured frames
-KNOWN_FAILURE.top_sweep_r80_g32_long      := $(KNOWN_FAILURE.top_sweep_r80_g32)
-KNOWN_FAILURE.top_sweep_r80_g4096         := build past the deadline at a round of 80 words and a grain of 4,096 words: build_within_deadline_a fails at cycle 336,065 on the port 0 map of frame 4, the first after the queues are primed, and the run stops there, before its measured frames
-KNOWN_FAILURE.top_sweep_r80_g4096_long    := $(KNOWN_FAILURE.top_sweep_r80_g4096)
+KNOWN_FAILURE.top_sweep_r32_g32_mix_long  := build past the deadline at a round of 32 words and a grain of 32 words with heavy and light T-CONTs: build_within_deadline_a fails at cycle 336,065 on the port 0 map of frame 4, the first after the queues are primed, and the run stops there, before its measured frames
+KNOWN_FAILURE.top_sweep_r32_g4096_long    := build past the deadline at a round of 32 words and a grain of 4,096 words: build_within_deadline_a fails at cycle 336,065 on the port 0 map of frame 4, the first after the queues are primed, and the run stops there, before its measured frames
+KNOWN_FAILURE.top_sweep_r32_g64_long      := build past the deadline at a round of 32 words and a grain of 64 words: build_within_deadline_a fails at cycle 336,065 on the port 0 map of frame 4, the first after the queues are primed, and the run stops there, before its measured frames
+KNOWN_FAILURE.top_sweep_r80_g32_long      := build past the deadline at a round of 80 words and a grain of 32 words: build_within_deadline_a fails at cycle 336,065 on the port 0 map of frame 4, the first after the queues are primed, and the run stops there, before its measured frames
+KNOWN_FAILURE.top_sweep_r80_g4096_long    := build past the deadline at a round of 80 words and a grain of 4,096 words: build_within_deadline_a fails at cycle 336,065 on the port 0 map of frame 4, the first after the queues are primed, and the run stops there, before its measured frames
 KNOWN_FAILURE.top_sweep_r80_g64           := build past the deadline at a round of 80 words and a grain of 64 words: build_within_deadline_a fails at cycle 336,065 on the port 0 map of frame 4, the first after the queues are primed, and the run stops there, before its measured frames
 KNOWN_FAILURE.top_sweep_r80_g64_long      := $(KNOWN_FAILURE.top_sweep_r80_g64)

@@ -162,7 +162,8 @@ The first table gives the figures of the use cases of the requirements.
 | One, full load | granted words plus overhead | at least 99% of the frame | 99.856% (lowest map) | `make test-long` (`top_full_load_long`) |
 | One, full load | non-assured words against the weighted share, weights 1 to 64, 64 frames | within 1% | 0.724% (largest over every port and tenant) | `make test-long` (`top_full_load_long`) |
 | One, full load | tenant lag behind its fluid share | at most one allocation plus one overhead (1,072 words) | 74.4 words | `make test-long` (`top_full_load_long`) |
-| One, full load | last record at a round of 80 words, at the specification's smallest round and grain, and with long set-aside chains | at most 34,000 cycles | not met, see section 7 | `make test` (`top_all_granted`, `top_worst_case`, `top_review_chain_budget`) |
+| One, full load | last record with a commit in every frame, rounds of 1,024 and 38,880 words, grains of 32 and 4,096 words, and a heavy and light mix at 1,024 words | at most 34,000 cycles | 18,722 cycles, latest of 112 maps in each of 3 settings (round 1,024, grain 32) | `make test` (`top_sweep_r1024_g32`, `top_sweep_r1024_g64_mix`, `top_sweep_r38880_g4096`, 3 measured frames each) |
+| One, full load | last record at rounds of 32, 80 and 128 words, at the specification's smallest round and grain, and with long set-aside chains | at most 34,000 cycles | not met, see section 7 | `make test` (`top_sweep_r32_g32`, `top_sweep_r80_g64`, `top_sweep_r128_g4096`, `top_all_granted`, `top_worst_case`, `top_review_chain_budget`) |
 | Two, reconfiguration | each commit governs exactly the second frame after it | every commit | 1,536 of 1,536 accepted commits | `make test-long` (`top_reconfig_long`, 200 frames, a commit in every frame) |
 | Two, reconfiguration | no untouched T-CONT misses an assured word | every map | 104,482 T-CONT maps checked | `make test-long` (`top_reconfig_long`) |
 | Two, reconfiguration | no grant names a disabled T-CONT | every map | 3,584 maps of T-CONTs under a deleted tenant | `make test-long` (`top_reconfig_long`) |
@@ -179,12 +180,16 @@ The first table gives the figures of the use cases of the requirements.
 | Guaranteed service | every map equal to the model, round trips of one to three frames | every map | 1,600 maps and 167,040 records equal over 200 frames | `make test-long` (`top_guaranteed_long`) |
 | Statistics | snapshot rows equal to the model, commit every frame | every word | 0 of 34,816 words differ over 64 frames, and 0 of 8,704 with the stream stalled over 16 frames | `make test-long` (`top_stats_snapshot_long`, `top_stats_snapshot_stall_long`) |
 
-Every full-length run of `make test-long` was run once on this revision,
-each with every checker bound. 19 of 22 passed with every map equal to the
-model, `top_reconfig_long` with 1,697 maps and 174,913 records. The other
-three, `top_all_granted_long`, `top_worst_case_long` and
+The 22 full-length runs of `make test-long` other than the sweep were run
+once on this RTL, each with every checker bound. 19 of 22 passed with every
+map equal to the model, `top_reconfig_long` with 1,697 maps and 174,913
+records. The other three, `top_all_granted_long`, `top_worst_case_long` and
 `top_full_load_soak`, failed as listed in section 7. The 22 runs took
-54 min 12 s on five processors.
+54 min 12 s on five processors. The 19 full-length sweep runs
+(`top_sweep_*_long`, 32 measured frames each) were not run. The twelve of
+them at rounds of 32, 80 and 128 words are listed as known failures, because
+they run the same steps as their CI-length runs up to the same first late
+map.
 
 The second table gives the checks of the whole design.
 
@@ -193,7 +198,7 @@ The second table gives the checks of the whole design.
 | Line coverage of the shipped RTL | at least 90% | 99.09% (4,785 of 4,829 lines) | `make coverage` |
 | Branch coverage of the shipped RTL | at least 90% | 97.99% (1,901 of 1,940 arms) | `make coverage` |
 | Cover points of the Test Plan | every one | 50 of 50 | `make coverage` |
-| Tests | every one passes | 51 of 55 pass, and `top_all_granted`, `top_worst_case`, `top_review_chain_budget` and `top_review_chain_budget_aligned` fail as listed in section 7 | `make test` |
+| Tests | every one passes | 58 of 74 pass, and `top_all_granted`, `top_worst_case`, `top_review_chain_budget`, `top_review_chain_budget_aligned` and the twelve sweep settings at rounds of 32, 80 and 128 words fail as listed in section 7. These counts are from the run with all nineteen sweep settings in `make test`; it now holds six of them, three of which fail as listed | `make test` |
 | Mutants (deliberate test bugs) killed | every one, at most two waived | 29 of 31, M07 and M25 waived | `make mutants` |
 | Proof jobs | every job passes | 6 of 6. FIFO, stream slice and tenant selection are proved unbounded. The calendar lists and the packer record order have no failure within depth 30, and the allocation budget and dispatch size none within depth 46. | `make formal` |
 | Second simulator, `top_guaranteed` with every checker | pass | passed, 64 maps equal to the model | `make formal` (runs `make test-sim2`) |
@@ -201,14 +206,14 @@ The second table gives the checks of the whole design.
 | Layout of the units | every unit | 12 of 12 pass, each with every net routed, no router violation, no negative setup or hold slack at the slow and the fast corner, and its routed netlist proved equal to its RTL | `make pnr.<build>` |
 | Netlist from an unknown state leaves reset with every control output known | pass | passed, 20,014 cycles | `make gate-reset` |
 | Top-level test on the synthesized block netlist | pass | passed, `top_merge_frame_end` on port 0 over six frames, 41 maps equal to the model | `make gate-sim` |
-| CI, `bash .ci/run` on eight cores | at most 30 minutes | 19 min 35 s and 147 CPU-minutes, exit 0 | `.ci/run` |
-| CI, `bash .ci/run` on two cores | at most 30 minutes | 59 min 48 s and 118 CPU-minutes on an earlier revision, before the tests of the review cases were added (about 15 CPU-minutes more), so not met | `.ci/run` |
+| CI, `bash .ci/run` on eight cores | at most 30 minutes | 34 min 53 s and 253 CPU-minutes, exit 0, with all nineteen sweep settings in `make test` (44 CPU-minutes of them), so not met. `make test` now holds six settings, about 28 CPU-minutes less, and was not timed again | `.ci/run` |
+| CI, `bash .ci/run` on two cores | at most 30 minutes | not measured on this revision. The last measurement, 59 min 48 s and 118 CPU-minutes, was on an earlier revision before the tests of the review cases and the sweep were added, so not met | `.ci/run` |
 
-The CI times were measured in a clean clone with an empty home folder with
-GNU time (`/usr/bin/time -v bash .ci/run`) on eight cores, while one
-full-length test ran beside it for its first two minutes, and with
-`JOBS=2 taskset -c 0,1` on two cores, while the other six processors ran
-full-length tests and layouts.
+The eight-core CI time was measured in a clean clone with an empty home
+folder with GNU time (`/usr/bin/time -v bash .ci/run`), while one
+full-length simulation of another revision ran beside it for about seven
+minutes. The two-core figure was measured the same way with
+`JOBS=2 taskset -c 0,1` on the earlier revision named in the table.
 
 The slack of each unit synthesized on its own is given below, each from
 `make synth SYNTH_BUILD=name` on this revision. Layout figures of each unit
@@ -259,7 +264,7 @@ are reported as known failures without failing CI.
 
 | Issue | Reason and best figure |
 | --- | --- |
-| Deadline missed at small rounds (`top_all_granted`, `top_worst_case`) | A round end carries its next take, and a calendar select can start in the turn it is planned, but a select still takes several port turns from request to answer, and selects of different ports wait behind each other in the scheduler's request queue. Both tests stop at the first map past 34,000 cycles, on `build_within_deadline_a`, so the rest of each run is not checked. The best figure, from a run of `top_all_granted` to its end on an earlier revision, is 85,187 cycles at a round of 80 words. The deadline holds at a round of 1,024 words (section 5). |
+| Deadline missed at small rounds (`top_all_granted`, `top_worst_case`, and the `top_sweep_*` settings at rounds of 32, 80 and 128 words, heavy and light mixes included) | A round end carries its next take, and a calendar select can start in the turn it is planned, but a select still takes several port turns from request to answer, and selects of different ports wait behind each other in the scheduler's request queue. Both tests stop at the first map past 34,000 cycles, on `build_within_deadline_a`, so the rest of each run is not checked. The best figure, from a run of `top_all_granted` to its end on an earlier revision, is 85,187 cycles at a round of 80 words. The full-load sweep with a commit in every frame stops at the first map after its queues are primed in every setting at rounds of 32, 80 and 128 words, whatever the grain. The deadline holds at rounds of 1,024 and 38,880 words at every grain of the sweep (section 5). |
 | Deadline missed when takes set aside long chains (`top_review_chain_budget`, `top_review_chain_budget_aligned`) | With 15 assured and 49 allocation-less weight-64 T-CONTs in each tenant, each take sets aside a chain of T-CONTs one calendar select at a time once the allocation budget is spent. The first map with demand misses 34,000 cycles and the test stops there. A trial copy of the test with the assertion off, outside every make target, saw the latest finished map end 37,672 cycles after its sync and maps cut by overruns. The plan's surplus budget leaves these selects out (Design Review, DR-23). A trial mix of heavy and light T-CONTs at a round of 128 words also ended a map at 34,881 cycles. |
 | T-CONT lag over long runs (`top_full_load_soak`) | Inside a tenant, heavy T-CONTs fall steadily behind their two-level fluid share, while every map equals the reference model and every tenant stays within 1% of its share. The behaviour follows from the specification's rules, since the RTL equals the model in every map. Insertion order inside a 2^16-unit calendar bucket serves a heavy T-CONT late, and the end of a round then takes the tenant virtual time as the next start tag when it is the larger, which forgives the service owed. The largest T-CONT lag is 3,141 words in `top_full_load_long` (64 frames, bound 4,269), and 4,711 words at frame 212 in `top_full_load_soak` (200 frames, bound 4,308), where the Test Plan's bound is passed. A trial of the rule `s[i] = f[i]`, outside every make target, kept the largest T-CONT lag at 2,959 words over 200 frames with every map equal to a model of that rule. It is not taken, because a T-CONT set aside under a spent budget could then come back with a debt larger than the tag range allows. |
 | Token debits of a cut build | A T-CONT that the pass visited in a build cut by an overrun keeps the debits of its buckets, although no map is sent, as the Interface Specification allows (section 4.4). A T-CONT with 16 or more assured words per frame is refilled in full the next frame. One with fewer, which saves across frames to reach a grant, can lose what it saved. |
