@@ -783,8 +783,35 @@ module ccd_tb_tests;
     wait_all_frames(8, '1);
   endtask
 
+  // Largest error of a tenant's non-assured words against its weighted share
+  // of the measured maps, over every port
+  function automatic real tenant_share_error();
+    real worst;
+    worst = 0.0;
+    for (int p = 0; p < PORTS; p++) begin
+      ccd_port_cfg c;
+      longint      total;
+      int          weights;
+      c       = mirror.active[p];
+      total   = 0;
+      weights = 0;
+      foreach (c.tenant[t]) begin
+        total += ccd_tb_top.u_checker.tenant_surplus[p][t];
+        weights += int'(c.tenant[t].weight) + 1;
+      end
+      foreach (c.tenant[t]) begin
+        real share, error;
+        share = real'(total) * real'(int'(c.tenant[t].weight) + 1) / real'(weights);
+        error = (share > 0.0) ? 100.0 * (real'(ccd_tb_top.u_checker.tenant_surplus[p][t]) - share) / share : 100.0;
+        if (error < 0.0) error = -error;
+        if (error > worst) worst = error;
+      end
+    end
+    return worst;
+  endfunction
+
   task automatic test_full_load(output int min_maps);
-    int n, from, tenants_weight;
+    int n, from;
     longint        build_max;
     real           share_error;
     logic   [31:0] data;
@@ -817,25 +844,7 @@ module ccd_tb_tests;
     end
 
     // Non-assured words of each tenant against its weighted share
-    share_error = 0.0;
-    for (int p = 0; p < PORTS; p++) begin
-      ccd_port_cfg c;
-      longint      total;
-      c = mirror.active[p];
-      total = 0;
-      tenants_weight = 0;
-      foreach (c.tenant[t]) begin
-        total += ccd_tb_top.u_checker.tenant_surplus[p][t];
-        tenants_weight += int'(c.tenant[t].weight) + 1;
-      end
-      foreach (c.tenant[t]) begin
-        real share, error;
-        share = real'(total) * real'(int'(c.tenant[t].weight) + 1) / real'(tenants_weight);
-        error = (share > 0.0) ? 100.0 * (real'(ccd_tb_top.u_checker.tenant_surplus[p][t]) - share) / share : 100.0;
-        if (error < 0.0) error = -error;
-        if (error > share_error) share_error = error;
-      end
-    end
+    share_error = tenant_share_error();
 
     if (build_figure("full_load_last_record", int'(mirror.active[0].port.max_alloc)) > DEADLINE)
       fail("a map of the run missed the deadline");
@@ -1716,33 +1725,6 @@ module ccd_tb_tests;
     end
   endtask
 
-  // Largest error of a tenant's non-assured words against its weighted share
-  // of the measured maps, over every port
-  function automatic real sweep_share_error();
-    real worst;
-    worst = 0.0;
-    for (int p = 0; p < PORTS; p++) begin
-      ccd_port_cfg c;
-      longint      total;
-      int          weights;
-      c       = mirror.active[p];
-      total   = 0;
-      weights = 0;
-      foreach (c.tenant[t]) begin
-        total += ccd_tb_top.u_checker.tenant_surplus[p][t];
-        weights += int'(c.tenant[t].weight) + 1;
-      end
-      foreach (c.tenant[t]) begin
-        real share, error;
-        share = real'(total) * real'(int'(c.tenant[t].weight) + 1) / real'(weights);
-        error = (share > 0.0) ? 100.0 * (real'(ccd_tb_top.u_checker.tenant_surplus[p][t]) - share) / share : 100.0;
-        if (error < 0.0) error = -error;
-        if (error > worst) worst = error;
-      end
-    end
-    return worst;
-  endfunction
-
   // The full load at the round and grain of +round and +grain, with +mix for
   // heavy and light T-CONTs, and a commit in every frame on every port. Every
   // map is compared with the model and held to the deadline.
@@ -1830,7 +1812,7 @@ module ccd_tb_tests;
     if (ccd_tb_top.u_checker.utilization_min < 99.0) fail("utilization target missed");
 
     // The share target is judged over as many frames as in the full-load test
-    share_error = sweep_share_error();
+    share_error = tenant_share_error();
     if (n >= SHARE_FRAMES) begin
       $display(
           "FIGURE %s_share_error: %0.3f%% largest over %0d ports and %0d tenants in %0d frames (target at most 1%%)",
