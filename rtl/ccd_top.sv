@@ -413,10 +413,10 @@ module ccd_top
   // Two-level scheduler
   // ==========================================================================
 
-  logic                                                tcs_cal_req_valid;
-  logic                                                cal_tcs_req_ready;
-  logic                                                tcs_cal_req_may_raise;
-  cal_req_t                                            tcs_cal_req;
+  logic          [PORTS-1:0]                           tcs_cal_req_valid;
+  logic          [PORTS-1:0]                           cal_tcs_req_ready;
+  logic          [PORTS-1:0]                           tcs_cal_req_may_raise;
+  cal_req_t      [PORTS-1:0]                           tcs_cal_req;
   logic                                                cal_tcs_resp_valid;
   cal_resp_t                                           cal_tcs_resp;
   logic          [PORTS-1:0][TENANTS-1:0]              cal_tcs_occupied;

@@ -1,5 +1,5 @@
 // ============================================================================
-// ccd_cover_calendar.sv  Calendar base wrap, overflow return and move skip
+// ccd_cover_calendar.sv  Calendar wrap, overflow return, move skip and queues
 // ============================================================================
 
 module ccd_cover_calendar
@@ -119,3 +119,55 @@ module ccd_cover_calendar
       rst_n && outcome_here && outcome_move.front && head_behind && outcome_due);
 
 endmodule
+
+// ============================================================================
+// Request queues of several ports
+// ============================================================================
+
+module ccd_cover_calendar_issue
+  import ccd_pkg::*;
+  import ccd_calendar_pkg::*;
+(
+    input logic                                     clk,
+    input logic                                     rst_n,
+    input logic [PORTS-1:0]                         queue_valid,
+    input logic [PORTS-1:0][$clog2(QUEUE_DEPTH+1)-1:0] queue_count,
+    input logic [PORTS-1:0]                         request_accept
+);
+
+  logic [$clog2(PORTS+1)-1:0] queued_ports;
+  logic [$clog2(PORTS+1)-1:0] accepting_ports;
+  logic                       queue_full;
+
+  always_comb begin
+    queued_ports    = '0;
+    accepting_ports = '0;
+    queue_full      = 1'b0;
+    for (int port = 0; port < PORTS; port++) begin
+      queued_ports    += $bits(queued_ports)'(queue_valid[port]);
+      accepting_ports += $bits(accepting_ports)'(request_accept[port]);
+      queue_full      |= (queue_count[port] == $bits(queue_count[port])'(QUEUE_DEPTH));
+    end
+  end
+
+  cover_calendar_several_ports_queued: cover property (@(posedge clk)
+      rst_n && (queued_ports > 1));
+
+  cover_calendar_every_port_queued: cover property (@(posedge clk)
+      rst_n && (queued_ports == PORTS));
+
+  // Insert of a round end and the select behind it, both held
+  cover_calendar_queue_full: cover property (@(posedge clk) rst_n && queue_full);
+
+  cover_calendar_several_ports_taken: cover property (@(posedge clk)
+      rst_n && (accepting_ports > 1));
+
+endmodule
+
+bind ccd_calendar_issue ccd_cover_calendar_issue u_ccd_cover_calendar_issue (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .queue_valid   (issue_plan_held_valid),
+    .queue_count   (queue_count),
+    .request_accept(request_accept_s0)
+);

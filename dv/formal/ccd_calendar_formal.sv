@@ -10,16 +10,16 @@ module ccd_calendar_formal
     parameter int REACH        = 0,
     parameter int REQUEST_PORT = 4
 ) (
-    input logic     clk,
-    input logic     rst_n,
-    input logic     tcs_cal_req_valid,
-    input cal_req_t tcs_cal_req,
-    input logic     tcs_cal_req_may_raise
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic     [PORTS-1:0] tcs_cal_req_valid,
+    input cal_req_t [PORTS-1:0] tcs_cal_req,
+    input logic     [PORTS-1:0] tcs_cal_req_may_raise
 );
 
   logic      [PORT_W-1:0]              seq_wheel_port;
   logic                                cal_seq_init_done;
-  logic                                cal_tcs_req_ready;
+  logic      [ PORTS-1:0]              cal_tcs_req_ready;
   logic                                cal_tcs_resp_valid;
   cal_resp_t                           cal_tcs_resp;
   logic      [ PORTS-1:0][TENANTS-1:0] cal_tcs_occupied;
@@ -55,9 +55,12 @@ module ccd_calendar_formal
   // issue cycle of port 4, so that port gets the most operations within a
   // given depth.
   always_comb begin
-    if (tcs_cal_req_valid) begin
-      assume (tcs_cal_req.port == PORT_W'(REQUEST_PORT));
+    for (int port = 0; port < PORTS; port++) begin
+      if (port != REQUEST_PORT) begin
+        assume (!tcs_cal_req_valid[port]);
+      end
     end
+    assume (tcs_cal_req[REQUEST_PORT].port == PORT_W'(REQUEST_PORT));
   end
 
   // ===========================================================================
@@ -66,7 +69,7 @@ module ccd_calendar_formal
 
   // Responses of one port come back in request order, so the raise flag of
   // each accepted select is queued beside it.
-  localparam int unsigned Outstanding = 2;
+  localparam int unsigned Outstanding = QUEUE_DEPTH + 1;
   localparam int unsigned CountWidth = $clog2(Outstanding + 1);
 
   logic                                 request_accept;
@@ -80,7 +83,7 @@ module ccd_calendar_formal
   logic [TENANT_W-1:0]                  owner           [TCONTS];
   logic                                 tenant_linked;
 
-  assign request_accept  = tcs_cal_req_valid && cal_tcs_req_ready;
+  assign request_accept  = tcs_cal_req_valid[REQUEST_PORT] && cal_tcs_req_ready[REQUEST_PORT];
   assign update_response = cal_tcs_resp_valid && (cal_tcs_resp.op != CAL_SELECT);
   assign select_response = cal_tcs_resp_valid && (cal_tcs_resp.op == CAL_SELECT);
   assign response_port   = cal_tcs_resp.port;
@@ -90,7 +93,7 @@ module ccd_calendar_formal
     logic accept;
     logic respond;
 
-    assign accept  = request_accept && (tcs_cal_req.port == PORT_W'(port));
+    assign accept  = tcs_cal_req_valid[port] && cal_tcs_req_ready[port];
     assign respond = cal_tcs_resp_valid && (response_port == PORT_W'(port));
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -106,7 +109,7 @@ module ccd_calendar_formal
         raise_queue[port] <= raise_queue[port] >> 1;
       end
       if (accept) begin
-        raise_queue[port][raise_count[port]-CountWidth'(respond)] <= tcs_cal_req_may_raise;
+        raise_queue[port][raise_count[port]-CountWidth'(respond)] <= tcs_cal_req_may_raise[port];
       end
     end
   end
@@ -143,7 +146,7 @@ module ccd_calendar_formal
 
   always_comb begin
     if (rst_n && started && (REACH == 0)) begin
-      // At most one request held and one in flight per port
+      // At most a full queue and one request in flight per port
       for (int port = 0; port < PORTS; port++) begin
         assert (raise_count[port] <= CountWidth'(Outstanding));
       end
@@ -317,6 +320,61 @@ module ccd_calendar_formal
       end
       if (neighbour_valid_s5) begin
         assert (member[neighbour_s5] && (member_list[neighbour_s5] == target_list_s5));
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Progress of the request port
+  // ===========================================================================
+
+  // Turns of the request port since its oldest request became the oldest,
+  // with the wait moves and overflow walk steps made meanwhile
+  localparam int unsigned TurnWidth = 6;
+
+  logic                 port_turn;
+  logic                 port_answer;
+  logic [TurnWidth-1:0] head_turns;
+  logic [TurnWidth-1:0] head_moves;
+  logic [TurnWidth-1:0] head_walks;
+  logic                 head_open;
+
+  assign port_turn = (seq_wheel_port == PORT_W'(REQUEST_PORT));
+  assign port_answer = cal_tcs_resp_valid && (response_port == PORT_W'(REQUEST_PORT));
+  assign head_open = (raise_count[REQUEST_PORT] + CountWidth'(request_accept) -
+      CountWidth'(port_answer)) != '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_turns <= '0;
+      head_moves <= '0;
+      head_walks <= '0;
+    end else if (port_answer || !head_open) begin
+      head_turns <= '0;
+      head_moves <= '0;
+      head_walks <= '0;
+    end else begin
+      head_turns <= head_turns + TurnWidth'(port_turn);
+      head_moves <= head_moves + TurnWidth'(valid_s3 && u_dut.move_taken_s3);
+      head_walks <= head_walks + TurnWidth'(valid_s3 && (u_dut.uop_s3.kind == UOP_WALK));
+    end
+  end
+
+  always_comb begin
+    if (rst_n && started && (REACH == 0)) begin
+      // Every turn of a port with queued work issues a step
+      if (port_turn && (u_dut.issue_plan_held_valid[REQUEST_PORT] ||
+                        u_dut.plan_issue_busy[REQUEST_PORT])) begin
+        assert (u_dut.step_issue_s0 || u_dut.request_issue_s0);
+      end
+
+      // An update is answered within one turn and a select within
+      // 5 + 2m + w turns of its port
+      if (port_answer && (cal_tcs_resp.op != CAL_SELECT)) begin
+        assert (head_turns <= 1);
+      end
+      if (port_answer && (cal_tcs_resp.op == CAL_SELECT)) begin
+        assert (head_turns <= 5 + 2 * head_moves + head_walks);
       end
     end
   end

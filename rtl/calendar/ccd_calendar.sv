@@ -11,10 +11,10 @@ module ccd_calendar
     input  logic                                rst_n,
     input  logic      [PORT_W-1:0]              seq_wheel_port,
     output logic                                cal_seq_init_done,
-    input  logic                                tcs_cal_req_valid,
-    input  cal_req_t                            tcs_cal_req,
-    input  logic                                tcs_cal_req_may_raise,
-    output logic                                cal_tcs_req_ready,
+    input  logic      [ PORTS-1:0]              tcs_cal_req_valid,
+    input  cal_req_t  [ PORTS-1:0]              tcs_cal_req,
+    input  logic      [ PORTS-1:0]              tcs_cal_req_may_raise,
+    output logic      [ PORTS-1:0]              cal_tcs_req_ready,
     output logic                                cal_tcs_resp_valid,
     output cal_resp_t                           cal_tcs_resp,
     output logic      [ PORTS-1:0][TENANTS-1:0] cal_tcs_occupied
@@ -463,8 +463,8 @@ module ccd_calendar
   // Slot plan. Stage sN runs in cycle N after the issue cycle of its port,
   // and each RAM bank belongs to one port. The planner stages L1 to L3 of the
   // next select step run in cycles 5 to 7 of the turn before it. A select
-  // that is held by cycle 5 on an idle port is planned there too, and its
-  // first step takes the place of the start.
+  // at the head of its port queue by cycle 5 on an idle port is planned there
+  // too, and its first step takes the place of the start.
   //
   //   RAM    cycle 1   cycle 3        cycle 4        cycle 5     cycle 6        cycle 7
   //   info   read n                                              write n

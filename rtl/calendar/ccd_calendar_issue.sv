@@ -1,6 +1,6 @@
 // =============================================================================
 // ccd_calendar_issue.sv
-// Held requests and the issue cycle of each port
+// Request queues and the issue cycle of each port
 // =============================================================================
 
 module ccd_calendar_issue
@@ -11,10 +11,10 @@ module ccd_calendar_issue
     input  logic                     rst_n,
     input  logic        [PORT_W-1:0] seq_wheel_port,
     input  logic                     init_done,
-    input  logic                     tcs_cal_req_valid,
-    input  cal_req_t                 tcs_cal_req,
-    input  logic                     tcs_cal_req_may_raise,
-    output logic                     cal_tcs_req_ready,
+    input  logic        [ PORTS-1:0] tcs_cal_req_valid,
+    input  cal_req_t    [ PORTS-1:0] tcs_cal_req,
+    input  logic        [ PORTS-1:0] tcs_cal_req_may_raise,
+    output logic        [ PORTS-1:0] cal_tcs_req_ready,
     input  logic        [ PORTS-1:0] plan_issue_busy,
     input  logic                     plan_issue_valid_s0,
     input  logic                     plan_issue_early_s0,
@@ -31,63 +31,88 @@ module ccd_calendar_issue
 );
 
   // ===========================================================================
-  // Held requests
+  // Request queues
   // ===========================================================================
 
-  logic              request_accept_s0;
-  logic  [PORTS-1:0] held_valid;
-  held_t [PORTS-1:0] held;
-  held_t             offered_s0;
-  logic              wheel_busy_s0;
-  logic              held_issue_s0;
-  logic              bypass_issue_s0;
-  uop_t              request_uop_s0;
-  uop_t              issue_uop_s0;
+  localparam int unsigned CountWidth = $clog2(QUEUE_DEPTH + 1);
 
-  // Each port holds one accepted request until its issue cycle. A request
-  // that arrives in the issue cycle of an idle port goes straight in. Ready
-  // looks at the port field only under valid, because the field is unknown
-  // while the request FIFO is empty.
-  assign cal_tcs_req_ready = init_done && !(tcs_cal_req_valid && held_valid[tcs_cal_req.port]);
-  assign request_accept_s0 = tcs_cal_req_valid && cal_tcs_req_ready;
+  logic  [PORTS-1:0]                  request_accept_s0;
+  logic  [PORTS-1:0][CountWidth-1:0]  queue_count;
+  held_t [PORTS-1:0][QUEUE_DEPTH-1:0] queue_entry;
+  held_t [PORTS-1:0]                  offered_s0;
+  logic                               wheel_busy_s0;
+  logic                               wheel_queued_s0;
+  logic                               held_issue_s0;
+  logic                               bypass_issue_s0;
+  uop_t                               request_uop_s0;
+  uop_t                               issue_uop_s0;
 
-  assign offered_s0.request = tcs_cal_req;
-  assign offered_s0.may_raise = tcs_cal_req_may_raise;
-
-  // A select held since the planner looked at an idle port comes with its
-  // first step already planned, which replaces the start of the select.
+  // Each port keeps its own queue, so a full queue stops only its own port.
   assign wheel_busy_s0 = plan_issue_busy[seq_wheel_port];
-  assign step_issue_s0 = plan_issue_valid_s0 && (wheel_busy_s0 || plan_issue_early_s0);
-  assign held_issue_s0 = !wheel_busy_s0 && held_valid[seq_wheel_port];
-  assign bypass_issue_s0 = !wheel_busy_s0 && !held_valid[seq_wheel_port] && request_accept_s0 &&
-      (tcs_cal_req.port == seq_wheel_port);
-  assign request_issue_s0 = held_issue_s0 || bypass_issue_s0;
-  assign request_s0 = held_issue_s0 ? held[seq_wheel_port] : offered_s0;
+  assign wheel_queued_s0 = (queue_count[seq_wheel_port] != '0);
+  assign held_issue_s0 = !wheel_busy_s0 && wheel_queued_s0;
+  assign bypass_issue_s0 = !wheel_busy_s0 && !wheel_queued_s0 &&
+      request_accept_s0[seq_wheel_port];
 
-  for (genvar port = 0; port < PORTS; port++) begin : g_held
-    logic hold_s0;
-    logic release_s0;
+  for (genvar port = 0; port < PORTS; port++) begin : g_queue
+    logic                  hold_s0;
+    logic                  release_s0;
+    logic [CountWidth-1:0] slot_s0;
 
-    assign hold_s0 = request_accept_s0 && !bypass_issue_s0 && (tcs_cal_req.port == PORT_W'(port));
+    assign cal_tcs_req_ready[port] = init_done && (queue_count[port] != CountWidth'(QUEUE_DEPTH));
+    assign request_accept_s0[port] = tcs_cal_req_valid[port] && cal_tcs_req_ready[port];
+
+    assign offered_s0[port].request = tcs_cal_req[port];
+    assign offered_s0[port].may_raise = tcs_cal_req_may_raise[port];
+
+    // A request that arrives in the issue cycle of its idle, empty port
+    // goes straight to the pipeline.
     assign release_s0 = held_issue_s0 && (seq_wheel_port == PORT_W'(port));
+    assign hold_s0 = request_accept_s0[port] &&
+        !(bypass_issue_s0 && (seq_wheel_port == PORT_W'(port)));
+    assign slot_s0 = queue_count[port] - CountWidth'(release_s0);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        held_valid[port] <= 1'b0;
-      end else if (hold_s0 || release_s0) begin
-        held_valid[port] <= hold_s0;
+        queue_count[port] <= '0;
+      end else if (hold_s0 != release_s0) begin
+        queue_count[port] <= hold_s0 ? queue_count[port] + 1'b1 : queue_count[port] - 1'b1;
       end
     end
 
-    always_ff @(posedge clk) begin
-      if (hold_s0) begin
-        held[port] <= offered_s0;
+    for (genvar slot = 0; slot < QUEUE_DEPTH; slot++) begin : g_slot
+      logic  write_s0;
+      held_t next_s0;
+
+      assign write_s0 = (hold_s0 && (slot_s0 == CountWidth'(slot))) || release_s0;
+
+      always_comb begin
+        next_s0 = offered_s0[port];
+        if (release_s0 && !(hold_s0 && (slot_s0 == CountWidth'(slot)))) begin
+          next_s0 = (slot + 1 < QUEUE_DEPTH) ? queue_entry[port][(slot+1)%QUEUE_DEPTH] : '0;
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        if (write_s0) begin
+          queue_entry[port][slot] <= next_s0;
+        end
       end
     end
+
+    assign issue_plan_held_valid[port] = (queue_count[port] != '0);
+    assign issue_plan_held[port] = queue_entry[port][0];
   end
 
-  assign issue_plan_held_valid = held_valid;
-  assign issue_plan_held = held;
+  // ===========================================================================
+  // Issue
+  // ===========================================================================
+
+  // A select held since the planner looked at an idle port comes with its
+  // first step already planned, which replaces the start of the select.
+  assign step_issue_s0 = plan_issue_valid_s0 && (wheel_busy_s0 || plan_issue_early_s0);
+  assign request_issue_s0 = held_issue_s0 || bypass_issue_s0;
+  assign request_s0 = held_issue_s0 ? queue_entry[seq_wheel_port][0] : offered_s0[seq_wheel_port];
 
   always_comb begin
     request_uop_s0            = '0;

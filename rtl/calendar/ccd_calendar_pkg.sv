@@ -21,6 +21,7 @@ package ccd_calendar_pkg;
   localparam int unsigned GROUP_IDX_W = $clog2(GROUPS);
   localparam int unsigned MEMBER_W = $clog2(GROUP_W);
   localparam int unsigned WHEEL_AHEAD = 3;
+  localparam int unsigned QUEUE_DEPTH = 2;
 
   // ===========================================================================
   // Lists and nodes
@@ -153,7 +154,7 @@ package ccd_calendar_pkg;
     tag_t                vtime;
   } uop_t;
 
-  // Request held for the issue cycle of its port
+  // Request queued for the issue cycle of its port
   typedef struct packed {
     cal_req_t request;
     logic     may_raise;

@@ -11,13 +11,15 @@ module ccd_calendar_sva
     input logic                             rst_n,
     input logic          [      PORT_W-1:0] seq_wheel_port,
     input logic                             cal_seq_init_done,
-    input logic                             tcs_cal_req_valid,
-    input cal_req_t                         tcs_cal_req,
-    input logic                             tcs_cal_req_may_raise,
-    input logic                             cal_tcs_req_ready,
+    input logic          [       PORTS-1:0] tcs_cal_req_valid,
+    input cal_req_t      [       PORTS-1:0] tcs_cal_req,
+    input logic          [       PORTS-1:0] tcs_cal_req_may_raise,
+    input logic          [       PORTS-1:0] cal_tcs_req_ready,
     input logic                             cal_tcs_resp_valid,
     input cal_resp_t                        cal_tcs_resp,
-    input logic                             request_accept_s0,
+    input logic          [       PORTS-1:0] request_accept_s0,
+    input logic          [       PORTS-1:0] queue_valid,
+    input logic                             step_issue_s0,
     input logic                             request_issue_s0,
     input cal_op_e                          request_op_s0,
     input logic          [      PORT_W-1:0] request_port_s0,
@@ -26,6 +28,7 @@ module ccd_calendar_sva
     input uop_t                             plan_issue_uop_s0,
     input logic                             valid_s3,
     input uop_t                             uop_s3,
+    input logic                             move_taken_s3,
     input node_info_t                       info_s3,
     input link_t                            prev_s3,
     input link_t                            next_s3,
@@ -59,13 +62,25 @@ module ccd_calendar_sva
   // Handshake
   // ===========================================================================
 
-  request_known_a :
-  assert property (@(posedge clk) disable iff (!rst_n) tcs_cal_req_valid |-> !$isunknown(
-      tcs_cal_req
-  ));
+  for (genvar port = 0; port < PORTS; port++) begin : g_request
+    request_known_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      tcs_cal_req_valid[port] |-> !$isunknown(tcs_cal_req[port]));
+
+    request_on_own_port_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      tcs_cal_req_valid[port] |-> (tcs_cal_req[port].port == PORT_W'(port)));
+
+    request_held_until_taken_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (tcs_cal_req_valid[port] && !cal_tcs_req_ready[port]) |=>
+          (tcs_cal_req_valid[port] && $stable(tcs_cal_req[port]) &&
+           $stable(tcs_cal_req_may_raise[port])));
+  end
 
   not_ready_during_init_a :
-  assert property (@(posedge clk) disable iff (!rst_n) !cal_seq_init_done |-> !cal_tcs_req_ready);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !cal_seq_init_done |-> (cal_tcs_req_ready == '0));
 
   init_done_holds_a :
   assert property (@(posedge clk) disable iff (!rst_n) cal_seq_init_done |=> cal_seq_init_done);
@@ -91,7 +106,7 @@ module ccd_calendar_sva
       cal_tcs_resp
   ));
 
-  // One response per request, with at most one held and one in flight per port
+  // One response per request, with a full queue and one in flight per port
   int outstanding[PORTS];
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -99,20 +114,80 @@ module ccd_calendar_sva
       for (int port = 0; port < PORTS; port++) outstanding[port] <= 0;
     end else begin
       for (int port = 0; port < PORTS; port++) begin
-        outstanding[port] <= outstanding[port] +
-            int'(request_accept_s0 && (tcs_cal_req.port == PORT_W'(port))) -
+        outstanding[port] <= outstanding[port] + int'(request_accept_s0[port]) -
             int'(cal_tcs_resp_valid && (cal_tcs_resp.port == PORT_W'(port)));
       end
     end
   end
 
-  accept_within_limit_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    request_accept_s0 |-> (outstanding[tcs_cal_req.port] <= 1));
-
   response_matches_request_a :
   assert property (@(posedge clk) disable iff (!rst_n)
     cal_tcs_resp_valid |-> (outstanding[cal_tcs_resp.port] >= 1));
+
+  // ===========================================================================
+  // Progress of each port
+  // ===========================================================================
+
+  // A port with a queued request or a select under way issues a step in
+  // every one of its turns.
+  turn_never_idle_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (queue_valid[seq_wheel_port] || plan_issue_busy[seq_wheel_port]) |->
+        (step_issue_s0 || request_issue_s0));
+
+  // The oldest request of a port is answered within 1 turn of the port for
+  // an update, and within 5 + 2m + w turns for a select with m wait moves
+  // and w overflow entries walked. Turns are counted from the first turn
+  // of the port at or after the cycle in which the request became the
+  // oldest, so a request with others ahead of it waits for their bounds too.
+  int head_turns[PORTS];
+  int head_moves[PORTS];
+  int head_walks[PORTS];
+
+  for (genvar port = 0; port < PORTS; port++) begin : g_progress
+    logic turn;
+    logic answer;
+    logic move;
+    logic walk;
+    int   outstanding_after;
+
+    assign turn = (seq_wheel_port == PORT_W'(port));
+    assign answer = cal_tcs_resp_valid && (cal_tcs_resp.port == PORT_W'(port));
+    assign move = valid_s3 && (uop_s3.port == PORT_W'(port)) && move_taken_s3;
+    assign walk = valid_s3 && (uop_s3.port == PORT_W'(port)) && (uop_s3.kind == UOP_WALK);
+    assign outstanding_after = outstanding[port] + int'(request_accept_s0[port]) - int'(answer);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        head_turns[port] <= 0;
+        head_moves[port] <= 0;
+        head_walks[port] <= 0;
+      end else if (answer || (outstanding_after == 0)) begin
+        head_turns[port] <= 0;
+        head_moves[port] <= 0;
+        head_walks[port] <= 0;
+      end else begin
+        head_turns[port] <= head_turns[port] + int'(turn);
+        head_moves[port] <= head_moves[port] + int'(move);
+        head_walks[port] <= head_walks[port] + int'(walk);
+      end
+    end
+
+    // A turn in the cycle of the take counts, and the answer comes in cycle 7
+    // after a turn, which is never a turn of the same port.
+    accept_within_limit_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      request_accept_s0[port] |-> (outstanding[port] <= QUEUE_DEPTH));
+
+    update_answered_in_one_turn_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (answer && (cal_tcs_resp.op != CAL_SELECT)) |-> (head_turns[port] <= 1));
+
+    select_answered_within_bound_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (answer && (cal_tcs_resp.op == CAL_SELECT)) |->
+          (head_turns[port] <= 5 + 2 * head_moves[port] + head_walks[port]));
+  end
 
   // ===========================================================================
   // Membership seen at the responses
@@ -150,8 +225,10 @@ module ccd_calendar_sva
       if (cal_tcs_resp_valid && (raise_queue[cal_tcs_resp.port].size() != 0)) begin
         void'(raise_queue[cal_tcs_resp.port].pop_front());
       end
-      if (request_accept_s0) begin
-        raise_queue[tcs_cal_req.port].push_back(tcs_cal_req_may_raise);
+      for (int port = 0; port < PORTS; port++) begin
+        if (request_accept_s0[port]) begin
+          raise_queue[port].push_back(tcs_cal_req_may_raise[port]);
+        end
       end
       foreach (raise_head[port]) begin
         raise_head[port] <= (raise_queue[port].size() != 0) && raise_queue[port][0];
@@ -388,7 +465,9 @@ bind ccd_calendar ccd_calendar_sva u_ccd_calendar_sva (
     .cal_tcs_req_ready    (cal_tcs_req_ready),
     .cal_tcs_resp_valid   (cal_tcs_resp_valid),
     .cal_tcs_resp         (cal_tcs_resp),
-    .request_accept_s0    (tcs_cal_req_valid && cal_tcs_req_ready),
+    .request_accept_s0    (tcs_cal_req_valid & cal_tcs_req_ready),
+    .queue_valid          (issue_plan_held_valid),
+    .step_issue_s0        (step_issue_s0),
     .request_issue_s0     (request_issue_s0),
     .request_op_s0        (request_s0.request.op),
     .request_port_s0      (request_s0.request.port),
@@ -397,6 +476,7 @@ bind ccd_calendar ccd_calendar_sva u_ccd_calendar_sva (
     .plan_issue_uop_s0    (plan_issue_uop_s0),
     .valid_s3             (valid_s3),
     .uop_s3               (uop_s3),
+    .move_taken_s3        (move_taken_s3),
     .info_s3              (stage_s3.info),
     .prev_s3              (stage_s3.prev),
     .next_s3              (stage_s3.next),

@@ -19,10 +19,10 @@ module ccd_calendar_tb #(
   logic                                rst_n;
   logic      [PORT_W-1:0]              seq_wheel_port;
   logic                                cal_seq_init_done;
-  logic                                tcs_cal_req_valid;
-  cal_req_t                            tcs_cal_req;
-  logic                                cal_tcs_req_ready;
-  logic                                tcs_cal_req_may_raise;
+  logic      [ PORTS-1:0]              tcs_cal_req_valid;
+  cal_req_t  [ PORTS-1:0]              tcs_cal_req;
+  logic      [ PORTS-1:0]              cal_tcs_req_ready;
+  logic      [ PORTS-1:0]              tcs_cal_req_may_raise;
   logic                                cal_tcs_resp_valid;
   cal_resp_t                           cal_tcs_resp;
   logic      [ PORTS-1:0][TENANTS-1:0] cal_tcs_occupied;
@@ -269,58 +269,55 @@ module ccd_calendar_tb #(
   // Driver and monitor
   // ===========================================================================
 
-  // One request is offered at a time, in any cycle, and held until taken
-  request_t offer;
-  bit       offer_valid;
-  bit       offer_taken;
+  // Each port offers its own requests, in any cycle, and holds each until taken
+  request_t offer        [PORTS];
+  bit       offer_valid  [PORTS];
   bit       offer_gaps = 1'b1;
-  int       next_port;
+  int       queued_ports;
+  int       most_queued_ports;
 
   always @(negedge clk) begin
-    int port;
     if (rst_n) begin
       if (cal_tcs_resp_valid) begin
         check_response();
       end
-      if (!cal_seq_init_done && cal_tcs_req_ready) begin
+      if (!cal_seq_init_done && (cal_tcs_req_ready != '0)) begin
         error("ready during the initialization sweep");
       end
-      if (offer_taken) begin
-        offer_valid = 1'b0;
-        offer_taken = 1'b0;
-      end
-      for (int refill = 0; refill < PORTS; refill++) begin
-        if (pending[refill].size() == 0 && random_left > 0) begin
-          pending[refill].push_back(random_request(refill));
+      for (int port = 0; port < PORTS; port++) begin
+        if (pending[port].size() == 0 && random_left > 0) begin
+          pending[port].push_back(random_request(port));
           random_left--;
         end
-      end
-      if (!offer_valid && (!offer_gaps || ($urandom_range(7, 0) != 0))) begin
-        for (int step = 0; step < PORTS; step++) begin
-          port = (next_port + step) % PORTS;
-          if (pending[port].size() != 0) begin
-            offer       = pending[port].pop_front();
-            offer_valid = 1'b1;
-            next_port   = (port + 1) % PORTS;
-            issued[port]++;
-            break;
-          end
+        if (!offer_valid[port] && (pending[port].size() != 0) &&
+            (!offer_gaps || ($urandom_range(7, 0) != 0))) begin
+          offer[port]       = pending[port].pop_front();
+          offer_valid[port] = 1'b1;
+          issued[port]++;
         end
+        tcs_cal_req[port]           = offer[port].request;
+        tcs_cal_req_may_raise[port] = offer[port].may_raise;
+        tcs_cal_req_valid[port]     = offer_valid[port];
       end
-      tcs_cal_req           = offer.request;
-      tcs_cal_req_may_raise = offer.may_raise;
-      tcs_cal_req_valid     = offer_valid;
       #0.2;
-      if (offer_valid && cal_tcs_req_ready) begin
-        port = int'(offer.request.port);
-        predict(offer);
-        if (offer.request.op == CAL_SELECT) begin
-          tenant_vtime[port][offer.request.tenant] = expected[port][$].response.vtime;
+      for (int port = 0; port < PORTS; port++) begin
+        if (offer_valid[port] && cal_tcs_req_ready[port]) begin
+          predict(offer[port]);
+          if (offer[port].request.op == CAL_SELECT) begin
+            tenant_vtime[port][offer[port].request.tenant] = expected[port][$].response.vtime;
+          end
+          offer_valid[port] = 1'b0;
+        end else if (offer_valid[port]) begin
+          refused_offers++;
         end
-        offer_taken = 1'b1;
-      end else if (offer_valid) begin
-        refused_offers++;
       end
+
+      // Ports with more than one request taken and not yet answered
+      queued_ports = 0;
+      for (int port = 0; port < PORTS; port++) begin
+        queued_ports += int'(expected[port].size() > 1);
+      end
+      if (queued_ports > most_queued_ports) most_queued_ports = queued_ports;
     end
   end
 
@@ -401,7 +398,7 @@ module ccd_calendar_tb #(
       @(posedge clk);
       busy = 0;
       for (int port = 0; port < PORTS; port++) begin
-        busy |= (pending[port].size() != 0) || (expected[port].size() != 0);
+        busy |= (pending[port].size() != 0) || offer_valid[port] || (expected[port].size() != 0);
       end
     end while (busy || random_left > 0);
     repeat (4 * TurnCycles) @(posedge clk);
@@ -631,6 +628,69 @@ module ccd_calendar_tb #(
     offer_gaps = 1'b1;
   endtask
 
+  // A select of port 3 walks a long overflow list while every other port runs
+  // insert and select pairs. The pairs must keep their rate of two turns.
+  task automatic test_independent_ports();
+    int       pairs = 12;
+    int       walked = 30;
+    int       limit = (2 * pairs + 4) * TurnCycles;
+    int       slow_port = 3;
+    tag_t     vtime = 32'h4000_0000;
+    longint   first_cycle;
+    longint   finished     [PORTS];
+    request_t request;
+    bit       busy;
+
+    insert(slow_port, 13, 800, vtime, vtime + 32'h10, vtime);
+    for (int node = 0; node < walked; node++) begin
+      insert(slow_port, 13, 801 + node, vtime, vtime + 2 * Horizon + tag_t'(node) * Bucket, vtime);
+    end
+    drain();
+
+    offer_gaps = 1'b0;
+    for (int select = 0; select < 3; select++) begin
+      pending[slow_port].push_back(make(CAL_SELECT, slow_port, 13, 0, '0, '0, vtime, 1'b0));
+    end
+    for (int port = 0; port < PORTS; port++) begin
+      if (port == slow_port) continue;
+      for (int pair = 0; pair < pairs; pair++) begin
+        request = make(CAL_INSERT, port, 14, 820 + pair % 3, vtime - 32'h100,
+                       vtime + tag_t'(pair) * 32'h40, vtime, 1'b0);
+        pending[port].push_back(request);
+        pending[port].push_back(make(CAL_SELECT, port, 14, 0, '0, '0, vtime, 1'b0));
+      end
+    end
+    first_cycle = cycle;
+    foreach (finished[port]) finished[port] = 0;
+    do begin
+      @(posedge clk);
+      busy = 1'b0;
+      for (int port = 0; port < PORTS; port++) begin
+        if (finished[port] == 0 && pending[port].size() == 0 && !offer_valid[port] &&
+            expected[port].size() == 0) begin
+          finished[port] = cycle - first_cycle;
+        end
+        busy |= (finished[port] == 0);
+      end
+    end while (busy);
+    for (int port = 0; port < PORTS; port++) begin
+      if (port == slow_port) continue;
+      checks++;
+      if (finished[port] > longint'(limit)) begin
+        error($sformatf("port %0d took %0d cycles for %0d pairs beside a walking select",
+                        port, finished[port], pairs));
+      end
+    end
+    checks++;
+    if (finished[slow_port] < finished[0] + longint'(TurnCycles)) begin
+      error($sformatf("the walking select of port %0d ended after %0d cycles, before the pairs",
+                      slow_port, finished[slow_port]));
+    end
+    $display("independent ports: pairs done in %0d cycles (limit %0d), walking select in %0d",
+             finished[0], limit, finished[slow_port]);
+    offer_gaps = 1'b1;
+  endtask
+
   // ===========================================================================
   // Sequence
   // ===========================================================================
@@ -648,8 +708,10 @@ module ccd_calendar_tb #(
     model = new();
     watchdog_cycles = 40_000 + 20 * longint'(operations);
     random_left = 0;
-    tcs_cal_req_valid = 1'b0;
+    tcs_cal_req_valid = '0;
     tcs_cal_req = '0;
+    tcs_cal_req_may_raise = '0;
+    most_queued_ports = 0;
     for (int port = 0; port < PORTS; port++) begin
       for (int index = 0; index < PoolSize; index++) begin
         pool[port][index] = (index == 0) ?
@@ -682,6 +744,7 @@ module ccd_calendar_tb #(
     test_throughput();
     test_select_rate(1'b0);
     test_select_rate(1'b1);
+    test_independent_ports();
     drain();
     $display("directed cases done, %0d checks, %0d errors", checks, errors);
 
@@ -696,6 +759,7 @@ module ccd_calendar_tb #(
     end
 
     $display("offers refused while not ready: %0d", refused_offers);
+    $display("most ports with two requests queued at once: %0d", most_queued_ports);
     $display("responses: insert %0d remove %0d reinsert %0d select %0d (%0d found, %0d empty)",
              responses_by_op[CAL_INSERT], responses_by_op[CAL_REMOVE],
              responses_by_op[CAL_REINSERT], responses_by_op[CAL_SELECT], found_selects,
@@ -704,7 +768,7 @@ module ccd_calendar_tb #(
              model.overflow_filed, model.behind_filed, model.walk_returns);
     $display("model: %0d wait moves, %0d raises", model.wait_moves, model.vtime_raises);
     if (errors == 0 && checks > 8 * operations && model.walk_returns > 0 && refused_offers > 0 &&
-        model.behind_filed > 0 && model.vtime_raises > 0) begin
+        model.behind_filed > 0 && model.vtime_raises > 0 && most_queued_ports > 1) begin
       $display("TEST PASSED: %0d checks in %0d cycles", checks, cycle);
     end else begin
       $display("ERROR: %0d errors, %0d checks", errors, checks);
