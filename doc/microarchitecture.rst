@@ -181,22 +181,22 @@ The placer's read requests are ``plc_cfg_tcont_req_*`` and its answers
 The pass feeds the two schedulers and the packer, and the T-CONT scheduler
 drives the calendar, through the signals below.
 
-=================================  ===========  ===========================================
-Signal                             From         Meaning
-=================================  ===========  ===========================================
-``sla_tcs_op_valid``, ``_ready``   sla, tcs     ``pass_op_t``
-``sla_tcs_op``                     sla          one per visited T-CONT
-``sla_tns_pass_valid``             sla          per T-CONT with a grant or surplus
-``sla_tns_pass_port``              sla          port
-``sla_tns_pass_tenant``            sla          tenant
-``sla_tns_pass_guaranteed``        sla          guaranteed words of the T-CONT
-``sla_tns_pass_surplus``           sla          surplus demand of the T-CONT
-``sla_pck_alloc_valid``            sla          guaranteed allocation
-``sla_pck_alloc``                  sla          ``alloc_req_t``
-``tcs_cal_req_valid``, ``_ready``  tcs, cal     ``cal_req_t``
-``cal_tcs_resp_valid``             cal          ``cal_resp_t``
-``cal_tcs_occupied[p][t]``         cal          tenant has calendar entries
-=================================  ===========  ===========================================
+=====================================  ===========  ===========================================
+Signal                                 From         Meaning
+=====================================  ===========  ===========================================
+``sla_tcs_op_valid``, ``_ready``       sla, tcs     ``pass_op_t``
+``sla_tcs_op``                         sla          one per visited T-CONT
+``sla_tns_pass_valid``                 sla          per T-CONT with a grant or surplus
+``sla_tns_pass_port``                  sla          port
+``sla_tns_pass_tenant``                sla          tenant
+``sla_tns_pass_guaranteed``            sla          guaranteed words of the T-CONT
+``sla_tns_pass_surplus``               sla          surplus demand of the T-CONT
+``sla_pck_alloc_valid``                sla          guaranteed allocation
+``sla_pck_alloc``                      sla          ``alloc_req_t``
+``tcs_cal_req_valid[p]``, ``_ready``   tcs, cal     ``cal_req_t``, one channel per port
+``cal_tcs_resp_valid``                 cal          ``cal_resp_t``
+``cal_tcs_occupied[p][t]``             cal          tenant has calendar entries
+=====================================  ===========  ===========================================
 
 The tenant scheduler and the T-CONT scheduler exchange their own signals.
 A dispatch that ends a round carries the take that follows when the T-CONT
@@ -207,23 +207,7 @@ tracked until they settle. A T-CONT that may leave the scheduler with no
 sure successor still holds the port until its take is answered, because its
 tenant may have to sit out.
 
-A calendar select takes a START, a MOVE check of the wait calendar and a
-POP, one per port turn. A select that is already held by the calendar five
-cycles before its port's turn is planned from the held request and issues
-its first step in that turn without a START. The MOVE check is skipped only
-when all of the following hold, because no wait entry can then be due and the
-virtual time cannot be raised to one:
-
-* the base bucket of the wait calendar is occupied;
-* no entry was filed at the head of that bucket with a key behind its base
-  (a flag set by such an insertion and cleared when the wait base is
-  written);
-* the tenant virtual time, as of the request, is behind the wait base bucket
-  by less than half the tag range;
-* the select is not one that may raise the virtual time while the ready
-  calendar is empty. A select may raise it when its tenant has no current
-  T-CONT, which is a select or set-aside take, and not a promotion or the
-  look-ahead select of a round start.
+Section 5 describes how the calendar carries out these requests.
 
 The tenant scheduler closes a surplus phase, at its end or at an abort, only
 when the T-CONT scheduler holds no work of the port: no command, no queued
@@ -348,3 +332,178 @@ statistics                  33       128        sts (live tenants, snapshot)
 
 Tenant, profile, placement and port tables, tenant scheduler state,
 calendar occupancy maps and hints are registers.
+
+5. Calendar
+===========
+
+``ccd_calendar`` holds the ready and wait calendars of every tenant of every
+port, as the Interface Specification, section 13.3, defines them. Node
+entries, node links and list words sit in per-port RAM banks, and the
+occupancy maps, overflow flags and bases of the calendars are registers. The
+unit carries out each request of the T-CONT scheduler as a series of steps,
+and issues at most one step of port ``p`` in each issue cycle of port ``p``.
+
+5.1 Requests
+------------
+
+Every port has its own request channel, and the answers of all ports share
+one channel. The signals are listed below.
+
+============================  ==============  ====  ==========================================
+Signal                        Type            From  Meaning
+============================  ==============  ====  ==========================================
+``tcs_cal_req_valid[p]``      1 bit           tcs   request of port ``p`` is valid
+``tcs_cal_req[p]``            ``cal_req_t``   tcs   the request, with ``port`` equal to ``p``
+``tcs_cal_req_may_raise[p]``  1 bit           tcs   the select may raise ``v[t]``
+``cal_tcs_req_ready[p]``      1 bit           cal   the queue of port ``p`` has room
+``cal_tcs_resp_valid``        1 bit           cal   an answer is valid
+``cal_tcs_resp``              ``cal_resp_t``  cal   the answer, with its port
+``cal_tcs_occupied[p][t]``    1 bit           cal   tenant ``t`` has calendar entries
+============================  ==============  ====  ==========================================
+
+A request of port ``p`` is taken in a cycle in which both
+``tcs_cal_req_valid[p]`` and ``cal_tcs_req_ready[p]`` are asserted, and
+several ports can be taken in the same cycle. The valid stays asserted with
+the request unchanged until the request is taken. The ready of a port is
+deasserted during the initialization sweep and while the queue of the port
+is full, and never depends on any valid.
+
+Each port has a queue of two requests. Two are enough to hold the insert of
+a round end and the select behind it while a select of the same port is
+under way. Requests of one port are carried out and answered in the order in
+which they were taken. An answer leaves in cycle 7 after the issue cycle of
+its port, so two answers never meet.
+
+5.2 Port turn
+-------------
+
+The issue cycle of port ``p`` is the cycle in which ``seq_wheel_port``
+equals ``p``. In that cycle the unit issues one step of port ``p``, taken
+from the first source below that has one:
+
+1. the next step of a select of port ``p`` that is under way, which the
+   planner chose in cycles 5 to 7 of the previous turn of the port;
+2. the request at the head of the queue of port ``p``;
+3. a request of port ``p`` taken in this cycle while its queue is empty,
+   which passes the queue.
+
+An insert, reinsert or remove is one step. A select issues a START, which
+opens the select context with its tenant, ``v[t]`` and raise flag. A select
+that was already at the head of its queue in cycle 5 of the previous turn,
+while no select of the port was under way, is planned in that turn instead,
+and its first planned step issues in place of the START.
+
+Stage ``sN`` of a step runs ``N`` cycles after its issue cycle. The bank of
+port ``p`` belongs to the step of port ``p`` for the eight cycles that
+follow its issue cycle, and the table below gives the cycles in which each
+RAM is accessed. Every access of a step falls within those eight cycles, so
+the next step of the same port reads what the previous step wrote without a
+bypass.
+
+===========  ==============================  ===================
+RAM          Reads                           Writes
+===========  ==============================  ===================
+node entry   1                               6
+prev link    1                               3, 6, 7
+next link    1                               3, 4, 6
+list word    3, 4, and 7 for the planner     5, 6
+===========  ==============================  ===================
+
+The calendar registers are written at the end of cycle 4 and read in cycle 1
+by the step and in cycle 5 by the planner. The planner reads the head of the
+list that the next step starts from in cycle 7, and the word arrives in the
+issue cycle of that step.
+
+5.3 Steps
+---------
+
+The steps and what each does are listed below.
+
+=============  ====================================================  ======
+Step           Effect                                                Answer
+=============  ====================================================  ======
+``INSERT``     unlinks the node if it is linked, then files it       yes
+``REMOVE``     unlinks the node if it is linked                      yes
+``START``      opens the select context                              no
+``NORMALIZE``  moves the base of one calendar (see below)            no
+``WALK``       files one overflow entry back into the buckets when   no
+               its key is inside the horizon, else leaves it
+``MOVE``       moves the first wait entry to the ready calendar, or  no
+               ends the wait checks of the select
+``POP``        removes the first ready entry and answers it          found
+``EMPTY``      answers that no T-CONT was found                      none
+=============  ====================================================  ======
+
+A ``NORMALIZE`` moves the base to the first occupied bucket. When every
+bucket is empty, it moves the base to the key of the first overflow entry
+instead and starts a walk of the overflow list, one ``WALK`` per entry. A
+``MOVE`` moves the entry when its start key is due, or when the select may
+raise ``v[t]`` and the ready calendar is empty, in which case ``v[t]`` rises
+to that key. When neither holds, the entry stays and the wait checks of the
+select end.
+
+The planner chooses the steps of a select in the order of the selection
+rules. A walk under way continues first. While the wait checks are open, the
+wait calendar gets a ``NORMALIZE`` when its base bucket is empty and a
+``MOVE`` otherwise. The ready calendar then gets a ``NORMALIZE`` when its
+base bucket is empty, and the select ends with a ``POP``, or with an
+``EMPTY`` when the ready calendar is empty.
+
+The wait checks of a select are skipped when all of the following hold,
+because no wait entry can then be due and ``v[t]`` cannot be raised to one:
+
+* the base bucket of the wait calendar is occupied;
+* no entry was filed at the head of that bucket with a key behind its base
+  (a flag set by such an insertion and cleared when the wait base is
+  written);
+* ``v[t]``, as of the request, is behind the wait base bucket by less than
+  half the tag range;
+* the select is not one that may raise ``v[t]`` while the ready calendar is
+  empty. A select may raise it when its tenant has no current T-CONT, which
+  is a select or set-aside take, and not a promotion or the look-ahead
+  select of a round start.
+
+5.4 Cost and progress bound
+---------------------------
+
+An insert, reinsert or remove costs one step. A select costs
+
+``k = s + n + w + m + c + 1``
+
+steps, with the terms given in the table below.
+
+======  ==================================================================
+Term    Steps
+======  ==================================================================
+``s``   1 for the ``START``, 0 when the select was planned ahead
+``n``   ``NORMALIZE`` steps, at most ``m + 2``
+``w``   overflow entries walked, over every walk of the select
+``m``   wait entries moved to the ready calendar, each raise included
+``c``   1 when a ``MOVE`` finds the first wait entry not due, else 0
+``1``   the closing ``POP`` or ``EMPTY``
+======  ==================================================================
+
+A wait ``NORMALIZE`` comes at the start of the wait checks or after a move
+that emptied the wait base bucket, and a ready ``NORMALIZE`` comes at most
+once, which gives the limit on ``n``. A select therefore costs at most
+``5 + 2m + w`` steps. A select that finds its entry at the head of the ready
+base bucket with the wait checks skipped costs two steps, or one when it was
+planned ahead. The insert of a round end followed by its select thus takes
+two turns of the port.
+
+Each turn of port ``p`` with a request of port ``p`` under way or queued
+issues a step of port ``p``, and no other port takes part in that choice.
+A request of port ``p`` is therefore answered in cycle 7 of the
+``(A + k)``-th turn of port ``p``, counted from the first turn of the port
+at or after the cycle in which the request was taken, whatever the other
+ports do. ``k`` is the cost of the request and ``A`` the steps still to
+issue for the requests of port ``p`` taken before it, of which there are at
+most two, one under way and one queued.
+
+The calendar checker asserts this bound for the oldest request of each port,
+with turns counted from the cycle in which it became the oldest: one turn
+for an insert, reinsert or remove (``update_answered_in_one_turn_a``) and
+``5 + 2m + w`` turns for a select (``select_answered_within_bound_a``), with
+``m`` and ``w`` counted from the steps. It also asserts that a port with
+work never lets its turn pass without a step (``turn_never_idle_a``). The
+calendar proof harness carries the same three checks for one port.
