@@ -34,9 +34,10 @@ module ccd_cover_calendar
 
   assign bucket_reached = {1'b0, step_base[BUCKET_IDX_W-1:0]} + {1'b0, step_offset};
 
-  // The base moves forward past bucket 63 to a lower bucket index
+  // The base moves forward past bucket 63 to a lower bucket index, in the
+  // wait move or pop that takes the first entry there
   cover_calendar_wrap: cover property (@(posedge clk)
-      rst_n && step_valid && step_kind == UOP_NORMALIZE && step_from_map &&
+      rst_n && step_valid && (step_kind inside {UOP_MOVE, UOP_POP}) && step_from_map &&
       bucket_reached[BUCKET_IDX_W]);
 
   // Overflow entries filed back into the buckets

@@ -367,6 +367,10 @@ module ccd_calendar
     stage_s4_next.base_write = (insert_s3 && calendar_empty_s3) || (uop_s3.kind == UOP_NORMALIZE);
     stage_s4_next.base                = ((uop_s3.kind == UOP_NORMALIZE) && uop_s3.from_map) ?
         uop_s3.base : stage_s3.key[TAG_W-1:BUCKET_SHIFT];
+    stage_s4_next.rebase = uop_s3.from_map &&
+        ((uop_s3.kind == UOP_MOVE) || (uop_s3.kind == UOP_POP));
+    stage_s4_next.rebase_calendar = uop_s3.calendar;
+    stage_s4_next.rebase_base = uop_s3.base;
     stage_s4_next.info.linked = insert_s3;
     stage_s4_next.info.tenant = uop_s3.tenant;
     stage_s4_next.info.calendar = stage_s3.target_calendar;

@@ -88,6 +88,9 @@ module ccd_calendar_link
     link_state_update_s4.target_calendar = pipe_link_stage_s4.target_calendar;
     link_state_update_s4.target_list     = pipe_link_stage_s4.target_list;
     link_state_update_s4.target_base     = pipe_link_stage_s4.base;
+    link_state_update_s4.rebase          = pipe_link_stage_s4.rebase;
+    link_state_update_s4.rebase_calendar = pipe_link_stage_s4.rebase_calendar;
+    link_state_update_s4.rebase_base     = pipe_link_stage_s4.rebase_base;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -175,6 +175,9 @@ package ccd_calendar_pkg;
     cal_sel_e            target_calendar;
     list_t               target_list;
     logic [BASE_W-1:0]   target_base;
+    logic                rebase;
+    cal_sel_e            rebase_calendar;
+    logic [BASE_W-1:0]   rebase_base;
   } state_update_t;
 
   // Unlink result handed to the link stages
@@ -200,6 +203,9 @@ package ccd_calendar_pkg;
     logic                target_occupied;
     logic                base_write;
     logic [BASE_W-1:0]   base;
+    logic                rebase;
+    cal_sel_e            rebase_calendar;
+    logic [BASE_W-1:0]   rebase_base;
     node_info_t          info;
     logic                respond;
     cal_resp_t           response;

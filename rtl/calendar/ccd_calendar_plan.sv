@@ -260,6 +260,7 @@ module ccd_calendar_plan
   logic                        wait_not_due_l2;
   logic                        wait_open_l2;
   logic                        wait_settled_l2;
+  cal_sel_e                    step_calendar_l2;
   cal_view_t                   norm_view_l2;
   logic      [     GROUPS-1:0] norm_group_any_l2;
   logic      [GROUP_IDX_W-1:0] first_group_l2;
@@ -296,6 +297,18 @@ module ccd_calendar_plan
   // Wait moves end for this select once the first wait entry was not moved
   assign wait_open_l2 = wait_nonempty_l2 && !look_l2.wait_done && !wait_settled_l2;
 
+  // Calendar of the step, ahead of the decision so that the find-first does
+  // not wait for it
+  always_comb begin
+    if (look_l2.walk_active) begin
+      step_calendar_l2 = look_l2.walk_calendar;
+    end else if (wait_open_l2) begin
+      step_calendar_l2 = CAL_SEL_WAIT;
+    end else begin
+      step_calendar_l2 = CAL_SEL_READY;
+    end
+  end
+
   // Step decision, in the order of the selection rules
   always_comb begin
     step_l2           = '0;
@@ -311,7 +324,7 @@ module ccd_calendar_plan
       step_l2.kind       = UOP_WALK;
       step_l2.calendar   = look_l2.walk_calendar;
       step_l2.node_valid = 1'b1;
-    end else if (wait_open_l2 && !look_l2.waiting.rotated[0]) begin
+    end else if (wait_open_l2 && !look_l2.waiting.rotated[0] && look_l2.waiting.overflow) begin
       step_l2.kind     = UOP_NORMALIZE;
       step_l2.calendar = CAL_SEL_WAIT;
     end else if (wait_open_l2) begin
@@ -319,7 +332,8 @@ module ccd_calendar_plan
       step_l2.calendar   = CAL_SEL_WAIT;
       step_l2.head_read  = 1'b1;
       step_l2.node_valid = 1'b1;
-    end else if (ready_nonempty_l2 && !look_l2.ready.rotated[0]) begin
+      step_l2.from_map   = !look_l2.waiting.rotated[0];
+    end else if (ready_nonempty_l2 && !look_l2.ready.rotated[0] && look_l2.ready.overflow) begin
       step_l2.kind     = UOP_NORMALIZE;
       step_l2.calendar = CAL_SEL_READY;
     end else if (ready_nonempty_l2) begin
@@ -327,7 +341,12 @@ module ccd_calendar_plan
       step_l2.calendar   = CAL_SEL_READY;
       step_l2.head_read  = 1'b1;
       step_l2.node_valid = 1'b1;
+      step_l2.from_map   = !look_l2.ready.rotated[0];
     end
+
+    // A base move is a step of its own only when it must be followed by a
+    // walk of the overflow list. Otherwise the move or pop that follows it
+    // writes the new base.
     if (step_l2.kind == UOP_NORMALIZE) begin
       step_l2.head_read  = norm_view_l2.overflow;
       step_l2.node_valid = norm_view_l2.overflow;
@@ -337,9 +356,11 @@ module ccd_calendar_plan
     step_l2.offset = {first_group_l2, first_member_l2};
   end
 
-  // Find-first on the calendar being normalized
-  assign norm_view_l2 = (step_l2.calendar == CAL_SEL_WAIT) ? look_l2.waiting : look_l2.ready;
-  assign norm_group_any_l2 = (step_l2.calendar == CAL_SEL_WAIT) ? wait_group_any_l2 :
+  // Find-first on the calendar of the step. A move or pop whose base bucket
+  // is empty takes the head of the first occupied bucket and moves the base
+  // there in the same step.
+  assign norm_view_l2 = (step_calendar_l2 == CAL_SEL_WAIT) ? look_l2.waiting : look_l2.ready;
+  assign norm_group_any_l2 = (step_calendar_l2 == CAL_SEL_WAIT) ? wait_group_any_l2 :
       ready_group_any_l2;
 
   always_comb begin
@@ -365,10 +386,10 @@ module ccd_calendar_plan
     end
   end
 
-  // Head of the overflow list, or of the bucket of the base
+  // Head of the overflow list, or of the first occupied bucket from the base
   always_comb begin
     head_list_l2.overflow = (step_l2.kind == UOP_NORMALIZE);
-    head_list_l2.bucket   = norm_view_l2.base[BUCKET_IDX_W-1:0];
+    head_list_l2.bucket   = norm_view_l2.base[BUCKET_IDX_W-1:0] + step_l2.offset;
   end
 
   assign head_address_l2 = list_address(look_l2.tenant, step_l2.calendar, head_list_l2);

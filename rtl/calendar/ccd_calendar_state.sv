@@ -65,6 +65,7 @@ module ccd_calendar_state
   for (genvar port = 0; port < PORTS; port++) begin : g_port
     for (genvar tenant = 0; tenant < TENANTS; tenant++) begin : g_tenant
       for (genvar calendar = 0; calendar < CALENDARS; calendar++) begin : g_calendar
+        logic       rebase_hit_s4;
         logic       clear_hit_s4;
         logic       target_hit_s4;
         logic       state_enable_s4;
@@ -81,11 +82,21 @@ module ccd_calendar_state
             (pipe_state_update_s4.target_tenant == TENANT_W'(tenant)) &&
             (pipe_state_update_s4.target_calendar == cal_sel_e'(calendar));
 
-        assign state_enable_s4 = clear_hit_s4 || target_hit_s4;
+        assign rebase_hit_s4 = pipe_state_update_s4.valid && pipe_state_update_s4.rebase &&
+            (pipe_state_update_s4.port == PORT_W'(port)) &&
+            (pipe_state_update_s4.target_tenant == TENANT_W'(tenant)) &&
+            (pipe_state_update_s4.rebase_calendar == cal_sel_e'(calendar));
 
-        // A move within one calendar clears and sets in the same cycle.
+        assign state_enable_s4 = rebase_hit_s4 || clear_hit_s4 || target_hit_s4;
+
+        // A move within one calendar clears and sets in the same cycle. A base
+        // moved by a pop or wait move is written ahead of its list update.
         always_comb begin
           state_next_s4 = tenant_state[port][tenant][calendar];
+          if (rebase_hit_s4) begin
+            state_next_s4.base  = pipe_state_update_s4.rebase_base;
+            state_next_s4.front = 1'b0;
+          end
           if (clear_hit_s4) begin
             state_next_s4.map      = state_next_s4.map & ~clear_map_s4;
             state_next_s4.overflow = state_next_s4.overflow && !clear_overflow_s4;
