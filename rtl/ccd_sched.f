@@ -8,6 +8,7 @@ rtl/sched/ccd_tag_rebase.sv
 rtl/sched/ccd_tcont_inject.sv
 rtl/sched/ccd_tcont_phase_end.sv
 rtl/sched/ccd_tcont_bank.sv
+rtl/sched/ccd_tcont_cal_queue.sv
 rtl/sched/ccd_tcont_decide.sv
 rtl/sched/ccd_tcont_pipe.sv
 rtl/sched/ccd_tcont_state.sv

@@ -9,7 +9,7 @@ module ccd_tcont_inject
 (
     input  logic                                                tcs_inject_init_busy,
     input  logic        [PORT_W-1:0]                            tcs_inject_port_s0,
-    input  cal_count_t                                          tcs_inject_fifo_count,
+    input  cal_count_t  [ PORTS-1:0]                            tcs_inject_queue_count,
     input  logic                                                tcs_inject_pass_valid_s0,
     input  pass_op_t                                            tcs_inject_pass_s0,
     input  logic        [ PORTS-1:0]                            tcs_inject_cmd_pending,
@@ -38,11 +38,8 @@ module ccd_tcont_inject
   // Slot state
   // ==========================================================================
 
-  // Room for every operation already in the pipeline and one more
-  localparam int unsigned CalFifoMargin = TCS_STAGES + 2;
-
   logic        [  PORT_W-1:0] port_s0;
-  logic                       fifo_room_s0;
+  logic                       queue_room_s0;
   sched_cmd_t                 cmd_s0;
   phase_end_e                 phase_state_s0;
   logic        [TENANT_W-1:0] phase_tenant_s0;
@@ -63,7 +60,10 @@ module ccd_tcont_inject
   op_t                        op_s0;
 
   assign port_s0 = tcs_inject_port_s0;
-  assign fifo_room_s0 = tcs_inject_fifo_count <= cal_count_t'(TCS_CAL_FIFO_DEPTH - CalFifoMargin);
+  // The previous operation of the port has left stage 7 by its next slot, so
+  // the queue needs room only for the pushes of this one.
+  assign queue_room_s0 = tcs_inject_queue_count[port_s0] <=
+                         cal_count_t'(TCS_CAL_QUEUE_DEPTH - TCS_CAL_PUSHES);
   assign cmd_s0 = tcs_inject_cmd_held[port_s0];
   assign phase_state_s0 = tcs_inject_phase_state[port_s0];
   assign phase_tenant_s0 = tcs_inject_phase_tenant[port_s0];
@@ -97,10 +97,10 @@ module ccd_tcont_inject
     op_s0.port        = port_s0;
     if (!tcs_inject_init_busy) begin
       if (tcs_inject_deferred_valid[port_s0]) begin
-        take_deferred_s0 = fifo_room_s0;
+        take_deferred_s0 = queue_room_s0;
         op_s0.op         = OP_DEFERRED;
       end else if (phase_state_s0 != PHASE_END_IDLE) begin
-        take_phase_end_s0 = fifo_room_s0 && tcs_inject_phase_ready_s0;
+        take_phase_end_s0 = queue_room_s0 && tcs_inject_phase_ready_s0;
         op_s0.tenant      = phase_tenant_s0;
         unique case (phase_state_s0)
           PHASE_END_CURRENT: begin
@@ -115,7 +115,7 @@ module ccd_tcont_inject
           default: op_s0.op = OP_DRAIN;
         endcase
       end else if (tcs_inject_follow_valid[port_s0]) begin
-        take_follow_s0 = fifo_room_s0;
+        take_follow_s0 = queue_room_s0;
         op_s0.tenant   = follow_tenant_s0;
         op_s0.tcont    = next_follow_s0;
         unique case (follow_take_s0)
@@ -124,7 +124,7 @@ module ccd_tcont_inject
           default:        op_s0.op = OP_SELECT;
         endcase
       end else if (tcs_inject_cmd_pending[port_s0]) begin
-        take_cmd_s0  = fifo_room_s0 || (cmd_s0.op == SCHED_DISPATCH && !cmd_s0.end_round);
+        take_cmd_s0  = queue_room_s0 || (cmd_s0.op == SCHED_DISPATCH && !cmd_s0.end_round);
         op_s0.tenant = cmd_s0.tenant;
         op_s0.words  = cmd_s0.words;
         op_s0.take   = cmd_s0.end_round ? cmd_s0.take : TAKE_NONE;
@@ -144,7 +144,7 @@ module ccd_tcont_inject
           default: op_s0.op = OP_SELECT;
         endcase
       end else if (tcs_inject_pass_valid_s0 && tcs_inject_pass_s0.port == port_s0) begin
-        take_pass_s0 = fifo_room_s0;
+        take_pass_s0 = queue_room_s0;
         op_s0.op     = OP_PASS;
         op_s0.tenant = tcs_inject_pass_s0.tenant;
         op_s0.tcont  = tcs_inject_pass_s0.tcont;

@@ -1,5 +1,5 @@
 // ============================================================================
-// ccd_tcont_pipe.sv  Operation pipeline, tag tables and calendar queue
+// ccd_tcont_pipe.sv  Operation pipeline, tag tables and calendar queues
 // ============================================================================
 
 module ccd_tcont_pipe
@@ -20,11 +20,11 @@ module ccd_tcont_pipe
     input  tag_t         [       PORTS-1:0][TENANTS-1:0]             tcs_pipe_next_finish,
     input  logic         [       PORTS-1:0][TENANTS-1:0]             tcs_pipe_select_pending,
     input  cal_req_t     [       PORTS-1:0]                          tcs_pipe_deferred_req,
-    input  logic                                                     tcs_pipe_cal_ready,
-    output logic                                                     pipe_tcs_cal_valid,
-    output cal_req_t                                                 pipe_tcs_cal_req,
-    output logic                                                     pipe_tcs_cal_may_raise,
-    output cal_count_t                                               pipe_tcs_fifo_count,
+    input  logic         [       PORTS-1:0]                          tcs_pipe_cal_ready,
+    output logic         [       PORTS-1:0]                          pipe_tcs_cal_valid,
+    output cal_req_t     [       PORTS-1:0]                          pipe_tcs_cal_req,
+    output logic         [       PORTS-1:0]                          pipe_tcs_cal_may_raise,
+    output cal_count_t   [       PORTS-1:0]                          pipe_tcs_queue_count,
     output aside_count_t [       PORTS-1:0]                          pipe_tcs_aside_count,
     output logic         [       PORTS-1:0]                          pipe_tcs_in_flight,
     output tag_entry_t   [       PORTS-1:0]                          pipe_tcs_entry_s2,
@@ -38,7 +38,6 @@ module ccd_tcont_pipe
     output op_t                                                      pipe_tcs_op_s7,
     output decision_t                                                pipe_tcs_decision_s7,
     output logic                                                     pipe_tcs_push_s7,
-    output logic                                                     pipe_tcs_push_ready,
     output cal_req_t                                                 pipe_tcs_first_req_s7,
     output cal_req_t                                                 pipe_tcs_second_req_s7,
     output logic                                                     pipe_tcs_may_raise_s7,
@@ -432,18 +431,12 @@ module ccd_tcont_pipe
   end
 
   // ==========================================================================
-  // Calendar request queue
+  // Calendar request queues, one per port
   // ==========================================================================
-
-  typedef struct packed {
-    logic     may_raise;
-    cal_req_t request;
-  } queued_req_t;
 
   logic        push_s7;
   cal_req_t    push_req_s7;
   queued_req_t push_entry_s7;
-  queued_req_t queue_head;
 
   always_comb begin
     push_s7     = 1'b0;
@@ -463,23 +456,23 @@ module ccd_tcont_pipe
           request: push_req_s7
       };
 
-  ccd_fifo #(
-      .WIDTH($bits(queued_req_t)),
-      .DEPTH(TCS_CAL_FIFO_DEPTH)
-  ) u_cal_fifo (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .upstream_fifo_valid  (push_s7),
-      .upstream_fifo_data   (push_entry_s7),
-      .fifo_upstream_ready  (pipe_tcs_push_ready),
-      .fifo_downstream_valid(pipe_tcs_cal_valid),
-      .fifo_downstream_data (queue_head),
-      .downstream_fifo_ready(tcs_pipe_cal_ready),
-      .fifo_count           (pipe_tcs_fifo_count)
-  );
+  for (genvar port = 0; port < PORTS; port++) begin : g_queue
+    queued_req_t head;
 
-  assign pipe_tcs_cal_req         = queue_head.request;
-  assign pipe_tcs_cal_may_raise   = queue_head.may_raise;
+    ccd_tcont_cal_queue u_queue (
+        .clk                (clk),
+        .rst_n              (rst_n),
+        .pipe_queue_push_s7 (cal_push_t'(push_s7 && port_s7 == PORT_W'(port))),
+        .pipe_queue_entry_s7({TCS_CAL_PUSHES{push_entry_s7}}),
+        .cal_queue_ready    (tcs_pipe_cal_ready[port]),
+        .queue_cal_valid    (pipe_tcs_cal_valid[port]),
+        .queue_cal_head     (head),
+        .queue_pipe_count   (pipe_tcs_queue_count[port])
+    );
+
+    assign pipe_tcs_cal_req[port]       = head.request;
+    assign pipe_tcs_cal_may_raise[port] = head.may_raise;
+  end
 
   // ==========================================================================
   // Outputs

@@ -12,13 +12,15 @@ package ccd_tcont_pkg;
   // ==========================================================================
 
   localparam int unsigned TCS_STAGES = 8;
-  localparam int unsigned TCS_CAL_FIFO_DEPTH = 16;
-  localparam int unsigned TCS_CAL_COUNT_W = $clog2(TCS_CAL_FIFO_DEPTH + 1);
+  localparam int unsigned TCS_CAL_QUEUE_DEPTH = 4;
+  localparam int unsigned TCS_CAL_PUSHES = 2;
+  localparam int unsigned TCS_CAL_COUNT_W = $clog2(TCS_CAL_QUEUE_DEPTH + 1);
   localparam int unsigned TCS_OUTSTANDING_W = 6;
   localparam int unsigned TCS_ASIDE_COUNT_W = TCONT_W + 1;
 
   typedef logic [TCS_STAGES-1:1] stage_valid_t;
   typedef logic [TCS_CAL_COUNT_W-1:0] cal_count_t;
+  typedef logic [TCS_CAL_PUSHES-1:0] cal_push_t;
   typedef logic [TCS_OUTSTANDING_W-1:0] outstanding_t;
   typedef logic [TCS_ASIDE_COUNT_W-1:0] aside_count_t;
 
@@ -54,6 +56,12 @@ package ccd_tcont_pkg;
     logic [WEIGHT_W-1:0]     weight_na;
     logic [WEIGHT_W-1:0]     weight_be;
   } round_t;
+
+  // Calendar request as queued
+  typedef struct packed {
+    logic     may_raise;
+    cal_req_t request;
+  } queued_req_t;
 
   // ==========================================================================
   // Operations

@@ -14,10 +14,10 @@ module ccd_tcont_sched
     input  logic                                                 sla_tcs_op_valid,
     output logic                                                 tcs_sla_op_ready,
     input  pass_op_t                                             sla_tcs_op,
-    output logic                                                 tcs_cal_req_valid,
-    input  logic                                                 cal_tcs_req_ready,
-    output cal_req_t                                             tcs_cal_req,
-    output logic                                                 tcs_cal_req_may_raise,
+    output logic          [ PORTS-1:0]                           tcs_cal_req_valid,
+    input  logic          [ PORTS-1:0]                           cal_tcs_req_ready,
+    output cal_req_t      [ PORTS-1:0]                           tcs_cal_req,
+    output logic          [ PORTS-1:0]                           tcs_cal_req_may_raise,
     input  logic                                                 cal_tcs_resp_valid,
     input  cal_resp_t                                            cal_tcs_resp,
     input  logic          [ PORTS-1:0][TENANTS-1:0]              cal_tcs_occupied,
@@ -135,7 +135,7 @@ module ccd_tcont_sched
   round_t                                                     round_after_s0;
 
   // Pipeline
-  cal_count_t                                                 cal_fifo_count;
+  cal_count_t   [       PORTS-1:0]                            cal_queue_count;
   tag_entry_t   [       PORTS-1:0]                            entry_s2;
   logic                                                       valid_s2;
   op_t                                                        op_s2;
@@ -147,7 +147,6 @@ module ccd_tcont_sched
   op_t                                                        op_s7;
   decision_t                                                  decision_s7;
   logic                                                       push_s7;
-  logic                                                       push_ready;
   cal_req_t                                                   first_req_s7;
   cal_req_t                                                   second_req_s7;
   logic                                                       may_raise_s7;
@@ -164,7 +163,7 @@ module ccd_tcont_sched
   ccd_tcont_inject u_inject (
       .tcs_inject_init_busy        (init_busy),
       .tcs_inject_port_s0          (port_s0),
-      .tcs_inject_fifo_count       (cal_fifo_count),
+      .tcs_inject_queue_count      (cal_queue_count),
       .tcs_inject_pass_valid_s0    (sla_tcs_op_valid),
       .tcs_inject_pass_s0          (sla_tcs_op),
       .tcs_inject_cmd_pending      (cmd_pending),
@@ -234,7 +233,7 @@ module ccd_tcont_sched
       .pipe_tcs_cal_valid      (tcs_cal_req_valid),
       .pipe_tcs_cal_req        (tcs_cal_req),
       .pipe_tcs_cal_may_raise  (tcs_cal_req_may_raise),
-      .pipe_tcs_fifo_count     (cal_fifo_count),
+      .pipe_tcs_queue_count    (cal_queue_count),
       .pipe_tcs_aside_count    (aside_count),
       .pipe_tcs_in_flight      (in_flight),
       .pipe_tcs_entry_s2       (entry_s2),
@@ -248,7 +247,6 @@ module ccd_tcont_sched
       .pipe_tcs_op_s7          (op_s7),
       .pipe_tcs_decision_s7    (decision_s7),
       .pipe_tcs_push_s7        (push_s7),
-      .pipe_tcs_push_ready     (push_ready),
       .pipe_tcs_first_req_s7   (first_req_s7),
       .pipe_tcs_second_req_s7  (second_req_s7),
       .pipe_tcs_may_raise_s7   (may_raise_s7),
@@ -337,6 +335,6 @@ module ccd_tcont_sched
 
   // Read only by the bound checker
   logic unused_checked;
-  assign unused_checked = ^{push_ready, select_raise, outstanding};
+  assign unused_checked = ^{cal_queue_count, select_raise, outstanding};
 
 endmodule

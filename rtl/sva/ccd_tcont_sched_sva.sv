@@ -13,10 +13,10 @@ module ccd_tcont_sched_sva
     input logic                                   sla_tcs_op_valid,
     input logic                                   tcs_sla_op_ready,
     input pass_op_t                               sla_tcs_op,
-    input logic                                   tcs_cal_req_valid,
-    input logic                                   cal_tcs_req_ready,
-    input cal_req_t                               tcs_cal_req,
-    input logic                                   tcs_cal_req_may_raise,
+    input logic         [ PORTS-1:0]              tcs_cal_req_valid,
+    input logic         [ PORTS-1:0]              cal_tcs_req_ready,
+    input cal_req_t     [ PORTS-1:0]              tcs_cal_req,
+    input logic         [ PORTS-1:0]              tcs_cal_req_may_raise,
     input logic                                   cal_tcs_resp_valid,
     input cal_resp_t                              cal_tcs_resp,
     input logic                                   tns_tcs_cmd_valid,
@@ -26,7 +26,8 @@ module ccd_tcont_sched_sva
     input logic         [ PORTS-1:0][TENANTS-1:0] tcs_tns_current_valid,
     input logic                                   tcs_seq_init_done,
     input logic                                   push_s7,
-    input logic                                   push_ready,
+    input cal_count_t   [ PORTS-1:0]              cal_queue_count,
+    input logic         [PORT_W-1:0]              port_s7,
     input outstanding_t [ PORTS-1:0]              outstanding,
     input logic         [PORT_W-1:0]              port_s0,
     input logic         [ PORTS-1:0][TENANTS-1:0] select_raise
@@ -46,24 +47,41 @@ module ccd_tcont_sched_sva
   assert property (@(posedge clk) disable iff (!rst_n)
     sla_tcs_op_valid && tcs_sla_op_ready |-> sla_tcs_op.port == seq_wheel_port);
 
-  request_held_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    tcs_cal_req_valid && !cal_tcs_req_ready |=> tcs_cal_req_valid && $stable(
-      tcs_cal_req
-  ));
-
-  raise_on_select_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    tcs_cal_req_valid && tcs_cal_req_may_raise |-> tcs_cal_req.op == CAL_SELECT);
-
   request_known_a :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
       {tcs_cal_req_valid, tcs_sla_op_ready}
   ));
 
-  // The queue is sized so that a request leaving stage 7 always finds room
-  queue_room_a :
-  assert property (@(posedge clk) disable iff (!rst_n) push_s7 |-> push_ready);
+  // ==========================================================================
+  // Calendar request queues
+  // ==========================================================================
+
+  for (genvar port = 0; port < PORTS; port++) begin : g_port
+    request_held_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      tcs_cal_req_valid[port] && !cal_tcs_req_ready[port] |=> tcs_cal_req_valid[port] && $stable(
+        tcs_cal_req[port]
+    ));
+
+    request_own_port_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      tcs_cal_req_valid[port] |-> tcs_cal_req[port].port == PORT_W'(port));
+
+    raise_on_select_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      tcs_cal_req_valid[port] && tcs_cal_req_may_raise[port] |->
+        tcs_cal_req[port].op == CAL_SELECT);
+
+    queue_bound_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      cal_queue_count[port] <= cal_count_t'(TCS_CAL_QUEUE_DEPTH));
+
+    // The stage-0 room check leaves space for every push of stage 7
+    queue_room_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      push_s7 && port_s7 == PORT_W'(port) |->
+        cal_queue_count[port] <= cal_count_t'(TCS_CAL_QUEUE_DEPTH - TCS_CAL_PUSHES));
+  end
 
   // ==========================================================================
   // Commands and responses
@@ -128,7 +146,8 @@ bind ccd_tcont_sched ccd_tcont_sched_sva u_ccd_tcont_sched_sva (
     .tcs_tns_current_valid (tcs_tns_current_valid),
     .tcs_seq_init_done     (tcs_seq_init_done),
     .push_s7               (push_s7),
-    .push_ready            (push_ready),
+    .cal_queue_count       (cal_queue_count),
+    .port_s7               (op_s7.port),
     .outstanding           (outstanding),
     .port_s0               (port_s0),
     .select_raise          (select_raise)

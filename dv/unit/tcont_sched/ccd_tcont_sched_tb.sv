@@ -44,10 +44,10 @@ module ccd_tcont_sched_tb;
   logic                                                sla_tcs_op_valid;
   logic                                                tcs_sla_op_ready;
   pass_op_t                                            sla_tcs_op;
-  logic                                                tcs_cal_req_valid;
-  logic                                                cal_tcs_req_ready;
-  cal_req_t                                            tcs_cal_req;
-  logic                                                tcs_cal_req_may_raise;
+  logic          [PORTS-1:0]                           tcs_cal_req_valid;
+  logic          [PORTS-1:0]                           cal_tcs_req_ready;
+  cal_req_t      [PORTS-1:0]                           tcs_cal_req;
+  logic          [PORTS-1:0]                           tcs_cal_req_may_raise;
   logic                                                cal_tcs_resp_valid;
   cal_resp_t                                           cal_tcs_resp;
   logic          [PORTS-1:0][TENANTS-1:0]              cal_tcs_occupied;
@@ -98,9 +98,7 @@ module ccd_tcont_sched_tb;
   // ==========================================================================
 
   model_port            model;
-  model_tenant_calendar calendar        [TENANTS];
-  int                   calendar_busy;
-  cal_resp_t            calendar_answer;
+  model_tenant_calendar calendar      [TENANTS];
   int                   errors;
   int                   checks;
   int                   request_index;
@@ -133,59 +131,74 @@ module ccd_tcont_sched_tb;
     request_index++;
   endfunction
 
+  // Requests are carried out when taken, in the order of their port, and
+  // answered later in that order, one answer per cycle
+  cal_resp_t answers   [$];
+  int        answer_due[$];
+
+  function automatic cal_resp_t carry_out(cal_req_t request, bit may_raise);
+    cal_resp_t answer;
+    mtag_t     vtime_value;
+    int        chosen;
+    answer        = '0;
+    answer.op     = request.op;
+    answer.port   = request.port;
+    answer.tenant = request.tenant;
+    answer.tcont  = request.tcont;
+    answer.vtime  = request.vtime;
+    case (request.op)
+      CAL_INSERT:
+      calendar[request.tenant].insert(int'(request.tcont), request.key_start, request.key_finish,
+                                      request.vtime);
+      CAL_REMOVE: void'(calendar[request.tenant].remove(int'(request.tcont)));
+      CAL_REINSERT: begin
+        void'(calendar[request.tenant].remove(int'(request.tcont)));
+        calendar[request.tenant].insert(int'(request.tcont), request.key_start, request.key_finish,
+                                        request.vtime);
+      end
+      default: begin
+        vtime_value  = request.vtime;
+        answer.found = calendar[request.tenant].select_entry(vtime_value, may_raise, chosen);
+        answer.tcont = (chosen >= 0) ? TCONT_W'(chosen) : '0;
+        if (chosen >= 0) begin
+          answer.key_start  = calendar[request.tenant].start[chosen];
+          answer.key_finish = calendar[request.tenant].finish[chosen];
+        end
+        answer.vtime = vtime_value;
+      end
+    endcase
+    return answer;
+  endfunction
+
   always @(posedge clk) begin
     cal_tcs_resp_valid <= 1'b0;
     if (!rst_n) begin
-      cal_tcs_req_ready <= 1'b0;
-      calendar_busy = 0;
+      cal_tcs_req_ready <= '0;
+      answers.delete();
+      answer_due.delete();
     end else begin
-      if (tcs_cal_req_valid && cal_tcs_req_ready) begin
-        cal_req_t request;
-        mtag_t    vtime_value;
-        int       chosen;
-        request = tcs_cal_req;
-        compare_request(request, tcs_cal_req_may_raise);
-        calendar_answer = '0;
-        calendar_answer.op = request.op;
-        calendar_answer.port = request.port;
-        calendar_answer.tenant = request.tenant;
-        calendar_answer.tcont = request.tcont;
-        calendar_answer.vtime = request.vtime;
-        calendar_busy = 1;
-        case (request.op)
-          CAL_INSERT:
-          calendar[request.tenant].insert(int'(request.tcont), request.key_start,
-                                          request.key_finish, request.vtime);
-          CAL_REMOVE: void'(calendar[request.tenant].remove(int'(request.tcont)));
-          CAL_REINSERT: begin
-            void'(calendar[request.tenant].remove(int'(request.tcont)));
-            calendar[request.tenant].insert(int'(request.tcont), request.key_start,
-                                            request.key_finish, request.vtime);
+      for (int port = 0; port < PORTS; port++) begin
+        if (tcs_cal_req_valid[port] && cal_tcs_req_ready[port]) begin
+          if (port != Port) begin
+            $display("ERROR: request on port %0d, only port %0d is used", port, Port);
+            errors++;
           end
-          default: begin
-            vtime_value = request.vtime;
-            calendar_answer.found =
-                calendar[request.tenant].select_entry(vtime_value, tcs_cal_req_may_raise, chosen);
-            calendar_answer.tcont = (chosen >= 0) ? TCONT_W'(chosen) : '0;
-            if (chosen >= 0) begin
-              calendar_answer.key_start  = calendar[request.tenant].start[chosen];
-              calendar_answer.key_finish = calendar[request.tenant].finish[chosen];
-            end
-            calendar_answer.vtime = vtime_value;
-            calendar_busy = $urandom_range(30, 2);
-          end
-        endcase
-      end else if (calendar_busy > 0) begin
-        calendar_busy--;
-        if (calendar_busy == 0) begin
-          cal_tcs_resp_valid <= 1'b1;
-          cal_tcs_resp <= calendar_answer;
+          compare_request(tcs_cal_req[port], tcs_cal_req_may_raise[port]);
+          answers.push_back(carry_out(tcs_cal_req[port], tcs_cal_req_may_raise[port]));
+          answer_due.push_back(cycle + ((tcs_cal_req[port].op == CAL_SELECT) ? $urandom_range(30, 2
+                               ) : $urandom_range(4, 1)));
         end
       end
-      cal_tcs_req_ready <= (calendar_busy == 0) && !(tcs_cal_req_valid && cal_tcs_req_ready) &&
-                           ($urandom_range(
-          2, 0
-      ) != 0);
+      if (answers.size() != 0 && cycle >= answer_due[0]) begin
+        cal_tcs_resp_valid <= 1'b1;
+        cal_tcs_resp <= answers.pop_front();
+        void'(answer_due.pop_front());
+      end
+
+      // Ready is drawn per port and never looks at valid
+      for (int port = 0; port < PORTS; port++) begin
+        cal_tcs_req_ready[port] <= $urandom_range(2, 0) != 0;
+      end
       cal_tcs_occupied <= '0;
       for (int t = 0; t < TENANTS; t++) cal_tcs_occupied[Port][t] <= calendar[t].occupied();
     end
