@@ -154,7 +154,7 @@ module ccd_cover_calendar_issue
       rst_n && (queued_ports > 1));
 
   cover_calendar_every_port_queued: cover property (@(posedge clk)
-      rst_n && (queued_ports == PORTS));
+      rst_n && (int'(queued_ports) == PORTS));
 
   // Insert of a round end and the select behind it, both held
   cover_calendar_queue_full: cover property (@(posedge clk) rst_n && queue_full);
