@@ -337,6 +337,7 @@ module ccd_calendar_formal
   logic [TurnWidth-1:0] head_turns;
   logic [TurnWidth-1:0] head_moves;
   logic [TurnWidth-1:0] head_walks;
+  logic [TurnWidth-1:0] head_cancels;
   logic                 head_open;
 
   assign port_turn = (seq_wheel_port == PORT_W'(REQUEST_PORT));
@@ -346,14 +347,17 @@ module ccd_calendar_formal
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      head_turns <= '0;
-      head_moves <= '0;
-      head_walks <= '0;
+      head_turns   <= '0;
+      head_moves   <= '0;
+      head_walks   <= '0;
+      head_cancels <= '0;
     end else if (port_answer || !head_open) begin
-      head_turns <= '0;
-      head_moves <= '0;
-      head_walks <= '0;
+      head_turns   <= '0;
+      head_moves   <= '0;
+      head_walks   <= '0;
+      head_cancels <= '0;
     end else begin
+      head_cancels <= head_cancels + TurnWidth'(u_dut.check_due_s3);
       head_turns <= head_turns + TurnWidth'(port_turn);
       head_moves <= head_moves + TurnWidth'(valid_s3 && u_dut.move_taken_s3);
       head_walks <= head_walks + TurnWidth'(valid_s3 && (u_dut.uop_s3.kind == UOP_WALK));
@@ -369,12 +373,13 @@ module ccd_calendar_formal
       end
 
       // An update is answered within one turn and a select within
-      // 5 + 2m + w turns of its port
+      // 5 + 2m + w + x turns of its port
       if (port_answer && (cal_tcs_resp.op != CAL_SELECT)) begin
         assert (head_turns <= 1);
       end
       if (port_answer && (cal_tcs_resp.op == CAL_SELECT)) begin
-        assert (head_turns <= 5 + 2 * head_moves + head_walks);
+        assert (head_turns <= 5 + 2 * head_moves + head_walks + head_cancels);
+        assert ((head_cancels <= 1) && ((head_cancels == 0) || (head_moves >= 1)));
       end
     end
   end

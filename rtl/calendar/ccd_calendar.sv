@@ -139,6 +139,26 @@ module ccd_calendar
     end
   end
 
+  // Head of the wait base bucket, read in the issue cycle of a checking step
+  logic               check_valid_s2;
+  logic [ PORT_W-1:0] check_port_s2;
+  logic [TCONT_W-1:0] check_node_s2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_valid_s2 <= 1'b0;
+    end else begin
+      check_valid_s2 <= valid_s1 && uop_s1.wait_check;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s1 && uop_s1.wait_check) begin
+      check_port_s2 <= uop_s1.port;
+      check_node_s2 <= list_read_data[uop_s1.port].head;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (valid_s1) begin
       stage_s2.uop             <= uop_s1;
@@ -219,6 +239,9 @@ module ccd_calendar
 
   uop_t                             uop_s3;
   logic                             walk_moves_s3;
+  node_info_t                       check_info_s3;
+  logic                             check_due_s3;
+  logic                             unlink_s3;
   logic                             remove_s3;
   logic                             insert_s3;
   logic                             emptied_s3;
@@ -259,13 +282,25 @@ module ccd_calendar
   assign move_taken_s3 = (uop_s3.kind == UOP_MOVE) &&
       (stage_s3.due || (uop_s3.may_raise && ready_empty_s3));
 
-  assign remove_s3 = valid_s3 && (
+  // The checked wait entry is due, so the pop or empty answer stands back.
+  // Its removal is carried to stage 4 with the cancel folded in, and the RAM
+  // enables of stage 3 never wait for the key comparison.
+  assign check_info_s3 = node_info_t'(info_read_data[uop_s3.port]);
+  assign check_due_s3 = valid_s3 && uop_s3.wait_check &&
+      tag_le(check_info_s3.key_start, uop_s3.vtime);
+
+  logic unused_check_s3;
+  assign unused_check_s3 = ^{uop_s3.wait_bucket, check_info_s3.linked, check_info_s3.tenant,
+                            check_info_s3.calendar, check_info_s3.list, check_info_s3.key_finish};
+
+  assign unlink_s3 = valid_s3 && (
       (((uop_s3.kind == UOP_INSERT) || (uop_s3.kind == UOP_REMOVE)) && stage_s3.info.linked) ||
       move_taken_s3 || (uop_s3.kind == UOP_POP) || walk_moves_s3);
+  assign remove_s3 = unlink_s3 && !check_due_s3;
 
   assign insert_s3 = valid_s3 && ((uop_s3.kind == UOP_INSERT) || move_taken_s3 || walk_moves_s3);
 
-  assign emptied_s3 = remove_s3 && !stage_s3.prev.valid && !stage_s3.next.valid;
+  assign emptied_s3 = unlink_s3 && !stage_s3.prev.valid && !stage_s3.next.valid;
 
   // Target calendar as it stands after the removal
   assign same_calendar_s3 = (old_tenant_s3 == uop_s3.tenant) &&
@@ -311,8 +346,8 @@ module ccd_calendar
   // A move within one list folds into the append, so the old list word is
   // rewritten only when the node leaves its list from one of its ends.
   assign same_list_s3 = same_calendar_s3 && (old_list_s3 == target_list_s3);
-  assign merge_s3 = remove_s3 && insert_s3 && same_list_s3;
-  assign rewrite_old_s3 = remove_s3 && !emptied_s3 && !merge_s3 &&
+  assign merge_s3 = unlink_s3 && insert_s3 && same_list_s3;
+  assign rewrite_old_s3 = unlink_s3 && !emptied_s3 && !merge_s3 &&
       (!stage_s3.prev.valid || !stage_s3.next.valid);
 
   // Walk cursor, walk start, raised virtual time and the end of wait moves
@@ -337,6 +372,10 @@ module ccd_calendar
         pipe_plan_select_s3.vtime_write = move_taken_s3 && !stage_s3.due;
         pipe_plan_select_s3.wait_done   = !move_taken_s3;
       end
+      UOP_POP, UOP_EMPTY: begin
+        pipe_plan_select_s3.check_due = check_due_s3;
+        pipe_plan_select_s3.finish    = uop_s3.wait_check && !check_due_s3;
+      end
       default: begin
       end
     endcase
@@ -348,6 +387,7 @@ module ccd_calendar
     stage_s4_next.port = uop_s3.port;
     stage_s4_next.node = uop_s3.node;
     stage_s4_next.remove = remove_s3;
+    stage_s4_next.late_unlink = uop_s3.wait_check;
     stage_s4_next.insert = insert_s3;
     stage_s4_next.emptied = emptied_s3;
     stage_s4_next.was_head = !stage_s3.prev.valid;
@@ -355,7 +395,7 @@ module ccd_calendar
     stage_s4_next.prev_index = stage_s3.prev.index;
     stage_s4_next.next_index = stage_s3.next.index;
     stage_s4_next.merge = merge_s3;
-    stage_s4_next.rewrite_old = rewrite_old_s3;
+    stage_s4_next.rewrite_old = rewrite_old_s3 && !check_due_s3;
     stage_s4_next.front = front_s3;
     stage_s4_next.old_tenant = old_tenant_s3;
     stage_s4_next.old_calendar = old_calendar_s3;
@@ -367,7 +407,7 @@ module ccd_calendar
     stage_s4_next.base_write = (insert_s3 && calendar_empty_s3) || (uop_s3.kind == UOP_NORMALIZE);
     stage_s4_next.base                = ((uop_s3.kind == UOP_NORMALIZE) && uop_s3.from_map) ?
         uop_s3.base : stage_s3.key[TAG_W-1:BUCKET_SHIFT];
-    stage_s4_next.rebase = uop_s3.from_map &&
+    stage_s4_next.rebase = uop_s3.from_map && !check_due_s3 &&
         ((uop_s3.kind == UOP_MOVE) || (uop_s3.kind == UOP_POP));
     stage_s4_next.rebase_calendar = uop_s3.calendar;
     stage_s4_next.rebase_base = uop_s3.base;
@@ -381,7 +421,8 @@ module ccd_calendar
         stage_s3.info.key_finish;
 
     stage_s4_next.respond             = ((uop_s3.kind == UOP_INSERT) ||
-        (uop_s3.kind == UOP_REMOVE) || (uop_s3.kind == UOP_POP) || (uop_s3.kind == UOP_EMPTY));
+        (uop_s3.kind == UOP_REMOVE) || (uop_s3.kind == UOP_POP) || (uop_s3.kind == UOP_EMPTY)) &&
+        !check_due_s3;
     stage_s4_next.response.op = uop_s3.op;
     stage_s4_next.response.port = uop_s3.port;
     stage_s4_next.response.tenant = uop_s3.tenant;
@@ -493,27 +534,47 @@ module ccd_calendar
     next_access = '0;
     list_access = '0;
 
+    // Issue cycle head of the wait base bucket for a checking step
+    list_access[5] = '{
+        step_issue_s0 && plan_issue_uop_s0.wait_check,
+        1'b0,
+        plan_issue_uop_s0.port,
+        list_address(plan_issue_uop_s0.tenant, CAL_SEL_WAIT, '{1'b0, plan_issue_uop_s0.wait_bucket}),
+        '0
+    };
+
     // Stage 1 reads
     info_access[0] = '{node_read_s1, 1'b0, uop_s1.port, uop_s1.node, '0};
+
+    // Stage 2 node entry of the checked wait entry
+    info_access[2] = '{check_valid_s2, 1'b0, check_port_s2, check_node_s2, '0};
     prev_access[0] = '{node_read_s1, 1'b0, uop_s1.port, uop_s1.node, '0};
     next_access[0] = '{node_read_s1, 1'b0, uop_s1.port, uop_s1.node, '0};
 
-    // Stage 3 unlink
+    // Stage 3 unlink, at stage 4 for a checking step
     prev_access[1] = '{
-        remove_s3 && stage_s3.next.valid,
+        unlink_s3 && !uop_s3.wait_check && stage_s3.next.valid,
         1'b1,
         uop_s3.port,
         stage_s3.next.index,
         stage_s3.prev
     };
     next_access[1] = '{
-        remove_s3 && stage_s3.prev.valid,
+        unlink_s3 && !uop_s3.wait_check && stage_s3.prev.valid,
         1'b1,
         uop_s3.port,
         stage_s3.prev.index,
         stage_s3.next
     };
     list_access[0] = '{rewrite_old_s3, 1'b0, uop_s3.port, old_list_address_s3, '0};
+
+    prev_access[4] = '{
+        valid_s4 && stage_s4.remove && stage_s4.late_unlink && !stage_s4.was_tail,
+        1'b1,
+        stage_s4.port,
+        stage_s4.next_index,
+        '{!stage_s4.was_head, stage_s4.prev_index}
+    };
 
     // Stages 4 to 7 list words and links
     next_access[2] = link_next_access_s4;
@@ -574,8 +635,9 @@ module ccd_calendar
       .rst_n(rst_n),
       .seq_wheel_port(seq_wheel_port),
       .issue_plan_start_s0(request_issue_s0 && (request_s0.request.op == CAL_SELECT)),
-      .issue_plan_finish_s0  (step_issue_s0 && ((plan_issue_uop_s0.kind == UOP_POP) ||
-                                               (plan_issue_uop_s0.kind == UOP_EMPTY))),
+      .issue_plan_finish_s0  (step_issue_s0 && !plan_issue_uop_s0.wait_check &&
+                              ((plan_issue_uop_s0.kind == UOP_POP) ||
+                               (plan_issue_uop_s0.kind == UOP_EMPTY))),
       .issue_plan_tenant_s0(request_s0.request.tenant),
       .issue_plan_vtime_s0(request_s0.request.vtime),
       .issue_plan_may_raise_s0(request_s0.may_raise),

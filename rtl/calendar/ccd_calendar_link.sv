@@ -69,6 +69,10 @@ module ccd_calendar_link
   );
   assign append_s4 = pipe_link_stage_s4.insert && pipe_link_stage_s4.target_occupied;
 
+  // The late unlink of a checking step is a client of the top level
+  logic unused_late_s4;
+  assign unused_late_s4 = pipe_link_stage_s4.late_unlink;
+
   // The node ends its new list unless it was filed in front of a head
   assign end_write_s4 = pipe_link_valid_s4 && pipe_link_stage_s4.insert &&
       !(pipe_link_stage_s4.front && pipe_link_stage_s4.target_occupied);

@@ -86,10 +86,10 @@ package ccd_calendar_pkg;
   // RAM accesses
   // ===========================================================================
 
-  localparam int unsigned INFO_CLIENTS = 2;
-  localparam int unsigned PREV_CLIENTS = 4;
+  localparam int unsigned INFO_CLIENTS = 3;
+  localparam int unsigned PREV_CLIENTS = 5;
   localparam int unsigned NEXT_CLIENTS = 4;
-  localparam int unsigned LIST_CLIENTS = 5;
+  localparam int unsigned LIST_CLIENTS = 6;
 
   typedef struct packed {
     logic               enable;
@@ -137,17 +137,21 @@ package ccd_calendar_pkg;
     UOP_EMPTY     = 3'd7
   } uop_e;
 
-  // One operation of one port turn
+  // One operation of one port turn. A pop or empty answer with wait_check
+  // set first checks the head of the wait base bucket, and stands back when
+  // that entry is due.
   typedef struct packed {
-    uop_e                kind;
-    cal_op_e             op;
-    logic [PORT_W-1:0]   port;
-    logic [TENANT_W-1:0] tenant;
-    logic [TCONT_W-1:0]  node;
-    logic                node_valid;
-    cal_sel_e            calendar;
-    logic                from_map;
-    logic [BASE_W-1:0]   base;
+    uop_e                    kind;
+    cal_op_e                 op;
+    logic [PORT_W-1:0]       port;
+    logic [TENANT_W-1:0]     tenant;
+    logic [TCONT_W-1:0]      node;
+    logic                    node_valid;
+    cal_sel_e                calendar;
+    logic                    from_map;
+    logic                    wait_check;
+    logic [BUCKET_IDX_W-1:0] wait_bucket;
+    logic [BASE_W-1:0]       base;
     logic                may_raise;
     tag_t                key_start;
     tag_t                key_finish;
@@ -206,6 +210,7 @@ package ccd_calendar_pkg;
     logic                rebase;
     cal_sel_e            rebase_calendar;
     logic [BASE_W-1:0]   rebase_base;
+    logic                late_unlink;
     node_info_t          info;
     logic                respond;
     cal_resp_t           response;
@@ -222,6 +227,8 @@ package ccd_calendar_pkg;
     logic               vtime_write;
     tag_t               vtime;
     logic               wait_done;
+    logic               check_due;
+    logic               finish;
   } select_update_t;
 
 endpackage

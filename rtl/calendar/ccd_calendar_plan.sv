@@ -39,6 +39,7 @@ module ccd_calendar_plan
   tag_t                    context_vtime        [PORTS];
   logic                    context_may_raise    [PORTS];
   logic                    context_wait_done    [PORTS];
+  logic                    context_checked      [PORTS];
   logic                    context_walk_active  [PORTS];
   cal_sel_e                context_walk_calendar[PORTS];
   logic     [ TCONT_W-1:0] context_cursor       [PORTS];
@@ -57,6 +58,20 @@ module ccd_calendar_plan
         if (issue_plan_start_s0 || issue_plan_finish_s0) begin
           plan_issue_busy[port] <= issue_plan_start_s0 && !issue_plan_finish_s0;
         end
+      end else if (update_hit_s3 && pipe_plan_select_s3.finish) begin
+        plan_issue_busy[port] <= 1'b0;
+      end
+    end
+
+    // After a wait check found its entry due, the select goes on with plain
+    // wait moves, so it stands back at most once.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        context_checked[port] <= 1'b0;
+      end else if (start_hit_s0) begin
+        context_checked[port] <= 1'b0;
+      end else if (update_hit_s3 && pipe_plan_select_s3.check_due) begin
+        context_checked[port] <= 1'b1;
       end
     end
 
@@ -132,6 +147,7 @@ module ccd_calendar_plan
     logic [TCONT_W-1:0]  cursor;
     logic                may_raise;
     logic                wait_done;
+    logic                checked;
     cal_view_t           ready;
     cal_view_t           waiting;
   } look_l2_t;
@@ -194,12 +210,14 @@ module ccd_calendar_plan
     look_l1.cursor = context_cursor[plan_state_port_l1];
     look_l1.may_raise = context_may_raise[plan_state_port_l1];
     look_l1.wait_done = context_wait_done[plan_state_port_l1];
+    look_l1.checked = context_checked[plan_state_port_l1];
     look_l1.ready = view_l1[CAL_SEL_READY];
     look_l1.waiting = view_l1[CAL_SEL_WAIT];
     if (early_l1) begin
       look_l1.walk_active = 1'b0;
       look_l1.may_raise   = held_l1.may_raise;
       look_l1.wait_done   = 1'b0;
+      look_l1.checked     = 1'b0;
     end
   end
 
@@ -224,6 +242,7 @@ module ccd_calendar_plan
       look_l2.cursor        <= look_l1.cursor;
       look_l2.may_raise     <= look_l1.may_raise;
       look_l2.wait_done     <= look_l1.wait_done;
+      look_l2.checked       <= look_l1.checked;
       look_l2.ready         <= look_l1.ready;
       look_l2.waiting       <= look_l1.waiting;
     end
@@ -244,6 +263,8 @@ module ccd_calendar_plan
     logic                    head_read;
     logic                    node_valid;
     logic                    from_map;
+    logic                    wait_check;
+    logic [BUCKET_IDX_W-1:0] wait_bucket;
     logic [BASE_W-1:0]       base;
     logic                    may_raise;
     logic [BUCKET_IDX_W-1:0] offset;
@@ -260,6 +281,8 @@ module ccd_calendar_plan
   logic                        wait_not_due_l2;
   logic                        wait_open_l2;
   logic                        wait_settled_l2;
+  logic                        ready_walk_l2;
+  logic                        check_l2;
   cal_sel_e                    step_calendar_l2;
   cal_view_t                   norm_view_l2;
   logic      [     GROUPS-1:0] norm_group_any_l2;
@@ -297,12 +320,20 @@ module ccd_calendar_plan
   // Wait moves end for this select once the first wait entry was not moved
   assign wait_open_l2 = wait_nonempty_l2 && !look_l2.wait_done && !wait_settled_l2;
 
+  // The check of the first wait entry rides on the pop or empty answer when
+  // that entry heads the wait base bucket, the select cannot raise v[t] to it
+  // and the ready calendar needs no walk. A check that finds the entry due
+  // cancels the pop, and plain wait moves follow.
+  assign ready_walk_l2 = !look_l2.ready.rotated[0] && look_l2.ready.overflow;
+  assign check_l2 = wait_open_l2 && look_l2.waiting.rotated[0] && !look_l2.checked &&
+      !(look_l2.may_raise && !ready_nonempty_l2) && !ready_walk_l2;
+
   // Calendar of the step, ahead of the decision so that the find-first does
   // not wait for it
   always_comb begin
     if (look_l2.walk_active) begin
       step_calendar_l2 = look_l2.walk_calendar;
-    end else if (wait_open_l2) begin
+    end else if (wait_open_l2 && !check_l2) begin
       step_calendar_l2 = CAL_SEL_WAIT;
     end else begin
       step_calendar_l2 = CAL_SEL_READY;
@@ -327,7 +358,7 @@ module ccd_calendar_plan
     end else if (wait_open_l2 && !look_l2.waiting.rotated[0] && look_l2.waiting.overflow) begin
       step_l2.kind     = UOP_NORMALIZE;
       step_l2.calendar = CAL_SEL_WAIT;
-    end else if (wait_open_l2) begin
+    end else if (wait_open_l2 && !check_l2) begin
       step_l2.kind       = UOP_MOVE;
       step_l2.calendar   = CAL_SEL_WAIT;
       step_l2.head_read  = 1'b1;
@@ -352,7 +383,10 @@ module ccd_calendar_plan
       step_l2.node_valid = norm_view_l2.overflow;
       step_l2.from_map   = |norm_group_any_l2;
     end
-    step_l2.base   = norm_view_l2.base;
+    step_l2.wait_check  = check_l2 && !look_l2.walk_active &&
+        ((step_l2.kind == UOP_POP) || (step_l2.kind == UOP_EMPTY));
+    step_l2.wait_bucket = look_l2.waiting.base[BUCKET_IDX_W-1:0];
+    step_l2.base        = norm_view_l2.base;
     step_l2.offset = {first_group_l2, first_member_l2};
   end
 
@@ -415,6 +449,8 @@ module ccd_calendar_plan
       head_address_l3    <= head_address_l2;
       look_l3.node_valid <= step_l2.node_valid;
       look_l3.from_map   <= step_l2.from_map;
+      look_l3.wait_check <= step_l2.wait_check;
+      look_l3.wait_bucket <= step_l2.wait_bucket;
       look_l3.base       <= step_l2.base;
       look_l3.offset     <= step_l2.offset;
       look_l3.may_raise  <= step_l2.may_raise;
@@ -442,6 +478,8 @@ module ccd_calendar_plan
     step_l3.node_valid = look_l3.node_valid;
     step_l3.calendar   = look_l3.calendar;
     step_l3.from_map   = look_l3.from_map;
+    step_l3.wait_check = look_l3.wait_check;
+    step_l3.wait_bucket = look_l3.wait_bucket;
     step_l3.base       = look_l3.base + BASE_W'(look_l3.offset);
     step_l3.vtime      = look_l3.vtime;
     step_l3.may_raise  = look_l3.may_raise;

@@ -29,6 +29,7 @@ module ccd_calendar_sva
     input logic                             valid_s3,
     input uop_t                             uop_s3,
     input logic                             move_taken_s3,
+    input logic                             check_due_s3,
     input node_info_t                       info_s3,
     input link_t                            prev_s3,
     input link_t                            next_s3,
@@ -136,40 +137,47 @@ module ccd_calendar_sva
         (step_issue_s0 || request_issue_s0));
 
   // The oldest request of a port is answered within 1 turn of the port for
-  // an update, and within 5 + 2m + w turns for a select with m wait moves
-  // and w overflow entries walked. Turns are counted from the first turn
-  // of the port at or after the cycle in which the request became the
-  // oldest, so a request with others ahead of it waits for their bounds too.
+  // an update, and within 5 + 2m + w + x turns for a select with m wait
+  // moves, w overflow entries walked and x pops cancelled by a due wait
+  // entry. Turns are counted from the first turn of the port at or after
+  // the cycle in which the request became the oldest, so a request with
+  // others ahead of it waits for their bounds too.
   int head_turns[PORTS];
   int head_moves[PORTS];
   int head_walks[PORTS];
+  int head_cancels[PORTS];
 
   for (genvar port = 0; port < PORTS; port++) begin : g_progress
     logic turn;
     logic answer;
     logic move;
     logic walk;
+    logic cancel;
     int   outstanding_after;
 
     assign turn = (seq_wheel_port == PORT_W'(port));
     assign answer = cal_tcs_resp_valid && (cal_tcs_resp.port == PORT_W'(port));
     assign move = valid_s3 && (uop_s3.port == PORT_W'(port)) && move_taken_s3;
     assign walk = valid_s3 && (uop_s3.port == PORT_W'(port)) && (uop_s3.kind == UOP_WALK);
+    assign cancel = (uop_s3.port == PORT_W'(port)) && check_due_s3;
     assign outstanding_after = outstanding[port] + int'(request_accept_s0[port]) - int'(answer);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        head_turns[port] <= 0;
-        head_moves[port] <= 0;
-        head_walks[port] <= 0;
+        head_turns[port]   <= 0;
+        head_moves[port]   <= 0;
+        head_walks[port]   <= 0;
+        head_cancels[port] <= 0;
       end else if (answer || (outstanding_after == 0)) begin
-        head_turns[port] <= 0;
-        head_moves[port] <= 0;
-        head_walks[port] <= 0;
+        head_turns[port]   <= 0;
+        head_moves[port]   <= 0;
+        head_walks[port]   <= 0;
+        head_cancels[port] <= 0;
       end else begin
-        head_turns[port] <= head_turns[port] + int'(turn);
-        head_moves[port] <= head_moves[port] + int'(move);
-        head_walks[port] <= head_walks[port] + int'(walk);
+        head_turns[port]   <= head_turns[port] + int'(turn);
+        head_moves[port]   <= head_moves[port] + int'(move);
+        head_walks[port]   <= head_walks[port] + int'(walk);
+        head_cancels[port] <= head_cancels[port] + int'(cancel);
       end
     end
 
@@ -186,7 +194,13 @@ module ccd_calendar_sva
     select_answered_within_bound_a :
     assert property (@(posedge clk) disable iff (!rst_n)
       (answer && (cal_tcs_resp.op == CAL_SELECT)) |->
-          (head_turns[port] <= 5 + 2 * head_moves[port] + head_walks[port]));
+          (head_turns[port] <= 5 + 2 * head_moves[port] + head_walks[port] + head_cancels[port]));
+
+    // A cancelled pop is followed by a move of the entry that was due
+    select_cancels_once_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (answer && (cal_tcs_resp.op == CAL_SELECT)) |->
+          ((head_cancels[port] <= 1) && ((head_cancels[port] == 0) || (head_moves[port] >= 1))));
   end
 
   // ===========================================================================
@@ -477,6 +491,7 @@ bind ccd_calendar ccd_calendar_sva u_ccd_calendar_sva (
     .valid_s3             (valid_s3),
     .uop_s3               (uop_s3),
     .move_taken_s3        (move_taken_s3),
+    .check_due_s3         (check_due_s3),
     .info_s3              (stage_s3.info),
     .prev_s3              (stage_s3.prev),
     .next_s3              (stage_s3.next),
