@@ -1,5 +1,5 @@
 // ============================================================================
-// ccd_cover_calendar.sv  Calendar wrap, overflow return, move skip and queues
+// ccd_cover_calendar.sv  Calendar base, wait check and queue cover points
 // ============================================================================
 
 module ccd_cover_calendar
@@ -171,4 +171,52 @@ bind ccd_calendar_issue ccd_cover_calendar_issue u_ccd_cover_calendar_issue (
     .queue_valid   (issue_plan_held_valid),
     .queue_count   (queue_count),
     .request_accept(request_accept_s0)
+);
+
+// ============================================================================
+// Steps that do the work of two
+// ============================================================================
+
+module ccd_cover_calendar_step
+  import ccd_pkg::*;
+  import ccd_calendar_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic valid_s3,
+    input uop_t uop_s3,
+    input logic check_due_s3
+);
+
+  logic rebase_s3;
+
+  assign rebase_s3 = valid_s3 && uop_s3.from_map &&
+      ((uop_s3.kind == UOP_MOVE) || (uop_s3.kind == UOP_POP));
+
+  // Base move and wait move, or base move and pop, in one turn
+  cover_calendar_move_with_base: cover property (@(posedge clk)
+      rst_n && rebase_s3 && (uop_s3.kind == UOP_MOVE));
+
+  cover_calendar_pop_with_base: cover property (@(posedge clk)
+      rst_n && rebase_s3 && (uop_s3.kind == UOP_POP) && !check_due_s3);
+
+  // Wait check and pop, or wait check and empty answer, in one turn
+  cover_calendar_check_and_pop: cover property (@(posedge clk)
+      rst_n && valid_s3 && uop_s3.wait_check && (uop_s3.kind == UOP_POP) && !check_due_s3);
+
+  cover_calendar_check_and_empty: cover property (@(posedge clk)
+      rst_n && valid_s3 && uop_s3.wait_check && (uop_s3.kind == UOP_EMPTY) && !check_due_s3);
+
+  // The checked entry was due, so the pop stood back
+  cover_calendar_check_cancels_pop: cover property (@(posedge clk)
+      rst_n && valid_s3 && check_due_s3);
+
+endmodule
+
+bind ccd_calendar ccd_cover_calendar_step u_ccd_cover_calendar_step (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .valid_s3    (valid_s3),
+    .uop_s3      (uop_s3),
+    .check_due_s3(check_due_s3)
 );

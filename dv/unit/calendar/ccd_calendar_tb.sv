@@ -321,6 +321,21 @@ module ccd_calendar_tb #(
     end
   end
 
+  // Steps that carry a base move or a wait check, counted so that the run
+  // shows it reached them
+  int based_steps;
+  int checked_steps;
+  int cancelled_steps;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.valid_s3) begin
+      based_steps += int'(u_dut.uop_s3.from_map &&
+                          (u_dut.uop_s3.kind inside {ccd_calendar_pkg::UOP_MOVE, ccd_calendar_pkg::UOP_POP}) && !u_dut.check_due_s3);
+      checked_steps += int'(u_dut.uop_s3.wait_check && !u_dut.check_due_s3);
+      cancelled_steps += int'(u_dut.check_due_s3);
+    end
+  end
+
   // ===========================================================================
   // Directed tasks
   // ===========================================================================
@@ -767,8 +782,11 @@ module ccd_calendar_tb #(
     $display("model: %0d overflow filings, %0d behind filings, %0d overflow returns",
              model.overflow_filed, model.behind_filed, model.walk_returns);
     $display("model: %0d wait moves, %0d raises", model.wait_moves, model.vtime_raises);
+    $display("steps: %0d with a base move, %0d with a wait check, %0d cancelled by a due entry",
+             based_steps, checked_steps, cancelled_steps);
     if (errors == 0 && checks > 8 * operations && model.walk_returns > 0 && refused_offers > 0 &&
-        model.behind_filed > 0 && model.vtime_raises > 0 && most_queued_ports > 1) begin
+        model.behind_filed > 0 && model.vtime_raises > 0 && most_queued_ports > 1 &&
+        based_steps > 0 && checked_steps > 0 && cancelled_steps > 0) begin
       $display("TEST PASSED: %0d checks in %0d cycles", checks, cycle);
     end else begin
       $display("ERROR: %0d errors, %0d checks", errors, checks);
