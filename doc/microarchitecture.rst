@@ -400,19 +400,26 @@ RAM is accessed. Every access of a step falls within those eight cycles, so
 the next step of the same port reads what the previous step wrote without a
 bypass.
 
-===========  ==============================  ===================
-RAM          Reads                           Writes
-===========  ==============================  ===================
-node entry   1                               6
-prev link    1                               3, 6, 7
-next link    1                               3, 4, 6
-list word    3, 4, and 7 for the planner     5, 6
-===========  ==============================  ===================
+===========  ==================================  ===================
+RAM          Reads                               Writes
+===========  ==================================  ===================
+node entry   1, and 2 for a wait check           6
+prev link    1                                   3 or 4, 6, 7
+next link    1                                   3, 4, 6
+list word    0 for a wait check, 3, 4, and 7     5, 6
+             for the planner
+===========  ==================================  ===================
 
 The calendar registers are written at the end of cycle 4 and read in cycle 1
 by the step and in cycle 5 by the planner. The planner reads the head of the
 list that the next step starts from in cycle 7, and the word arrives in the
 issue cycle of that step.
+
+One step per turn is issued. An insert with the planner's read can take
+five of the eight cycles of the list word bank, and a second step of the
+same port would have to read what the first writes in cycles 4 to 7, which
+needs a bypass that this revision does not have. The unit instead folds the
+work of two select steps into one, as section 5.3 describes.
 
 5.3 Steps
 ---------
@@ -425,7 +432,8 @@ Step           Effect                                                Answer
 ``INSERT``     unlinks the node if it is linked, then files it       yes
 ``REMOVE``     unlinks the node if it is linked                      yes
 ``START``      opens the select context                              no
-``NORMALIZE``  moves the base of one calendar (see below)            no
+``NORMALIZE``  moves the base of one calendar and starts a walk of   no
+               its overflow list
 ``WALK``       files one overflow entry back into the buckets when   no
                its key is inside the horizon, else leaves it
 ``MOVE``       moves the first wait entry to the ready calendar, or  no
@@ -434,20 +442,45 @@ Step           Effect                                                Answer
 ``EMPTY``      answers that no T-CONT was found                      none
 =============  ====================================================  ======
 
-A ``NORMALIZE`` moves the base to the first occupied bucket. When every
-bucket is empty, it moves the base to the key of the first overflow entry
-instead and starts a walk of the overflow list, one ``WALK`` per entry. A
-``MOVE`` moves the entry when its start key is due, or when the select may
+A ``MOVE`` moves the entry when its start key is due, or when the select may
 raise ``v[t]`` and the ready calendar is empty, in which case ``v[t]`` rises
 to that key. When neither holds, the entry stays and the wait checks of the
 select end.
 
+When the base bucket of a calendar is empty and some other bucket is
+occupied, the base moves to the first occupied bucket counting up from it.
+If the calendar has no overflow entries, the ``MOVE`` or ``POP`` that takes
+the first entry carries this base move and writes the new base at the end
+of cycle 4. Otherwise the base move is a ``NORMALIZE``, which is followed by
+a walk of the overflow list, one ``WALK`` per entry. When every bucket is
+empty, the ``NORMALIZE`` moves the base to the key of the first overflow
+entry instead.
+
+A ``POP`` or ``EMPTY`` can also carry the check of the first wait entry. The
+step then reads the head of the wait base bucket in its issue cycle and that
+node's entry in cycle 2, and compares its start key with ``v[t]`` in cycle 3.
+If the entry is not due, the step completes as a ``POP`` or ``EMPTY`` and
+the wait checks end. If it is due, the step stands back. It writes nothing,
+gives no answer and leaves the base where it was, and the select continues
+with ``MOVE`` steps. A ``POP`` that carries a check unlinks its node in
+cycle 4 instead of cycle 3, so that no RAM enable depends on the comparison.
+
 The planner chooses the steps of a select in the order of the selection
-rules. A walk under way continues first. While the wait checks are open, the
-wait calendar gets a ``NORMALIZE`` when its base bucket is empty and a
-``MOVE`` otherwise. The ready calendar then gets a ``NORMALIZE`` when its
-base bucket is empty, and the select ends with a ``POP``, or with an
-``EMPTY`` when the ready calendar is empty.
+rules. A walk under way continues first. While the wait checks are open,
+the wait calendar gets a ``NORMALIZE`` when its base bucket is empty and it
+has overflow entries, and a ``MOVE`` otherwise, unless the check can ride on
+the closing step. The ready calendar then gets a ``NORMALIZE`` when its base
+bucket is empty and it has overflow entries, and the select ends with a
+``POP``, or with an ``EMPTY`` when the ready calendar is empty.
+
+The wait check rides on the closing ``POP`` or ``EMPTY`` when all of the
+following hold:
+
+* the base bucket of the wait calendar is occupied;
+* no check of this select has yet found its entry due;
+* the select cannot raise ``v[t]`` to the entry, because it may not raise it
+  or the ready calendar is not empty;
+* the ready calendar needs no ``NORMALIZE``.
 
 The wait checks of a select are skipped when all of the following hold,
 because no wait entry can then be due and ``v[t]`` cannot be raised to one:
@@ -468,7 +501,7 @@ because no wait entry can then be due and ``v[t]`` cannot be raised to one:
 
 An insert, reinsert or remove costs one step. A select costs
 
-``k = s + n + w + m + c + 1``
+``k = s + n + w + m + c + x + 1``
 
 steps, with the terms given in the table below.
 
@@ -480,16 +513,25 @@ Term    Steps
 ``w``   overflow entries walked, over every walk of the select
 ``m``   wait entries moved to the ready calendar, each raise included
 ``c``   1 when a ``MOVE`` finds the first wait entry not due, else 0
+``x``   1 when a ``POP`` or ``EMPTY`` stood back for a due wait entry,
+        else 0
 ``1``   the closing ``POP`` or ``EMPTY``
 ======  ==================================================================
 
 A wait ``NORMALIZE`` comes at the start of the wait checks or after a move
-that emptied the wait base bucket, and a ready ``NORMALIZE`` comes at most
-once, which gives the limit on ``n``. A select therefore costs at most
-``5 + 2m + w`` steps. A select that finds its entry at the head of the ready
-base bucket with the wait checks skipped costs two steps, or one when it was
-planned ahead. The insert of a round end followed by its select thus takes
-two turns of the port.
+that emptied the wait buckets, and a ready ``NORMALIZE`` comes at most once,
+which gives the limit on ``n``. A step stands back at most once in a select,
+and only for an entry that the next step moves, so ``x`` is 0 when ``m`` is
+0. A select therefore costs at most ``5 + 2m + w + x`` steps.
+
+A select that needs no walk, moves no wait entry and finds the wait base
+bucket occupied, or the wait calendar empty, costs two steps, the ``START``
+and the closing step, or one when it was planned ahead. A select queued
+behind the insert of a round end by cycle 5 of the insert's turn is planned
+ahead, so the pair then takes two turns of the port, whether or not the
+ready base moves and whether or not the first wait entry is checked. A wait
+base bucket that is empty costs a ``MOVE`` with the base move, and ``c`` is
+then 1 when that entry is not due.
 
 Each turn of port ``p`` with a request of port ``p`` under way or queued
 issues a step of port ``p``, and no other port takes part in that choice.
@@ -503,7 +545,9 @@ most two, one under way and one queued.
 The calendar checker asserts this bound for the oldest request of each port,
 with turns counted from the cycle in which it became the oldest: one turn
 for an insert, reinsert or remove (``update_answered_in_one_turn_a``) and
-``5 + 2m + w`` turns for a select (``select_answered_within_bound_a``), with
-``m`` and ``w`` counted from the steps. It also asserts that a port with
-work never lets its turn pass without a step (``turn_never_idle_a``). The
-calendar proof harness carries the same three checks for one port.
+``5 + 2m + w + x`` turns for a select (``select_answered_within_bound_a``),
+with ``m``, ``w`` and ``x`` counted from the steps. It also asserts that
+``x`` is at most 1 and is 0 when ``m`` is 0 (``select_cancels_once_a``),
+and that a port with work never lets its turn pass without a step
+(``turn_never_idle_a``). The calendar proof harness carries the same checks
+for one port.
