@@ -358,9 +358,9 @@ module ccd_calendar_formal
       head_cancels <= '0;
     end else begin
       head_cancels <= head_cancels + TurnWidth'(u_dut.check_due_s3);
-      head_turns <= head_turns + TurnWidth'(port_turn);
-      head_moves <= head_moves + TurnWidth'(valid_s3 && u_dut.move_taken_s3);
-      head_walks <= head_walks + TurnWidth'(valid_s3 && (u_dut.uop_s3.kind == UOP_WALK));
+      head_turns   <= head_turns + TurnWidth'(port_turn);
+      head_moves   <= head_moves + TurnWidth'(valid_s3 && u_dut.move_taken_s3);
+      head_walks   <= head_walks + TurnWidth'(valid_s3 && (u_dut.uop_s3.kind == UOP_WALK));
     end
   end
 

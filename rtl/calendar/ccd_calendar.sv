@@ -286,8 +286,9 @@ module ccd_calendar
   // Its removal is carried to stage 4 with the cancel folded in, and the RAM
   // enables of stage 3 never wait for the key comparison.
   assign check_info_s3 = node_info_t'(info_read_data[uop_s3.port]);
-  assign check_due_s3 = valid_s3 && uop_s3.wait_check &&
-      tag_le(check_info_s3.key_start, uop_s3.vtime);
+  assign check_due_s3 = valid_s3 && uop_s3.wait_check && tag_le(
+      check_info_s3.key_start, uop_s3.vtime
+  );
 
   logic unused_check_s3;
   assign unused_check_s3 = ^{uop_s3.wait_bucket, check_info_s3.linked, check_info_s3.tenant,
@@ -511,18 +512,21 @@ module ccd_calendar
   // at the head of its port queue by cycle 5 on an idle port is planned there
   // too, and its first step takes the place of the start.
   //
-  //   RAM    cycle 1   cycle 3        cycle 4        cycle 5     cycle 6        cycle 7
-  //   info   read n                                              write n
-  //   prev   read n    write X.prev                              write n.prev   write H.prev
-  //   next   read n    write P.next   write n.next               write T.next
-  //   list             read old       read new       write old   write new      read (L3)
+  //   RAM   cycle 0   cycle 1   cycle 2   cycle 3       cycle 4       cycle 5    cycle 6       cycle 7
+  //   info            read n    read W                                           write n
+  //   prev            read n              write X.prev  (X.prev)                 write n.prev  write H.prev
+  //   next            read n              write P.next  write n.next             write T.next
+  //   list  read W                        read old      read new      write old  write new     read (L3)
   //
   // n is the node of the turn and P and X its neighbours before it is
   // unlinked. An append links n behind the old tail T. A key behind the base
   // links n in front of the old head H instead, and the cycle 6 next write
   // is then n.next. The old list word is read and written only when n leaves
-  // its list from one end without emptying it. Calendar registers are written
-  // at the end of cycle 4 and read in cycle 1 and L1.
+  // its list from one end without emptying it. A pop or empty answer that
+  // checks the first wait entry W reads W's list word in cycle 0 and its
+  // entry in cycle 2, and a pop with that check writes X.prev in cycle 4.
+  // Calendar registers are written at the end of cycle 4 and read in cycle 1
+  // and L1.
 
   logic                   plan_list_enable_l3;
   logic [     PORT_W-1:0] plan_list_port_l3;
@@ -539,17 +543,20 @@ module ccd_calendar
         step_issue_s0 && plan_issue_uop_s0.wait_check,
         1'b0,
         plan_issue_uop_s0.port,
-        list_address(plan_issue_uop_s0.tenant, CAL_SEL_WAIT, '{1'b0, plan_issue_uop_s0.wait_bucket}),
+        list_address
+        (
+          plan_issue_uop_s0.tenant, CAL_SEL_WAIT, '{1'b0, plan_issue_uop_s0.wait_bucket}
+        ),
         '0
     };
 
     // Stage 1 reads
     info_access[0] = '{node_read_s1, 1'b0, uop_s1.port, uop_s1.node, '0};
-
-    // Stage 2 node entry of the checked wait entry
-    info_access[2] = '{check_valid_s2, 1'b0, check_port_s2, check_node_s2, '0};
     prev_access[0] = '{node_read_s1, 1'b0, uop_s1.port, uop_s1.node, '0};
     next_access[0] = '{node_read_s1, 1'b0, uop_s1.port, uop_s1.node, '0};
+
+    // Stage 2 entry of the checked wait entry
+    info_access[2] = '{check_valid_s2, 1'b0, check_port_s2, check_node_s2, '0};
 
     // Stage 3 unlink, at stage 4 for a checking step
     prev_access[1] = '{
@@ -568,6 +575,7 @@ module ccd_calendar
     };
     list_access[0] = '{rewrite_old_s3, 1'b0, uop_s3.port, old_list_address_s3, '0};
 
+    // Stage 4 unlink of a checking pop
     prev_access[4] = '{
         valid_s4 && stage_s4.remove && stage_s4.late_unlink && !stage_s4.was_tail,
         1'b1,

@@ -37,7 +37,7 @@ module ccd_calendar_issue
   localparam int unsigned CountWidth = $clog2(QUEUE_DEPTH + 1);
 
   logic  [PORTS-1:0]                  request_accept_s0;
-  logic  [PORTS-1:0][CountWidth-1:0]  queue_count;
+  logic  [PORTS-1:0][ CountWidth-1:0] queue_count;
   held_t [PORTS-1:0][QUEUE_DEPTH-1:0] queue_entry;
   held_t [PORTS-1:0]                  offered_s0;
   logic                               wheel_busy_s0;
@@ -48,11 +48,10 @@ module ccd_calendar_issue
   uop_t                               issue_uop_s0;
 
   // Each port keeps its own queue, so a full queue stops only its own port.
-  assign wheel_busy_s0 = plan_issue_busy[seq_wheel_port];
+  assign wheel_busy_s0   = plan_issue_busy[seq_wheel_port];
   assign wheel_queued_s0 = (queue_count[seq_wheel_port] != '0);
-  assign held_issue_s0 = !wheel_busy_s0 && wheel_queued_s0;
-  assign bypass_issue_s0 = !wheel_busy_s0 && !wheel_queued_s0 &&
-      request_accept_s0[seq_wheel_port];
+  assign held_issue_s0   = !wheel_busy_s0 && wheel_queued_s0;
+  assign bypass_issue_s0 = !wheel_busy_s0 && !wheel_queued_s0 && request_accept_s0[seq_wheel_port];
 
   for (genvar port = 0; port < PORTS; port++) begin : g_queue
     logic                  hold_s0;

@@ -152,10 +152,10 @@ package ccd_calendar_pkg;
     logic                    wait_check;
     logic [BUCKET_IDX_W-1:0] wait_bucket;
     logic [BASE_W-1:0]       base;
-    logic                may_raise;
-    tag_t                key_start;
-    tag_t                key_finish;
-    tag_t                vtime;
+    logic                    may_raise;
+    tag_t                    key_start;
+    tag_t                    key_finish;
+    tag_t                    vtime;
   } uop_t;
 
   // Request queued for the issue cycle of its port

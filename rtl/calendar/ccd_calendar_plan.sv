@@ -386,7 +386,7 @@ module ccd_calendar_plan
     step_l2.wait_check  = check_l2 && !look_l2.walk_active &&
         ((step_l2.kind == UOP_POP) || (step_l2.kind == UOP_EMPTY));
     step_l2.wait_bucket = look_l2.waiting.base[BUCKET_IDX_W-1:0];
-    step_l2.base        = norm_view_l2.base;
+    step_l2.base = norm_view_l2.base;
     step_l2.offset = {first_group_l2, first_member_l2};
   end
 
@@ -438,22 +438,22 @@ module ccd_calendar_plan
 
   always_ff @(posedge clk) begin
     if (look_valid_l2) begin
-      look_l3.early      <= step_l2.early;
-      look_l3.kind       <= step_l2.kind;
-      look_l3.port       <= step_l2.port;
-      look_l3.tenant     <= step_l2.tenant;
-      look_l3.calendar   <= step_l2.calendar;
-      look_l3.vtime      <= step_l2.vtime;
-      look_l3.cursor     <= step_l2.cursor;
-      look_l3.head_read  <= step_l2.head_read;
-      head_address_l3    <= head_address_l2;
-      look_l3.node_valid <= step_l2.node_valid;
-      look_l3.from_map   <= step_l2.from_map;
-      look_l3.wait_check <= step_l2.wait_check;
+      look_l3.early       <= step_l2.early;
+      look_l3.kind        <= step_l2.kind;
+      look_l3.port        <= step_l2.port;
+      look_l3.tenant      <= step_l2.tenant;
+      look_l3.calendar    <= step_l2.calendar;
+      look_l3.vtime       <= step_l2.vtime;
+      look_l3.cursor      <= step_l2.cursor;
+      look_l3.head_read   <= step_l2.head_read;
+      head_address_l3     <= head_address_l2;
+      look_l3.node_valid  <= step_l2.node_valid;
+      look_l3.from_map    <= step_l2.from_map;
+      look_l3.wait_check  <= step_l2.wait_check;
       look_l3.wait_bucket <= step_l2.wait_bucket;
-      look_l3.base       <= step_l2.base;
-      look_l3.offset     <= step_l2.offset;
-      look_l3.may_raise  <= step_l2.may_raise;
+      look_l3.base        <= step_l2.base;
+      look_l3.offset      <= step_l2.offset;
+      look_l3.may_raise   <= step_l2.may_raise;
     end
   end
 
@@ -469,20 +469,20 @@ module ccd_calendar_plan
   uop_t step_l3;
 
   always_comb begin
-    step_l3            = '0;
-    step_l3.kind       = look_l3.kind;
-    step_l3.op         = CAL_SELECT;
-    step_l3.port       = look_l3.port;
-    step_l3.tenant     = look_l3.tenant;
-    step_l3.node       = look_l3.cursor;
-    step_l3.node_valid = look_l3.node_valid;
-    step_l3.calendar   = look_l3.calendar;
-    step_l3.from_map   = look_l3.from_map;
-    step_l3.wait_check = look_l3.wait_check;
+    step_l3             = '0;
+    step_l3.kind        = look_l3.kind;
+    step_l3.op          = CAL_SELECT;
+    step_l3.port        = look_l3.port;
+    step_l3.tenant      = look_l3.tenant;
+    step_l3.node        = look_l3.cursor;
+    step_l3.node_valid  = look_l3.node_valid;
+    step_l3.calendar    = look_l3.calendar;
+    step_l3.from_map    = look_l3.from_map;
+    step_l3.wait_check  = look_l3.wait_check;
     step_l3.wait_bucket = look_l3.wait_bucket;
-    step_l3.base       = look_l3.base + BASE_W'(look_l3.offset);
-    step_l3.vtime      = look_l3.vtime;
-    step_l3.may_raise  = look_l3.may_raise;
+    step_l3.base        = look_l3.base + BASE_W'(look_l3.offset);
+    step_l3.vtime       = look_l3.vtime;
+    step_l3.may_raise   = look_l3.may_raise;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -65,8 +65,9 @@ module ccd_calendar_sva
 
   for (genvar port = 0; port < PORTS; port++) begin : g_request
     request_known_a :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      tcs_cal_req_valid[port] |-> !$isunknown(tcs_cal_req[port]));
+    assert property (@(posedge clk) disable iff (!rst_n) tcs_cal_req_valid[port] |-> !$isunknown(
+        tcs_cal_req[port]
+    ));
 
     request_on_own_port_a :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -75,8 +76,11 @@ module ccd_calendar_sva
     request_held_until_taken_a :
     assert property (@(posedge clk) disable iff (!rst_n)
       (tcs_cal_req_valid[port] && !cal_tcs_req_ready[port]) |=>
-          (tcs_cal_req_valid[port] && $stable(tcs_cal_req[port]) &&
-           $stable(tcs_cal_req_may_raise[port])));
+          (tcs_cal_req_valid[port] && $stable(
+        tcs_cal_req[port]
+    ) && $stable(
+        tcs_cal_req_may_raise[port]
+    )));
   end
 
   not_ready_during_init_a :
@@ -142,9 +146,9 @@ module ccd_calendar_sva
   // entry. Turns are counted from the first turn of the port at or after
   // the cycle in which the request became the oldest, so a request with
   // others ahead of it waits for their bounds too.
-  int head_turns[PORTS];
-  int head_moves[PORTS];
-  int head_walks[PORTS];
+  int head_turns  [PORTS];
+  int head_moves  [PORTS];
+  int head_walks  [PORTS];
   int head_cancels[PORTS];
 
   for (genvar port = 0; port < PORTS; port++) begin : g_progress

@@ -270,8 +270,8 @@ module ccd_calendar_tb #(
   // ===========================================================================
 
   // Each port offers its own requests, in any cycle, and holds each until taken
-  request_t offer        [PORTS];
-  bit       offer_valid  [PORTS];
+  request_t offer             [PORTS];
+  bit       offer_valid       [PORTS];
   bit       offer_gaps = 1'b1;
   int       queued_ports;
   int       most_queued_ports;
@@ -289,8 +289,9 @@ module ccd_calendar_tb #(
           pending[port].push_back(random_request(port));
           random_left--;
         end
-        if (!offer_valid[port] && (pending[port].size() != 0) &&
-            (!offer_gaps || ($urandom_range(7, 0) != 0))) begin
+        if (!offer_valid[port] && (pending[port].size() != 0) && (!offer_gaps || ($urandom_range(
+                7, 0
+            ) != 0))) begin
           offer[port]       = pending[port].pop_front();
           offer_valid[port] = 1'b1;
           issued[port]++;
@@ -652,7 +653,7 @@ module ccd_calendar_tb #(
     int       slow_port = 3;
     tag_t     vtime = 32'h4000_0000;
     longint   first_cycle;
-    longint   finished     [PORTS];
+    longint   finished                             [PORTS];
     request_t request;
     bit       busy;
 
@@ -669,8 +670,16 @@ module ccd_calendar_tb #(
     for (int port = 0; port < PORTS; port++) begin
       if (port == slow_port) continue;
       for (int pair = 0; pair < pairs; pair++) begin
-        request = make(CAL_INSERT, port, 14, 820 + pair % 3, vtime - 32'h100,
-                       vtime + tag_t'(pair) * 32'h40, vtime, 1'b0);
+        request = make(
+            CAL_INSERT,
+            port,
+            14,
+            820 + pair % 3,
+            vtime - 32'h100,
+            vtime + tag_t'(pair) * 32'h40,
+            vtime,
+            1'b0
+        );
         pending[port].push_back(request);
         pending[port].push_back(make(CAL_SELECT, port, 14, 0, '0, '0, vtime, 1'b0));
       end
@@ -692,14 +701,21 @@ module ccd_calendar_tb #(
       if (port == slow_port) continue;
       checks++;
       if (finished[port] > longint'(limit)) begin
-        error($sformatf("port %0d took %0d cycles for %0d pairs beside a walking select",
-                        port, finished[port], pairs));
+        error($sformatf(
+              "port %0d took %0d cycles for %0d pairs beside a walking select",
+              port,
+              finished[port],
+              pairs
+              ));
       end
     end
     checks++;
     if (finished[slow_port] < finished[0] + longint'(TurnCycles)) begin
-      error($sformatf("the walking select of port %0d ended after %0d cycles, before the pairs",
-                      slow_port, finished[slow_port]));
+      error($sformatf(
+            "the walking select of port %0d ended after %0d cycles, before the pairs",
+            slow_port,
+            finished[slow_port]
+            ));
     end
     $display("independent ports: pairs done in %0d cycles (limit %0d), walking select in %0d",
              finished[0], limit, finished[slow_port]);
