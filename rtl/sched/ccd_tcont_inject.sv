@@ -15,10 +15,10 @@ module ccd_tcont_inject
     input  logic        [ PORTS-1:0]                            tcs_inject_cmd_pending,
     input  sched_cmd_t  [ PORTS-1:0]                            tcs_inject_cmd_held,
     input  round_t      [ PORTS-1:0]                            tcs_inject_cmd_round,
-    input  logic        [ PORTS-1:0]                            tcs_inject_deferred_valid,
     input  logic        [ PORTS-1:0]                            tcs_inject_follow_valid,
     input  logic        [ PORTS-1:0][TENANT_W-1:0]              tcs_inject_follow_tenant,
     input  sched_take_e [ PORTS-1:0]                            tcs_inject_follow_take,
+    input  logic        [ PORTS-1:0][ TCONT_W-1:0]              tcs_inject_follow_tcont,
     input  phase_end_e  [ PORTS-1:0]                            tcs_inject_phase_state,
     input  logic        [ PORTS-1:0][TENANT_W-1:0]              tcs_inject_phase_tenant,
     input  logic                                                tcs_inject_phase_ready_s0,
@@ -27,7 +27,6 @@ module ccd_tcont_inject
     output logic                                                inject_tcs_valid_s0,
     output op_t                                                 inject_tcs_op_s0,
     output logic                                                inject_tcs_take_cmd_s0,
-    output logic                                                inject_tcs_take_deferred_s0,
     output logic                                                inject_tcs_take_phase_end_s0,
     output logic                                                inject_tcs_take_follow_s0,
     output logic                                                inject_tcs_pass_ready_s0,
@@ -50,12 +49,10 @@ module ccd_tcont_inject
   logic        [ TCONT_W-1:0] next_phase_s0;
   logic        [TENANT_W-1:0] follow_tenant_s0;
   sched_take_e                follow_take_s0;
-  logic        [ TCONT_W-1:0] next_follow_s0;
   logic                       take_follow_s0;
   logic                       from_phase_end_s0;
   logic                       take_pass_s0;
   logic                       take_cmd_s0;
-  logic                       take_deferred_s0;
   logic                       take_phase_end_s0;
   op_t                        op_s0;
 
@@ -75,20 +72,18 @@ module ccd_tcont_inject
   assign round_phase_s0 = tcs_inject_round[port_s0][phase_tenant_s0];
   assign next_cmd_s0 = tcs_inject_next_tcont[port_s0][cmd_s0.tenant];
   assign next_phase_s0 = tcs_inject_next_tcont[port_s0][phase_tenant_s0];
-  assign from_phase_end_s0 = !tcs_inject_deferred_valid[port_s0] &&
-                             phase_state_s0 != PHASE_END_IDLE;
+  assign from_phase_end_s0 = phase_state_s0 != PHASE_END_IDLE;
 
-  // A take that follows a round end reads the next T-CONT of its own tenant
+  // The select of a take after a round end was queued with the round end, so
+  // the take's own operation needs no room in the queue.
   assign follow_tenant_s0 = tcs_inject_follow_tenant[port_s0];
   assign follow_take_s0 = tcs_inject_follow_take[port_s0];
-  assign next_follow_s0 = tcs_inject_next_tcont[port_s0][follow_tenant_s0];
 
   // ==========================================================================
   // Arbitration
   // ==========================================================================
 
   always_comb begin
-    take_deferred_s0  = 1'b0;
     take_phase_end_s0 = 1'b0;
     take_cmd_s0       = 1'b0;
     take_follow_s0    = 1'b0;
@@ -96,10 +91,7 @@ module ccd_tcont_inject
     op_s0             = '0;
     op_s0.port        = port_s0;
     if (!tcs_inject_init_busy) begin
-      if (tcs_inject_deferred_valid[port_s0]) begin
-        take_deferred_s0 = queue_room_s0;
-        op_s0.op         = OP_DEFERRED;
-      end else if (phase_state_s0 != PHASE_END_IDLE) begin
+      if (phase_state_s0 != PHASE_END_IDLE) begin
         take_phase_end_s0 = queue_room_s0 && tcs_inject_phase_ready_s0;
         op_s0.tenant      = phase_tenant_s0;
         unique case (phase_state_s0)
@@ -115,14 +107,11 @@ module ccd_tcont_inject
           default: op_s0.op = OP_DRAIN;
         endcase
       end else if (tcs_inject_follow_valid[port_s0]) begin
-        take_follow_s0 = queue_room_s0;
+        take_follow_s0 = 1'b1;
         op_s0.tenant   = follow_tenant_s0;
-        op_s0.tcont    = next_follow_s0;
-        unique case (follow_take_s0)
-          TAKE_PROMOTE:   op_s0.op = OP_PROMOTE;
-          TAKE_SET_ASIDE: op_s0.op = OP_SET_ASIDE;
-          default:        op_s0.op = OP_SELECT;
-        endcase
+        op_s0.tcont    = tcs_inject_follow_tcont[port_s0];
+        op_s0.follow   = 1'b1;
+        op_s0.op       = (follow_take_s0 == TAKE_SET_ASIDE) ? OP_SET_ASIDE : OP_PROMOTE;
       end else if (tcs_inject_cmd_pending[port_s0]) begin
         take_cmd_s0  = queue_room_s0 || (cmd_s0.op == SCHED_DISPATCH && !cmd_s0.end_round);
         op_s0.tenant = cmd_s0.tenant;
@@ -182,11 +171,9 @@ module ccd_tcont_inject
   // Outputs
   // ==========================================================================
 
-  assign inject_tcs_valid_s0 = take_deferred_s0 || take_phase_end_s0 || take_follow_s0 ||
-                               take_cmd_s0 || take_pass_s0;
+  assign inject_tcs_valid_s0 = take_phase_end_s0 || take_follow_s0 || take_cmd_s0 || take_pass_s0;
   assign inject_tcs_op_s0 = op_s0;
   assign inject_tcs_take_cmd_s0 = take_cmd_s0;
-  assign inject_tcs_take_deferred_s0 = take_deferred_s0;
   assign inject_tcs_take_phase_end_s0 = take_phase_end_s0;
   assign inject_tcs_take_follow_s0 = take_follow_s0;
   assign inject_tcs_pass_ready_s0 = take_pass_s0;

@@ -13,7 +13,6 @@ module ccd_tcont_phase_end
     input  sched_cmd_t                              tcs_phase_cmd,
     input  logic         [PORT_W-1:0]               tcs_phase_port_s0,
     input  logic                                    tcs_phase_take_s0,
-    input  logic         [ PORTS-1:0]               tcs_phase_deferred_valid,
     input  logic         [ PORTS-1:0][ TENANTS-1:0] tcs_phase_current_valid,
     input  logic         [ PORTS-1:0][ TENANTS-1:0] tcs_phase_next_valid,
     input  logic         [ PORTS-1:0][ TENANTS-1:0] tcs_phase_select_pending,
@@ -75,7 +74,7 @@ module ccd_tcont_phase_end
     logic start;
     logic step;
 
-    assign slot = tcs_phase_port_s0 == PORT_W'(port) && !tcs_phase_deferred_valid[port];
+    assign slot = tcs_phase_port_s0 == PORT_W'(port);
     assign start = tcs_phase_cmd_valid && tcs_phase_cmd.port == PORT_W'(port) &&
                    tcs_phase_cmd.op == SCHED_END_PHASE;
     assign step = slot && (tcs_phase_take_s0 || (!ready_s0 && !wait_s0));

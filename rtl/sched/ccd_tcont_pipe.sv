@@ -19,7 +19,6 @@ module ccd_tcont_pipe
     input  logic         [       PORTS-1:0][TENANTS-1:0]             tcs_pipe_next_valid,
     input  tag_t         [       PORTS-1:0][TENANTS-1:0]             tcs_pipe_next_finish,
     input  logic         [       PORTS-1:0][TENANTS-1:0]             tcs_pipe_select_pending,
-    input  cal_req_t     [       PORTS-1:0]                          tcs_pipe_deferred_req,
     input  logic         [       PORTS-1:0]                          tcs_pipe_cal_ready,
     output logic         [       PORTS-1:0]                          pipe_tcs_cal_valid,
     output cal_req_t     [       PORTS-1:0]                          pipe_tcs_cal_req,
@@ -37,10 +36,10 @@ module ccd_tcont_pipe
     output logic                                                     pipe_tcs_valid_s7,
     output op_t                                                      pipe_tcs_op_s7,
     output decision_t                                                pipe_tcs_decision_s7,
-    output logic                                                     pipe_tcs_push_s7,
-    output cal_req_t                                                 pipe_tcs_first_req_s7,
-    output cal_req_t                                                 pipe_tcs_second_req_s7,
-    output logic                                                     pipe_tcs_may_raise_s7,
+    output cal_push_t                                                pipe_tcs_push_s7,
+    output logic                                                     pipe_tcs_select_push_s7,
+    output logic                                                     pipe_tcs_select_raise_s7,
+    output logic                                                     pipe_tcs_follow_s7,
     output logic                                                     pipe_tcs_round_end_s7,
     output logic                                                     pipe_tcs_continue_s7,
     output logic                                                     pipe_tcs_lookahead_s7,
@@ -384,7 +383,16 @@ module ccd_tcont_pipe
   cal_req_t first_req_s7;
   cal_req_t second_req_s7;
   logic     first_push_s7;
+  logic     second_push_s7;
   logic     may_raise_s7;
+  logic     follow_s7;
+  logic     follow_raise_s7;
+
+  // A round end that does not continue queues the select of its take behind
+  // its insertion, so the calendar can carry out both in one turn of the
+  // port. The take's own operation then sends nothing.
+  assign follow_s7 = round_end_s7 && !continue_s7 && op_s[7].take != TAKE_NONE;
+  assign follow_raise_s7 = op_s[7].take != TAKE_PROMOTE;
 
   always_comb begin
     write_entry_s7 = decision_s7.entry;
@@ -400,7 +408,7 @@ module ccd_tcont_pipe
 
     // A continued round needs no insertion, and its slot carries the
     // look-ahead selection when the tenant has no next T-CONT.
-    first_push_s7 = decision_s7.first_valid;
+    first_push_s7 = decision_s7.first_valid && !op_s[7].follow;
     if (continue_s7) first_push_s7 = lookahead_s7;
 
     // Only a selection made for a tenant without a current T-CONT may raise v[t]
@@ -420,41 +428,42 @@ module ccd_tcont_pipe
       first_req_s7.key_finish = decision_s7.old_finish;
     end
 
-    second_req_s7            = '0;
-    second_req_s7.op         = CAL_INSERT;
-    second_req_s7.port       = port_s7;
-    second_req_s7.tcont      = op_s[7].tcont;
-    second_req_s7.key_start  = write_entry_s7.start;
-    second_req_s7.key_finish = write_entry_s7.finish;
-    second_req_s7.tenant     = decision_s7.second_tenant;
-    second_req_s7.vtime      = tcs_pipe_vtime[port_s7][decision_s7.second_tenant];
+    // Insertion under the new tenant of a pass update, or the take's select
+    second_push_s7 = follow_s7 || (op_s[7].op == OP_PASS && decision_s7.second_valid);
+
+    second_req_s7 = '0;
+    second_req_s7.port = port_s7;
+    second_req_s7.tcont = op_s[7].tcont;
+    if (follow_s7) begin
+      second_req_s7.op     = CAL_SELECT;
+      second_req_s7.tenant = tenant_s7;
+      second_req_s7.vtime  = vtime_new_s7;
+    end else begin
+      second_req_s7.op         = CAL_INSERT;
+      second_req_s7.key_start  = write_entry_s7.start;
+      second_req_s7.key_finish = write_entry_s7.finish;
+      second_req_s7.tenant     = decision_s7.second_tenant;
+      second_req_s7.vtime      = tcs_pipe_vtime[port_s7][decision_s7.second_tenant];
+    end
   end
 
   // ==========================================================================
   // Calendar request queues, one per port
   // ==========================================================================
 
-  logic        push_s7;
-  cal_req_t    push_req_s7;
-  queued_req_t push_entry_s7;
+  cal_push_t                        push_s7;
+  queued_req_t [TCS_CAL_PUSHES-1:0] push_entry_s7;
+  logic                             select_push_s7;
+  logic                             select_raise_s7;
 
-  always_comb begin
-    push_s7     = 1'b0;
-    push_req_s7 = first_req_s7;
-    if (valid_s[7]) begin
-      if (op_s[7].op == OP_DEFERRED) begin
-        push_s7     = 1'b1;
-        push_req_s7 = tcs_pipe_deferred_req[port_s7];
-      end else begin
-        push_s7 = first_push_s7;
-      end
-    end
-  end
+  assign push_s7 = valid_s[7] ? {second_push_s7, first_push_s7} : '0;
+  assign push_entry_s7[0] = '{may_raise: may_raise_s7, request: first_req_s7};
+  assign push_entry_s7[1] = '{may_raise: follow_s7 && follow_raise_s7, request: second_req_s7};
 
-  assign push_entry_s7 = '{
-          may_raise: may_raise_s7 && op_s[7].op != OP_DEFERRED,
-          request: push_req_s7
-      };
+  // At most one selection per operation
+  assign select_push_s7 = (push_s7[0] && first_req_s7.op == CAL_SELECT) ||
+                          (push_s7[1] && follow_s7);
+  assign select_raise_s7 = follow_s7 ? follow_raise_s7 : may_raise_s7;
 
   for (genvar port = 0; port < PORTS; port++) begin : g_queue
     queued_req_t head;
@@ -462,8 +471,8 @@ module ccd_tcont_pipe
     ccd_tcont_cal_queue u_queue (
         .clk                (clk),
         .rst_n              (rst_n),
-        .pipe_queue_push_s7 (cal_push_t'(push_s7 && port_s7 == PORT_W'(port))),
-        .pipe_queue_entry_s7({TCS_CAL_PUSHES{push_entry_s7}}),
+        .pipe_queue_push_s7 ((port_s7 == PORT_W'(port)) ? push_s7 : '0),
+        .pipe_queue_entry_s7(push_entry_s7),
         .cal_queue_ready    (tcs_pipe_cal_ready[port]),
         .queue_cal_valid    (pipe_tcs_cal_valid[port]),
         .queue_cal_head     (head),
@@ -488,9 +497,9 @@ module ccd_tcont_pipe
   assign pipe_tcs_op_s7           = op_s[7];
   assign pipe_tcs_decision_s7     = decision_s7;
   assign pipe_tcs_push_s7         = push_s7;
-  assign pipe_tcs_first_req_s7    = first_req_s7;
-  assign pipe_tcs_second_req_s7   = second_req_s7;
-  assign pipe_tcs_may_raise_s7    = may_raise_s7;
+  assign pipe_tcs_select_push_s7  = select_push_s7;
+  assign pipe_tcs_select_raise_s7 = select_raise_s7;
+  assign pipe_tcs_follow_s7       = follow_s7;
   assign pipe_tcs_round_end_s7    = round_end_s7;
   assign pipe_tcs_continue_s7     = continue_s7;
   assign pipe_tcs_lookahead_s7    = lookahead_s7;

@@ -75,8 +75,7 @@ package ccd_tcont_pkg;
     OP_SET_ASIDE = 4'd4,
     OP_SELECT    = 4'd5,
     OP_RETURN    = 4'd6,
-    OP_DRAIN     = 4'd7,
-    OP_DEFERRED  = 4'd8
+    OP_DRAIN     = 4'd7
   } tcs_op_e;
 
   typedef enum logic [2:0] {
@@ -95,6 +94,7 @@ package ccd_tcont_pkg;
     logic [TCONT_W-1:0]  tcont;
     logic [WORD_W-1:0]   words;
     logic                closing;
+    logic                follow;
     sched_take_e         take;
     pass_op_t            pass;
     round_t              round;

@@ -107,16 +107,16 @@ module ccd_tcont_sched
   logic         [       PORTS-1:0][ TENANTS-1:0][TCONT_W-1:0] next_tcont;
   tag_t         [       PORTS-1:0][ TENANTS-1:0]              next_finish;
   logic         [       PORTS-1:0][ TENANTS-1:0]              select_pending;
+  logic         [       PORTS-1:0][ TENANTS-1:0]              take_pending;
 
   // Per port control
   logic         [       PORTS-1:0]                            cmd_pending;
   sched_cmd_t   [       PORTS-1:0]                            cmd_held;
   round_t       [       PORTS-1:0]                            cmd_round;
-  logic         [       PORTS-1:0]                            deferred_valid;
-  cal_req_t     [       PORTS-1:0]                            deferred_req;
   logic         [       PORTS-1:0]                            follow_valid;
   logic         [       PORTS-1:0][TENANT_W-1:0]              follow_tenant;
   sched_take_e  [       PORTS-1:0]                            follow_take;
+  logic         [       PORTS-1:0][ TCONT_W-1:0]              follow_tcont;
   outstanding_t [       PORTS-1:0]                            outstanding;
   aside_count_t [       PORTS-1:0]                            aside_count;
   phase_end_e   [       PORTS-1:0]                            phase_end_state;
@@ -128,7 +128,6 @@ module ccd_tcont_sched
   logic                                                       valid_s0;
   op_t                                                        op_s0;
   logic                                                       take_cmd_s0;
-  logic                                                       take_deferred_s0;
   logic                                                       take_phase_end_s0;
   logic                                                       take_follow_s0;
   logic                                                       phase_end_ready_s0;
@@ -146,10 +145,10 @@ module ccd_tcont_sched
   logic                                                       valid_s7;
   op_t                                                        op_s7;
   decision_t                                                  decision_s7;
-  logic                                                       push_s7;
-  cal_req_t                                                   first_req_s7;
-  cal_req_t                                                   second_req_s7;
-  logic                                                       may_raise_s7;
+  cal_push_t                                                  push_s7;
+  logic                                                       select_push_s7;
+  logic                                                       select_raise_s7;
+  logic                                                       follow_s7;
   logic                                                       round_end_s7;
   logic                                                       continue_s7;
   logic                                                       lookahead_s7;
@@ -169,10 +168,10 @@ module ccd_tcont_sched
       .tcs_inject_cmd_pending      (cmd_pending),
       .tcs_inject_cmd_held         (cmd_held),
       .tcs_inject_cmd_round        (cmd_round),
-      .tcs_inject_deferred_valid   (deferred_valid),
       .tcs_inject_follow_valid     (follow_valid),
       .tcs_inject_follow_tenant    (follow_tenant),
       .tcs_inject_follow_take      (follow_take),
+      .tcs_inject_follow_tcont     (follow_tcont),
       .tcs_inject_phase_state      (phase_end_state),
       .tcs_inject_phase_tenant     (phase_end_tenant),
       .tcs_inject_phase_ready_s0   (phase_end_ready_s0),
@@ -181,7 +180,6 @@ module ccd_tcont_sched
       .inject_tcs_valid_s0         (valid_s0),
       .inject_tcs_op_s0            (op_s0),
       .inject_tcs_take_cmd_s0      (take_cmd_s0),
-      .inject_tcs_take_deferred_s0 (take_deferred_s0),
       .inject_tcs_take_phase_end_s0(take_phase_end_s0),
       .inject_tcs_take_follow_s0   (take_follow_s0),
       .inject_tcs_pass_ready_s0    (tcs_sla_op_ready),
@@ -199,10 +197,9 @@ module ccd_tcont_sched
       .tcs_phase_cmd           (tns_tcs_cmd),
       .tcs_phase_port_s0       (port_s0),
       .tcs_phase_take_s0       (take_phase_end_s0),
-      .tcs_phase_deferred_valid(deferred_valid),
       .tcs_phase_current_valid (current_valid),
       .tcs_phase_next_valid    (next_valid),
-      .tcs_phase_select_pending(select_pending),
+      .tcs_phase_select_pending(take_pending),
       .tcs_phase_aside_count   (aside_count),
       .tcs_phase_port_idle     (port_idle),
       .phase_tcs_state         (phase_end_state),
@@ -228,7 +225,6 @@ module ccd_tcont_sched
       .tcs_pipe_next_valid     (next_valid),
       .tcs_pipe_next_finish    (next_finish),
       .tcs_pipe_select_pending (select_pending),
-      .tcs_pipe_deferred_req   (deferred_req),
       .tcs_pipe_cal_ready      (cal_tcs_req_ready),
       .pipe_tcs_cal_valid      (tcs_cal_req_valid),
       .pipe_tcs_cal_req        (tcs_cal_req),
@@ -247,9 +243,9 @@ module ccd_tcont_sched
       .pipe_tcs_op_s7          (op_s7),
       .pipe_tcs_decision_s7    (decision_s7),
       .pipe_tcs_push_s7        (push_s7),
-      .pipe_tcs_first_req_s7   (first_req_s7),
-      .pipe_tcs_second_req_s7  (second_req_s7),
-      .pipe_tcs_may_raise_s7   (may_raise_s7),
+      .pipe_tcs_select_push_s7 (select_push_s7),
+      .pipe_tcs_select_raise_s7(select_raise_s7),
+      .pipe_tcs_follow_s7      (follow_s7),
       .pipe_tcs_round_end_s7   (round_end_s7),
       .pipe_tcs_continue_s7    (continue_s7),
       .pipe_tcs_lookahead_s7   (lookahead_s7),
@@ -262,61 +258,60 @@ module ccd_tcont_sched
   // ==========================================================================
 
   ccd_tcont_state u_state (
-      .clk                       (clk),
-      .rst_n                     (rst_n),
-      .tcs_state_cfg             (cfg_all_port),
-      .tcs_state_occupied        (cal_tcs_occupied),
-      .tcs_state_cmd_valid       (tns_tcs_cmd_valid),
-      .tcs_state_cmd             (tns_tcs_cmd),
-      .tcs_state_valid_s0        (valid_s0),
-      .tcs_state_op_s0           (op_s0),
-      .tcs_state_take_cmd_s0     (take_cmd_s0),
-      .tcs_state_take_deferred_s0(take_deferred_s0),
-      .tcs_state_take_follow_s0  (take_follow_s0),
-      .tcs_state_round_after_s0  (round_after_s0),
-      .tcs_state_valid_s2        (valid_s2),
-      .tcs_state_op_s2           (op_s2),
-      .tcs_state_entry_s2        (entry_s2),
-      .tcs_state_valid_s6        (valid_s6),
-      .tcs_state_op_s6           (op_s6),
-      .tcs_state_charge_valid_s6 (charge_valid_s6),
-      .tcs_state_vtime_new_s6    (vtime_new_s6),
-      .tcs_state_valid_s7        (valid_s7),
-      .tcs_state_op_s7           (op_s7),
-      .tcs_state_decision_s7     (decision_s7),
-      .tcs_state_push_s7         (push_s7),
-      .tcs_state_first_req_s7    (first_req_s7),
-      .tcs_state_second_req_s7   (second_req_s7),
-      .tcs_state_may_raise_s7    (may_raise_s7),
-      .tcs_state_round_end_s7    (round_end_s7),
-      .tcs_state_continue_s7     (continue_s7),
-      .tcs_state_lookahead_s7    (lookahead_s7),
-      .tcs_state_length_s7       (length_s7),
-      .tcs_state_weight_s7       (weight_s7),
-      .tcs_state_resp_valid      (resp_valid_r),
-      .tcs_state_resp            (resp_r),
-      .tcs_state_in_flight       (in_flight),
-      .state_tcs_vtime           (vtime),
-      .state_tcs_weight_sum      (weight_sum),
-      .state_tcs_select_raise    (select_raise),
-      .state_tcs_round           (round_state),
-      .state_tcs_current_valid   (current_valid),
-      .state_tcs_current         (tcs_tns_current),
-      .state_tcs_next_valid      (next_valid),
-      .state_tcs_next_tcont      (next_tcont),
-      .state_tcs_next_finish     (next_finish),
-      .state_tcs_select_pending  (select_pending),
-      .state_tcs_backlogged      (tcs_tns_backlogged),
-      .state_tcs_cmd_pending     (cmd_pending),
-      .state_tcs_cmd_held        (cmd_held),
-      .state_tcs_cmd_round       (cmd_round),
-      .state_tcs_deferred_valid  (deferred_valid),
-      .state_tcs_deferred_req    (deferred_req),
-      .state_tcs_follow_valid    (follow_valid),
-      .state_tcs_follow_tenant   (follow_tenant),
-      .state_tcs_follow_take     (follow_take),
-      .state_tcs_outstanding     (outstanding),
-      .state_tcs_port_idle       (port_idle)
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .tcs_state_cfg            (cfg_all_port),
+      .tcs_state_occupied       (cal_tcs_occupied),
+      .tcs_state_cmd_valid      (tns_tcs_cmd_valid),
+      .tcs_state_cmd            (tns_tcs_cmd),
+      .tcs_state_valid_s0       (valid_s0),
+      .tcs_state_op_s0          (op_s0),
+      .tcs_state_take_cmd_s0    (take_cmd_s0),
+      .tcs_state_take_follow_s0 (take_follow_s0),
+      .tcs_state_round_after_s0 (round_after_s0),
+      .tcs_state_valid_s2       (valid_s2),
+      .tcs_state_op_s2          (op_s2),
+      .tcs_state_entry_s2       (entry_s2),
+      .tcs_state_valid_s6       (valid_s6),
+      .tcs_state_op_s6          (op_s6),
+      .tcs_state_charge_valid_s6(charge_valid_s6),
+      .tcs_state_vtime_new_s6   (vtime_new_s6),
+      .tcs_state_valid_s7       (valid_s7),
+      .tcs_state_op_s7          (op_s7),
+      .tcs_state_decision_s7    (decision_s7),
+      .tcs_state_push_s7        (push_s7),
+      .tcs_state_select_push_s7 (select_push_s7),
+      .tcs_state_select_raise_s7(select_raise_s7),
+      .tcs_state_follow_s7      (follow_s7),
+      .tcs_state_round_end_s7   (round_end_s7),
+      .tcs_state_continue_s7    (continue_s7),
+      .tcs_state_lookahead_s7   (lookahead_s7),
+      .tcs_state_length_s7      (length_s7),
+      .tcs_state_weight_s7      (weight_s7),
+      .tcs_state_resp_valid     (resp_valid_r),
+      .tcs_state_resp           (resp_r),
+      .tcs_state_in_flight      (in_flight),
+      .state_tcs_vtime          (vtime),
+      .state_tcs_weight_sum     (weight_sum),
+      .state_tcs_select_raise   (select_raise),
+      .state_tcs_round          (round_state),
+      .state_tcs_current_valid  (current_valid),
+      .state_tcs_current        (tcs_tns_current),
+      .state_tcs_next_valid     (next_valid),
+      .state_tcs_next_tcont     (next_tcont),
+      .state_tcs_next_finish    (next_finish),
+      .state_tcs_select_pending (select_pending),
+      .state_tcs_take_pending   (take_pending),
+      .state_tcs_backlogged     (tcs_tns_backlogged),
+      .state_tcs_cmd_pending    (cmd_pending),
+      .state_tcs_cmd_held       (cmd_held),
+      .state_tcs_cmd_round      (cmd_round),
+      .state_tcs_follow_valid   (follow_valid),
+      .state_tcs_follow_tenant  (follow_tenant),
+      .state_tcs_follow_take    (follow_take),
+      .state_tcs_follow_tcont   (follow_tcont),
+      .state_tcs_outstanding    (outstanding),
+      .state_tcs_port_idle      (port_idle)
   );
 
   // ==========================================================================
@@ -331,7 +326,7 @@ module ccd_tcont_sched
   assign tcs_tns_current_valid  = current_valid;
   assign tcs_tns_next_valid     = next_valid;
   assign tcs_tns_next_tcont     = next_tcont;
-  assign tcs_tns_select_pending = select_pending;
+  assign tcs_tns_select_pending = take_pending;
 
   // Read only by the bound checker
   logic unused_checked;

@@ -16,7 +16,6 @@ module ccd_tcont_state
     input  logic                                                        tcs_state_valid_s0,
     input  op_t                                                         tcs_state_op_s0,
     input  logic                                                        tcs_state_take_cmd_s0,
-    input  logic                                                        tcs_state_take_deferred_s0,
     input  logic                                                        tcs_state_take_follow_s0,
     input  round_t                                                      tcs_state_round_after_s0,
     input  logic                                                        tcs_state_valid_s2,
@@ -29,10 +28,10 @@ module ccd_tcont_state
     input  logic                                                        tcs_state_valid_s7,
     input  op_t                                                         tcs_state_op_s7,
     input  decision_t                                                   tcs_state_decision_s7,
-    input  logic                                                        tcs_state_push_s7,
-    input  cal_req_t                                                    tcs_state_first_req_s7,
-    input  cal_req_t                                                    tcs_state_second_req_s7,
-    input  logic                                                        tcs_state_may_raise_s7,
+    input  cal_push_t                                                   tcs_state_push_s7,
+    input  logic                                                        tcs_state_select_push_s7,
+    input  logic                                                        tcs_state_select_raise_s7,
+    input  logic                                                        tcs_state_follow_s7,
     input  logic                                                        tcs_state_round_end_s7,
     input  logic                                                        tcs_state_continue_s7,
     input  logic                                                        tcs_state_lookahead_s7,
@@ -51,15 +50,15 @@ module ccd_tcont_state
     output logic          [       PORTS-1:0][ TENANTS-1:0][TCONT_W-1:0] state_tcs_next_tcont,
     output tag_t          [       PORTS-1:0][ TENANTS-1:0]              state_tcs_next_finish,
     output logic          [       PORTS-1:0][ TENANTS-1:0]              state_tcs_select_pending,
+    output logic          [       PORTS-1:0][ TENANTS-1:0]              state_tcs_take_pending,
     output logic          [       PORTS-1:0][ TENANTS-1:0]              state_tcs_backlogged,
     output logic          [       PORTS-1:0]                            state_tcs_cmd_pending,
     output sched_cmd_t    [       PORTS-1:0]                            state_tcs_cmd_held,
     output round_t        [       PORTS-1:0]                            state_tcs_cmd_round,
-    output logic          [       PORTS-1:0]                            state_tcs_deferred_valid,
-    output cal_req_t      [       PORTS-1:0]                            state_tcs_deferred_req,
     output logic          [       PORTS-1:0]                            state_tcs_follow_valid,
     output logic          [       PORTS-1:0][TENANT_W-1:0]              state_tcs_follow_tenant,
     output sched_take_e   [       PORTS-1:0]                            state_tcs_follow_take,
+    output logic          [       PORTS-1:0][ TCONT_W-1:0]              state_tcs_follow_tcont,
     output outstanding_t  [       PORTS-1:0]                            state_tcs_outstanding,
     output logic          [       PORTS-1:0]                            state_tcs_port_idle
 );
@@ -91,7 +90,7 @@ module ccd_tcont_state
     logic own_s2;
     logic own_s6;
     logic own_s7;
-    logic pushed;
+    logic [1:0] pushed;
     logic responded;
     logic command_here;
 
@@ -99,7 +98,7 @@ module ccd_tcont_state
     assign own_s2       = tcs_state_valid_s2 && op_s2.port == PORT_W'(port);
     assign own_s6       = tcs_state_valid_s6 && op_s6.port == PORT_W'(port);
     assign own_s7       = tcs_state_valid_s7 && op_s7.port == PORT_W'(port);
-    assign pushed       = own_s7 && tcs_state_push_s7;
+    assign pushed       = own_s7 ? 2'(tcs_state_push_s7[0]) + 2'(tcs_state_push_s7[1]) : '0;
     assign responded    = tcs_state_resp_valid && resp_r.port == PORT_W'(port);
     assign command_here = tcs_state_cmd_valid && tcs_state_cmd.port == PORT_W'(port);
 
@@ -141,50 +140,33 @@ module ccd_tcont_state
       end
     end
 
-    // Second request of a tenant change
-    logic defer_here;
-    assign defer_here = own_s7 && op_s7.op == OP_PASS && decision_s7.second_valid;
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        state_tcs_deferred_valid[port] <= 1'b0;
-      end else if (defer_here) begin
-        state_tcs_deferred_valid[port] <= 1'b1;
-      end else if (own_s0 && tcs_state_take_deferred_s0) begin
-        state_tcs_deferred_valid[port] <= 1'b0;
-      end
-    end
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        state_tcs_deferred_req[port] <= '0;
-      end else if (defer_here) begin
-        state_tcs_deferred_req[port] <= tcs_state_second_req_s7;
-      end
-    end
-
-    // Take after a round end that did not continue
+    // Take after a round end that did not continue. Its select is already
+    // queued, and a promotion or set-aside still needs a slot of its own.
     logic follow_here;
-    assign follow_here = own_s7 && tcs_state_round_end_s7 && !tcs_state_continue_s7 &&
-                         op_s7.take != TAKE_NONE;
+    logic follow_slot_here;
+    assign follow_here      = own_s7 && tcs_state_follow_s7;
+    assign follow_slot_here = follow_here && op_s7.take != TAKE_SELECT;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         state_tcs_follow_valid[port] <= 1'b0;
-      end else if (follow_here) begin
+      end else if (follow_slot_here) begin
         state_tcs_follow_valid[port] <= 1'b1;
       end else if (own_s0 && tcs_state_take_follow_s0) begin
         state_tcs_follow_valid[port] <= 1'b0;
       end
     end
 
+    // The next T-CONT is taken here, before the select can replace it
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         state_tcs_follow_tenant[port] <= '0;
         state_tcs_follow_take[port]   <= TAKE_NONE;
-      end else if (follow_here) begin
+        state_tcs_follow_tcont[port]  <= '0;
+      end else if (follow_slot_here) begin
         state_tcs_follow_tenant[port] <= op_s7.tenant;
         state_tcs_follow_take[port]   <= op_s7.take;
+        state_tcs_follow_tcont[port]  <= state_tcs_next_tcont[port][op_s7.tenant];
       end
     end
 
@@ -192,9 +174,9 @@ module ccd_tcont_state
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         state_tcs_outstanding[port] <= '0;
-      end else if (pushed != responded) begin
-        state_tcs_outstanding[port] <= pushed ? state_tcs_outstanding[port] + 1'b1 :
-                                                state_tcs_outstanding[port] - 1'b1;
+      end else if (pushed != '0 || responded) begin
+        state_tcs_outstanding[port] <= state_tcs_outstanding[port] + outstanding_t'(pushed) -
+                                       outstanding_t'(responded);
       end
     end
 
@@ -215,9 +197,9 @@ module ccd_tcont_state
         weight_add_valid_s8 <= 1'b0;
         weight_sub_valid_s8 <= 1'b0;
       end else begin
-        weight_write_s8     <= own_s7 && op_s7.op != OP_DEFERRED;
-        weight_add_valid_s8 <= own_s7 && op_s7.op != OP_DEFERRED && decision_s7.add_valid;
-        weight_sub_valid_s8 <= own_s7 && op_s7.op != OP_DEFERRED && decision_s7.sub_valid;
+        weight_write_s8     <= own_s7;
+        weight_add_valid_s8 <= own_s7 && decision_s7.add_valid;
+        weight_sub_valid_s8 <= own_s7 && decision_s7.sub_valid;
       end
     end
 
@@ -238,7 +220,6 @@ module ccd_tcont_state
     // A port is idle when nothing of it is held, in flight or unanswered
     assign state_tcs_port_idle[port] = !(own_s0 || tcs_state_in_flight[port] ||
                                          state_tcs_cmd_pending[port] ||
-                                         state_tcs_deferred_valid[port] ||
                                          state_tcs_follow_valid[port] || weight_write_s8 ||
                                          state_tcs_outstanding[port] != '0);
 
@@ -251,6 +232,8 @@ module ccd_tcont_state
       logic              charge_here;
       logic              select_here;
       logic              lookahead_here;
+      logic              follow_tenant_here;
+      logic              command_take_s0;
       logic [WSUM_W-1:0] weight_add;
       logic [WSUM_W-1:0] weight_sub;
 
@@ -259,6 +242,8 @@ module ccd_tcont_state
       assign select_here    = responded && resp_r.op == CAL_SELECT &&
                               resp_r.tenant == TENANT_W'(tenant);
       assign lookahead_here = own_s7 && tcs_state_lookahead_s7 && op_s7.tenant == TENANT_W'(tenant);
+      assign follow_tenant_here = follow_here && op_s7.tenant == TENANT_W'(tenant);
+      assign command_take_s0 = own_tenant_s0 && !op_s0.follow;
 
       // Tenant virtual time: charges and the raise of a selection. A raising
       // selection is made only without a current T-CONT, so no charge of the
@@ -276,9 +261,8 @@ module ccd_tcont_state
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           state_tcs_select_raise[port][tenant] <= 1'b0;
-        end else if (pushed && tcs_state_first_req_s7.op == CAL_SELECT &&
-                     tcs_state_first_req_s7.tenant == TENANT_W'(tenant)) begin
-          state_tcs_select_raise[port][tenant] <= tcs_state_may_raise_s7;
+        end else if (own_s7 && tcs_state_select_push_s7 && op_s7.tenant == TENANT_W'(tenant)) begin
+          state_tcs_select_raise[port][tenant] <= tcs_state_select_raise_s7;
         end
       end
 
@@ -297,17 +281,37 @@ module ccd_tcont_state
         end
       end
 
-      // Selection in flight
+      // Selection in flight. A command's select is counted from stage 0, and
+      // a look-ahead or a take after a round end from its push at stage 7.
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           state_tcs_select_pending[port][tenant] <= 1'b0;
-        end else if ((own_tenant_s0 && (op_s0.op == OP_PROMOTE || op_s0.op == OP_SET_ASIDE ||
-                                        op_s0.op == OP_SELECT)) || lookahead_here) begin
+        end else if ((command_take_s0 && (op_s0.op == OP_PROMOTE || op_s0.op == OP_SET_ASIDE ||
+                                          op_s0.op == OP_SELECT)) ||
+                     lookahead_here || follow_tenant_here) begin
           state_tcs_select_pending[port][tenant] <= 1'b1;
         end else if (select_here) begin
           state_tcs_select_pending[port][tenant] <= 1'b0;
         end
       end
+
+      // A promotion or set-aside after a round end can trail its select's
+      // answer, so the tenant shows a take in flight until it has passed
+      // stage 2, where a promotion makes its T-CONT current.
+      logic follow_busy;
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          follow_busy <= 1'b0;
+        end else if (follow_tenant_here && follow_slot_here) begin
+          follow_busy <= 1'b1;
+        end else if (own_s2 && op_s2.follow && op_s2.tenant == TENANT_W'(tenant)) begin
+          follow_busy <= 1'b0;
+        end
+      end
+
+      assign state_tcs_take_pending[port][tenant] = state_tcs_select_pending[port][tenant] ||
+                                                    follow_busy;
 
       // Next T-CONT
       always_ff @(posedge clk or negedge rst_n) begin
@@ -315,8 +319,9 @@ module ccd_tcont_state
           state_tcs_next_valid[port][tenant] <= 1'b0;
         end else if (select_here) begin
           state_tcs_next_valid[port][tenant] <= resp_r.found;
-        end else if (own_tenant_s0 && (op_s0.op == OP_PROMOTE || op_s0.op == OP_SET_ASIDE ||
-                                       op_s0.op == OP_RETURN)) begin
+        end else if ((command_take_s0 && (op_s0.op == OP_PROMOTE || op_s0.op == OP_SET_ASIDE ||
+                                          op_s0.op == OP_RETURN)) ||
+                     (follow_tenant_here && follow_slot_here)) begin
           state_tcs_next_valid[port][tenant] <= 1'b0;
         end
       end
@@ -399,7 +404,7 @@ module ccd_tcont_state
           };
       assign state_tcs_backlogged[port][tenant] = state_tcs_current_valid[port][tenant] ||
                                                   state_tcs_next_valid[port][tenant] ||
-                                                  state_tcs_select_pending[port][tenant] ||
+                                                  state_tcs_take_pending[port][tenant] ||
                                                   tcs_state_occupied[port][tenant];
     end
   end
@@ -410,7 +415,6 @@ module ccd_tcont_state
 
   logic unused_fields;
   assign unused_fields = ^{op_s0, op_s2, op_s6, op_s7, decision_s7, resp_r.key_start,
-                           tcs_state_second_req_s7, tcs_state_first_req_s7,
                            tcs_state_cfg, tcs_state_cmd};
 
 endmodule

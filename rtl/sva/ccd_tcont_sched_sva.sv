@@ -7,30 +7,33 @@ module ccd_tcont_sched_sva
   import ccd_sched_pkg::*;
   import ccd_tcont_pkg::*;
 (
-    input logic                                   clk,
-    input logic                                   rst_n,
-    input logic         [PORT_W-1:0]              seq_wheel_port,
-    input logic                                   sla_tcs_op_valid,
-    input logic                                   tcs_sla_op_ready,
-    input pass_op_t                               sla_tcs_op,
-    input logic         [ PORTS-1:0]              tcs_cal_req_valid,
-    input logic         [ PORTS-1:0]              cal_tcs_req_ready,
-    input cal_req_t     [ PORTS-1:0]              tcs_cal_req,
-    input logic         [ PORTS-1:0]              tcs_cal_req_may_raise,
-    input logic                                   cal_tcs_resp_valid,
-    input cal_resp_t                              cal_tcs_resp,
-    input logic                                   tns_tcs_cmd_valid,
-    input sched_cmd_t                             tns_tcs_cmd,
-    input logic         [ PORTS-1:0]              tcs_tns_cmd_ready,
-    input logic         [ PORTS-1:0][TENANTS-1:0] tcs_tns_select_pending,
-    input logic         [ PORTS-1:0][TENANTS-1:0] tcs_tns_current_valid,
-    input logic                                   tcs_seq_init_done,
-    input logic                                   push_s7,
-    input cal_count_t   [ PORTS-1:0]              cal_queue_count,
-    input logic         [PORT_W-1:0]              port_s7,
-    input outstanding_t [ PORTS-1:0]              outstanding,
-    input logic         [PORT_W-1:0]              port_s0,
-    input logic         [ PORTS-1:0][TENANTS-1:0] select_raise
+    input logic                                     clk,
+    input logic                                     rst_n,
+    input logic         [  PORT_W-1:0]              seq_wheel_port,
+    input logic                                     sla_tcs_op_valid,
+    input logic                                     tcs_sla_op_ready,
+    input pass_op_t                                 sla_tcs_op,
+    input logic         [   PORTS-1:0]              tcs_cal_req_valid,
+    input logic         [   PORTS-1:0]              cal_tcs_req_ready,
+    input cal_req_t     [   PORTS-1:0]              tcs_cal_req,
+    input logic         [   PORTS-1:0]              tcs_cal_req_may_raise,
+    input logic                                     cal_tcs_resp_valid,
+    input cal_resp_t                                cal_tcs_resp,
+    input logic                                     tns_tcs_cmd_valid,
+    input sched_cmd_t                               tns_tcs_cmd,
+    input logic         [   PORTS-1:0]              tcs_tns_cmd_ready,
+    input logic         [   PORTS-1:0][TENANTS-1:0] tcs_tns_select_pending,
+    input logic         [   PORTS-1:0][TENANTS-1:0] tcs_tns_current_valid,
+    input logic                                     tcs_seq_init_done,
+    input cal_push_t                                push_s7,
+    input logic                                     follow_s7,
+    input logic         [TENANT_W-1:0]              tenant_s7,
+    input logic         [   PORTS-1:0][TENANTS-1:0] select_pending,
+    input cal_count_t   [   PORTS-1:0]              cal_queue_count,
+    input logic         [  PORT_W-1:0]              port_s7,
+    input outstanding_t [   PORTS-1:0]              outstanding,
+    input logic         [  PORT_W-1:0]              port_s0,
+    input logic         [   PORTS-1:0][TENANTS-1:0] select_raise
 );
 
   // ==========================================================================
@@ -79,7 +82,7 @@ module ccd_tcont_sched_sva
     // The stage-0 room check leaves space for every push of stage 7
     queue_room_a :
     assert property (@(posedge clk) disable iff (!rst_n)
-      push_s7 && port_s7 == PORT_W'(port) |->
+      push_s7 != '0 && port_s7 == PORT_W'(port) |->
         cal_queue_count[port] <= cal_count_t'(TCS_CAL_QUEUE_DEPTH - TCS_CAL_PUSHES));
   end
 
@@ -105,6 +108,16 @@ module ccd_tcont_sched_sva
   response_expected_a :
   assert property (@(posedge clk) disable iff (!rst_n)
     cal_tcs_resp_valid |-> outstanding[cal_tcs_resp.port] != '0);
+
+  // The select of a take after a round end is queued at once, which is
+  // sound only when no other select of the tenant is in flight
+  follow_without_select_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    follow_s7 |-> !select_pending[port_s7][tenant_s7]);
+
+  // Only the second push of an operation may be left without the first
+  pushes_in_order_a :
+  assert property (@(posedge clk) disable iff (!rst_n) push_s7[1] && !push_s7[0] |-> follow_s7);
 
   // A raising answer replaces v[t], which is safe only with no round running
   raise_without_current_a :
@@ -146,6 +159,9 @@ bind ccd_tcont_sched ccd_tcont_sched_sva u_ccd_tcont_sched_sva (
     .tcs_tns_current_valid (tcs_tns_current_valid),
     .tcs_seq_init_done     (tcs_seq_init_done),
     .push_s7               (push_s7),
+    .follow_s7             (follow_s7),
+    .tenant_s7             (op_s7.tenant),
+    .select_pending        (select_pending),
     .cal_queue_count       (cal_queue_count),
     .port_s7               (op_s7.port),
     .outstanding           (outstanding),

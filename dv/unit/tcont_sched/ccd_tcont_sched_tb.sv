@@ -133,8 +133,9 @@ module ccd_tcont_sched_tb;
 
   // Requests are carried out when taken, in the order of their port, and
   // answered later in that order, one answer per cycle
-  cal_resp_t answers   [$];
-  int        answer_due[$];
+  cal_resp_t answers     [$];
+  int        answer_due  [$];
+  int        ready_stall;
 
   function automatic cal_resp_t carry_out(cal_req_t request, bit may_raise);
     cal_resp_t answer;
@@ -176,6 +177,7 @@ module ccd_tcont_sched_tb;
       cal_tcs_req_ready <= '0;
       answers.delete();
       answer_due.delete();
+      ready_stall = 0;
     end else begin
       for (int port = 0; port < PORTS; port++) begin
         if (tcs_cal_req_valid[port] && cal_tcs_req_ready[port]) begin
@@ -195,9 +197,12 @@ module ccd_tcont_sched_tb;
         void'(answer_due.pop_front());
       end
 
-      // Ready is drawn per port and never looks at valid
+      // Ready is drawn per port and never looks at valid. Stalls of up to
+      // 60 cycles fill the port's queue, so that its operations must wait.
+      if (ready_stall > 0) ready_stall--;
+      else if ($urandom_range(199, 0) == 0) ready_stall = $urandom_range(60, 10);
       for (int port = 0; port < PORTS; port++) begin
-        cal_tcs_req_ready[port] <= $urandom_range(2, 0) != 0;
+        cal_tcs_req_ready[port] <= ready_stall == 0 && $urandom_range(2, 0) != 0;
       end
       cal_tcs_occupied <= '0;
       for (int t = 0; t < TENANTS; t++) cal_tcs_occupied[Port][t] <= calendar[t].occupied();
@@ -210,9 +215,13 @@ module ccd_tcont_sched_tb;
 
   int pass_taken;
   int phase_done_count;
+  int queue_full_slots;
   always @(posedge clk) begin
     if (sla_tcs_op_valid && tcs_sla_op_ready) pass_taken++;
     if (tcs_tns_phase_done[Port]) phase_done_count++;
+    if (seq_wheel_port == PORT_W'(Port) && sla_tcs_op_valid && !tcs_sla_op_ready &&
+        !u_dut.cmd_pending[Port])
+      queue_full_slots++;
   end
 
   typedef struct {
@@ -524,6 +533,14 @@ module ccd_tcont_sched_tb;
     end
     $display("continued rounds %0d, look-ahead selections that could not raise v %0d",
              model.count_continue, model.count_lookahead_hold);
+
+    // Pass updates held back by a full calendar request queue
+    checks++;
+    if (queue_full_slots == 0) begin
+      $display("ERROR: no pass update waited for room in the calendar request queue");
+      errors++;
+    end
+    $display("pass slots refused for queue room %0d", queue_full_slots);
 
     $display("%0d checks, %0d errors, %0d calendar requests", checks, errors, request_index);
     if (errors == 0 && checks > 0 && request_index > 100) begin
