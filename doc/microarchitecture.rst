@@ -325,6 +325,79 @@ before its boundary work, which would hold the copy past its limit. These
 beats of the cut build may arrive while the copy is open. The checker of the
 statistics asserts that no other tenant count does.
 
+3.7 T-CONT scheduler request queues
+-----------------------------------
+
+The T-CONT scheduler holds one calendar request queue per port, and the
+head of the queue of port ``p`` drives the request channel of that port.
+The signals of one port are listed below. Answers come back on the shared
+``cal_tcs_resp_valid`` and ``cal_tcs_resp``, one per cycle, and are matched
+to their port by the port field.
+
+================================  ====  ==============================================
+Signal                            From  Meaning
+================================  ====  ==============================================
+``tcs_cal_req_valid[p]``          tcs   the queue of port ``p`` is not empty
+``tcs_cal_req[p]``                tcs   ``cal_req_t`` at the head, port field ``p``
+``tcs_cal_req_may_raise[p]``      tcs   the select at the head may raise ``v[t]``
+``cal_tcs_req_ready[p]``          cal   the head of port ``p`` is taken, never
+                                        depends on a valid
+================================  ====  ==============================================
+
+Every request is pushed at stage 7 of an operation of its port, at most two
+per operation, in the order below. The two requests of one operation are
+written in the same cycle, so the calendar can carry both out in one turn
+of the port.
+
+================================  ===========================================
+Operation                         Requests, in order
+================================  ===========================================
+pass update, tenant changed       remove from the old tenant, insert under the
+                                  new tenant
+pass update, otherwise            one insert, reinsert or remove, or none
+round end that continues          the look-ahead select, when the tenant has
+                                  no next T-CONT
+round end that does not continue  the insert when 16 words or more remain,
+                                  then the select of the take it carries
+promote, set aside or select      the select
+close of a surplus phase          one insert per next or set-aside T-CONT,
+                                  and per current one with 16 words or more
+================================  ===========================================
+
+The sizes of a queue are given below.
+
+=================================  =====
+Item                               Value
+=================================  =====
+entries per port                   4
+requests pushed per operation      0 to 2
+free entries needed at stage 0     2
+=================================  =====
+
+An operation of port ``p`` enters stage 0 only in the issue cycle of ``p``,
+and the previous operation of ``p`` leaves stage 7 in the cycle before. The
+room check at stage 0 therefore looks only at the queue of ``p`` and needs
+two free entries. When it fails, the slot of ``p`` goes unused for one wheel
+turn and no other port's slot is touched. A dispatch that does not end its
+round pushes nothing and is never held.
+
+The take that a round-end dispatch carries is queued with the round end
+itself, the insert first and the select behind it. A promotion or a
+set-aside still uses the next slot of the port, because it reads the tag
+entry of the T-CONT that it moves. That T-CONT is captured at stage 7 of the
+round end, before the select's answer can replace the next T-CONT, and the
+tenant shows a select in flight (``tcs_tns_select_pending``) until the
+promotion or set-aside has passed stage 2. The tenant scheduler ends a round
+with a take only when no select of that tenant is in flight, so the answers
+of one tenant never overlap.
+
+The commands, takes, set-aside lists, phase-end sequences and request counts
+are all held per port, so no state of one port waits on another. Two shared
+paths remain. The pass updates arrive from the pass in one queue in wheel
+order, and a pass update that finds its port's request queue full holds
+that queue head, which delays the pass updates of every port by one wheel
+turn. The calendar answers one request per cycle over all ports.
+
 4. Memories
 ===========
 
