@@ -381,18 +381,16 @@ two free entries. When it fails, the slot of ``p`` goes unused for one wheel
 turn and no other port's slot is touched. A dispatch that does not end its
 round pushes nothing and is never held.
 
-The take that a round-end dispatch carries is queued with the round end
-itself, the insert first and the select behind it. A promotion or a
-set-aside still uses the next slot of the port, because it reads the tag
-entry of the T-CONT that it moves. That T-CONT is captured at stage 7 of the
-round end, before the select's answer can replace the next T-CONT, and the
-tenant shows a select in flight (``tcs_tns_select_pending``) until the
-promotion or set-aside has passed stage 2. The tenant scheduler ends a round
-with a take only when no select of that tenant is in flight, so the answers
-of one tenant never overlap.
+A round-end dispatch that does not continue carries out its take in its
+own operation. It reads the tag entry of the next T-CONT at stage 3, between
+its own read at stage 1 and its write at stage 7, and at stage 7 makes that
+T-CONT current or sets it aside, clears the next T-CONT and queues the
+select behind its insert. The tenant scheduler ends a round with a take only
+when no select of that tenant is in flight, so the next T-CONT cannot change
+between stage 0 and stage 7.
 
-The commands, takes, set-aside lists, phase-end sequences and request counts
-are all held per port, so no state of one port waits on another. Two shared
+The commands, set-aside lists, phase-end sequences and request counts are
+all held per port, so no state of one port waits on another. Two shared
 paths remain. The pass updates arrive from the pass in one queue in wheel
 order, and a pass update that finds its port's request queue full holds
 that queue head, which delays the pass updates of every port by one wheel

@@ -79,8 +79,6 @@ bind ccd_top ccd_cover_tcont u_ccd_cover_tcont (
     .tenant_aborted(u_tenant_sched.aborted),
     .cmd_pending   (u_tcont_sched.cmd_pending),
     .cmd_held      (u_tcont_sched.cmd_held),
-    .follow_valid  (u_tcont_sched.follow_valid),
-    .follow_tenant (u_tcont_sched.follow_tenant),
     .select_pending(tcs_tns_select_pending),
     .op_valid_s0   (u_tcont_sched.valid_s0),
     .op_s0         (u_tcont_sched.op_s0),
@@ -92,7 +90,7 @@ bind ccd_top ccd_cover_tcont u_ccd_cover_tcont (
 bind ccd_tcont_bank ccd_cover_aside u_ccd_cover_aside (
     .clk       (clk),
     .rst_n     (rst_n),
-    .aside_push(pipe_bank_aside_push_s1)
+    .aside_push(pipe_bank_aside_push)
 );
 
 bind ccd_tenant_sched ccd_cover_tenant u_ccd_cover_tenant (

@@ -8,20 +8,18 @@ module ccd_cover_tcont
   import ccd_tcont_pkg::*;
   import ccd_tenant_pkg::*;
 (
-    input logic                                 clk,
-    input logic                                 rst_n,
-    input tns_state_e                           tenant_state  [PORTS],
-    input logic       [PORTS-1:0]               tenant_aborted,
-    input logic       [PORTS-1:0]               cmd_pending,
-    input sched_cmd_t [PORTS-1:0]               cmd_held,
-    input logic       [PORTS-1:0]               follow_valid,
-    input logic       [PORTS-1:0][TENANT_W-1:0] follow_tenant,
-    input logic       [PORTS-1:0][ TENANTS-1:0] select_pending,
-    input logic                                 op_valid_s0,
-    input op_t                                  op_s0,
-    input logic                                 phase_step_s0,
-    input logic                                 op_valid_s7,
-    input op_t                                  op_s7
+    input logic                                clk,
+    input logic                                rst_n,
+    input tns_state_e                          tenant_state  [PORTS],
+    input logic       [PORTS-1:0]              tenant_aborted,
+    input logic       [PORTS-1:0]              cmd_pending,
+    input sched_cmd_t [PORTS-1:0]              cmd_held,
+    input logic       [PORTS-1:0][TENANTS-1:0] select_pending,
+    input logic                                op_valid_s0,
+    input op_t                                 op_s0,
+    input logic                                phase_step_s0,
+    input logic                                op_valid_s7,
+    input op_t                                 op_s7
 );
 
   // ==========================================================================
@@ -38,7 +36,8 @@ module ccd_cover_tcont
         command.op == SCHED_SELECT;
   endfunction
 
-  // A round end that carries a take, from stage 0 until its follow is held
+  // A round end that carries a take, from stage 0 until it has carried it out
+  // and queued its select
   for (genvar port = 0; port < PORTS; port++) begin : g_flight
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -58,7 +57,6 @@ module ccd_cover_tcont
     for (int port = 0; port < PORTS; port++) begin
       for (int tenant = 0; tenant < TENANTS; tenant++) begin
         queued[port][tenant] = select_pending[port][tenant] ||
-            (follow_valid[port] && follow_tenant[port] == TENANT_W'(tenant)) ||
             (cmd_pending[port] && cmd_held[port].tenant == TENANT_W'(tenant) &&
              carries_take(cmd_held[port])) ||
             (round_end_flight[port] && round_end_tenant[port] == TENANT_W'(tenant));
@@ -112,9 +110,10 @@ module ccd_cover_tcont
   assign step_after_take = op_valid_s0 && phase_step_s0 && op_s0.op == OP_ROUND_END &&
       op_s0.closing && queued_at_close[op_s0.port][op_s0.tenant] && op_s0.round.served == '0;
 
-  cover_close_take_queued: cover property (@(posedge clk) rst_n && close_queued);
+  cover_close_take_queued :
+  cover property (@(posedge clk) rst_n && close_queued);
 
-  cover_close_after_take: cover property (@(posedge clk)
-      rst_n && step_after_take && !aborted_at_close[op_s0.port]);
+  cover_close_after_take :
+  cover property (@(posedge clk) rst_n && step_after_take && !aborted_at_close[op_s0.port]);
 
 endmodule

@@ -12,12 +12,14 @@ module ccd_tcont_bank
     input  logic         [TCONT_W-1:0] pipe_bank_init_index,
     input  logic                       pipe_bank_read_s1,
     input  logic         [TCONT_W-1:0] pipe_bank_read_tcont_s1,
+    input  logic                       pipe_bank_take_read_s3,
+    input  logic         [TCONT_W-1:0] pipe_bank_take_tcont_s3,
     input  logic                       pipe_bank_write_s7,
     input  logic         [TCONT_W-1:0] pipe_bank_write_tcont_s7,
     input  tag_entry_t                 pipe_bank_write_entry_s7,
-    input  logic                       pipe_bank_aside_push_s1,
+    input  logic                       pipe_bank_aside_push,
     input  logic                       pipe_bank_aside_pop_s0,
-    input  logic         [TCONT_W-1:0] pipe_bank_aside_tcont_s1,
+    input  logic         [TCONT_W-1:0] pipe_bank_aside_tcont,
     output tag_entry_t                 bank_pipe_entry_s2,
     output logic         [TCONT_W-1:0] bank_pipe_aside_tcont_s1,
     output aside_count_t               bank_pipe_aside_count
@@ -32,7 +34,10 @@ module ccd_tcont_bank
   logic       [TCONT_W-1:0] tag_address;
   tag_entry_t               tag_write_data;
 
-  // The reset sweep clears the table, and a stage-7 write wins over a read
+  // The reset sweep clears the table, and a stage-7 write wins over a read.
+  // The stage-3 read of a take's T-CONT falls between the stage-1 read and
+  // the stage-7 write of the same operation, and the port has no other
+  // operation in flight, so it meets neither.
   always_comb begin
     tag_enable     = 1'b0;
     tag_write      = 1'b0;
@@ -49,6 +54,9 @@ module ccd_tcont_bank
       tag_address = pipe_bank_write_tcont_s7;
     end else if (pipe_bank_read_s1) begin
       tag_enable = 1'b1;
+    end else if (pipe_bank_take_read_s3) begin
+      tag_enable  = 1'b1;
+      tag_address = pipe_bank_take_tcont_s3;
     end
   end
 
@@ -75,8 +83,8 @@ module ccd_tcont_bank
   logic         [TCONT_W-1:0] aside_tail;
   aside_count_t               aside_count;
 
-  assign aside_enable  = pipe_bank_aside_push_s1 || pipe_bank_aside_pop_s0;
-  assign aside_address = pipe_bank_aside_push_s1 ? aside_tail : aside_head;
+  assign aside_enable  = pipe_bank_aside_push || pipe_bank_aside_pop_s0;
+  assign aside_address = pipe_bank_aside_push ? aside_tail : aside_head;
 
   ccd_ram_sp #(
       .DEPTH(TCONTS),
@@ -85,9 +93,9 @@ module ccd_tcont_bank
       .clk                     (clk),
       .rst_n                   (rst_n),
       .client_ram_enable_s0    (aside_enable),
-      .client_ram_write_s0     (pipe_bank_aside_push_s1),
+      .client_ram_write_s0     (pipe_bank_aside_push),
       .client_ram_address_s0   (aside_address),
-      .client_ram_write_data_s0(pipe_bank_aside_tcont_s1),
+      .client_ram_write_data_s0(pipe_bank_aside_tcont),
       .ram_client_read_data_s1 (bank_pipe_aside_tcont_s1)
   );
 
@@ -97,7 +105,7 @@ module ccd_tcont_bank
       aside_tail  <= '0;
       aside_count <= '0;
     end else if (aside_enable) begin
-      if (pipe_bank_aside_push_s1) begin
+      if (pipe_bank_aside_push) begin
         aside_tail  <= aside_tail + 1'b1;
         aside_count <= aside_count + 1'b1;
       end else begin

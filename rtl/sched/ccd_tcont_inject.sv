@@ -7,54 +7,46 @@ module ccd_tcont_inject
   import ccd_sched_pkg::*;
   import ccd_tcont_pkg::*;
 (
-    input  logic                                                tcs_inject_init_busy,
-    input  logic        [PORT_W-1:0]                            tcs_inject_port_s0,
-    input  cal_count_t  [ PORTS-1:0]                            tcs_inject_queue_count,
-    input  logic                                                tcs_inject_pass_valid_s0,
-    input  pass_op_t                                            tcs_inject_pass_s0,
-    input  logic        [ PORTS-1:0]                            tcs_inject_cmd_pending,
-    input  sched_cmd_t  [ PORTS-1:0]                            tcs_inject_cmd_held,
-    input  round_t      [ PORTS-1:0]                            tcs_inject_cmd_round,
-    input  logic        [ PORTS-1:0]                            tcs_inject_follow_valid,
-    input  logic        [ PORTS-1:0][TENANT_W-1:0]              tcs_inject_follow_tenant,
-    input  sched_take_e [ PORTS-1:0]                            tcs_inject_follow_take,
-    input  logic        [ PORTS-1:0][ TCONT_W-1:0]              tcs_inject_follow_tcont,
-    input  phase_end_e  [ PORTS-1:0]                            tcs_inject_phase_state,
-    input  logic        [ PORTS-1:0][TENANT_W-1:0]              tcs_inject_phase_tenant,
-    input  logic                                                tcs_inject_phase_ready_s0,
-    input  round_t      [ PORTS-1:0][ TENANTS-1:0]              tcs_inject_round,
-    input  logic        [ PORTS-1:0][ TENANTS-1:0][TCONT_W-1:0] tcs_inject_next_tcont,
-    output logic                                                inject_tcs_valid_s0,
-    output op_t                                                 inject_tcs_op_s0,
-    output logic                                                inject_tcs_take_cmd_s0,
-    output logic                                                inject_tcs_take_phase_end_s0,
-    output logic                                                inject_tcs_take_follow_s0,
-    output logic                                                inject_tcs_pass_ready_s0,
-    output round_t                                              inject_tcs_round_after_s0
+    input  logic                                               tcs_inject_init_busy,
+    input  logic       [PORT_W-1:0]                            tcs_inject_port_s0,
+    input  cal_count_t [ PORTS-1:0]                            tcs_inject_queue_count,
+    input  logic                                               tcs_inject_pass_valid_s0,
+    input  pass_op_t                                           tcs_inject_pass_s0,
+    input  logic       [ PORTS-1:0]                            tcs_inject_cmd_pending,
+    input  sched_cmd_t [ PORTS-1:0]                            tcs_inject_cmd_held,
+    input  round_t     [ PORTS-1:0]                            tcs_inject_cmd_round,
+    input  phase_end_e [ PORTS-1:0]                            tcs_inject_phase_state,
+    input  logic       [ PORTS-1:0][TENANT_W-1:0]              tcs_inject_phase_tenant,
+    input  logic                                               tcs_inject_phase_ready_s0,
+    input  round_t     [ PORTS-1:0][ TENANTS-1:0]              tcs_inject_round,
+    input  logic       [ PORTS-1:0][ TENANTS-1:0][TCONT_W-1:0] tcs_inject_next_tcont,
+    output logic                                               inject_tcs_valid_s0,
+    output op_t                                                inject_tcs_op_s0,
+    output logic                                               inject_tcs_take_cmd_s0,
+    output logic                                               inject_tcs_take_phase_end_s0,
+    output logic                                               inject_tcs_pass_ready_s0,
+    output round_t                                             inject_tcs_round_after_s0
 );
 
   // ==========================================================================
   // Slot state
   // ==========================================================================
 
-  logic        [  PORT_W-1:0] port_s0;
-  logic                       queue_room_s0;
-  sched_cmd_t                 cmd_s0;
-  phase_end_e                 phase_state_s0;
-  logic        [TENANT_W-1:0] phase_tenant_s0;
-  round_t                     round_cmd_s0;
-  round_t                     round_phase_s0;
-  round_t                     round_after_s0;
-  logic        [ TCONT_W-1:0] next_cmd_s0;
-  logic        [ TCONT_W-1:0] next_phase_s0;
-  logic        [TENANT_W-1:0] follow_tenant_s0;
-  sched_take_e                follow_take_s0;
-  logic                       take_follow_s0;
-  logic                       from_phase_end_s0;
-  logic                       take_pass_s0;
-  logic                       take_cmd_s0;
-  logic                       take_phase_end_s0;
-  op_t                        op_s0;
+  logic       [  PORT_W-1:0] port_s0;
+  logic                      queue_room_s0;
+  sched_cmd_t                cmd_s0;
+  phase_end_e                phase_state_s0;
+  logic       [TENANT_W-1:0] phase_tenant_s0;
+  round_t                    round_cmd_s0;
+  round_t                    round_phase_s0;
+  round_t                    round_after_s0;
+  logic       [ TCONT_W-1:0] next_cmd_s0;
+  logic       [ TCONT_W-1:0] next_phase_s0;
+  logic                      from_phase_end_s0;
+  logic                      take_pass_s0;
+  logic                      take_cmd_s0;
+  logic                      take_phase_end_s0;
+  op_t                       op_s0;
 
   assign port_s0 = tcs_inject_port_s0;
   // The previous operation of the port has left stage 7 by its next slot, so
@@ -74,11 +66,6 @@ module ccd_tcont_inject
   assign next_phase_s0 = tcs_inject_next_tcont[port_s0][phase_tenant_s0];
   assign from_phase_end_s0 = phase_state_s0 != PHASE_END_IDLE;
 
-  // The select of a take after a round end was queued with the round end, so
-  // the take's own operation needs no room in the queue.
-  assign follow_tenant_s0 = tcs_inject_follow_tenant[port_s0];
-  assign follow_take_s0 = tcs_inject_follow_take[port_s0];
-
   // ==========================================================================
   // Arbitration
   // ==========================================================================
@@ -86,7 +73,6 @@ module ccd_tcont_inject
   always_comb begin
     take_phase_end_s0 = 1'b0;
     take_cmd_s0       = 1'b0;
-    take_follow_s0    = 1'b0;
     take_pass_s0      = 1'b0;
     op_s0             = '0;
     op_s0.port        = port_s0;
@@ -106,12 +92,6 @@ module ccd_tcont_inject
           end
           default: op_s0.op = OP_DRAIN;
         endcase
-      end else if (tcs_inject_follow_valid[port_s0]) begin
-        take_follow_s0 = 1'b1;
-        op_s0.tenant   = follow_tenant_s0;
-        op_s0.tcont    = tcs_inject_follow_tcont[port_s0];
-        op_s0.follow   = 1'b1;
-        op_s0.op       = (follow_take_s0 == TAKE_SET_ASIDE) ? OP_SET_ASIDE : OP_PROMOTE;
       end else if (tcs_inject_cmd_pending[port_s0]) begin
         take_cmd_s0  = queue_room_s0 || (cmd_s0.op == SCHED_DISPATCH && !cmd_s0.end_round);
         op_s0.tenant = cmd_s0.tenant;
@@ -119,8 +99,9 @@ module ccd_tcont_inject
         op_s0.take   = cmd_s0.end_round ? cmd_s0.take : TAKE_NONE;
         unique case (cmd_s0.op)
           SCHED_DISPATCH: begin
-            op_s0.op    = cmd_s0.end_round ? OP_ROUND_END : OP_DISPATCH;
-            op_s0.tcont = round_cmd_s0.tcont;
+            op_s0.op         = cmd_s0.end_round ? OP_ROUND_END : OP_DISPATCH;
+            op_s0.tcont      = round_cmd_s0.tcont;
+            op_s0.take_tcont = next_cmd_s0;
           end
           SCHED_PROMOTE: begin
             op_s0.op    = OP_PROMOTE;
@@ -171,11 +152,10 @@ module ccd_tcont_inject
   // Outputs
   // ==========================================================================
 
-  assign inject_tcs_valid_s0 = take_phase_end_s0 || take_follow_s0 || take_cmd_s0 || take_pass_s0;
+  assign inject_tcs_valid_s0 = take_phase_end_s0 || take_cmd_s0 || take_pass_s0;
   assign inject_tcs_op_s0 = op_s0;
   assign inject_tcs_take_cmd_s0 = take_cmd_s0;
   assign inject_tcs_take_phase_end_s0 = take_phase_end_s0;
-  assign inject_tcs_take_follow_s0 = take_follow_s0;
   assign inject_tcs_pass_ready_s0 = take_pass_s0;
   assign inject_tcs_round_after_s0 = round_after_s0;
 

@@ -40,6 +40,7 @@ module ccd_tcont_pipe
     output logic                                                     pipe_tcs_select_push_s7,
     output logic                                                     pipe_tcs_select_raise_s7,
     output logic                                                     pipe_tcs_follow_s7,
+    output round_t                                                   pipe_tcs_take_round_s7,
     output logic                                                     pipe_tcs_round_end_s7,
     output logic                                                     pipe_tcs_continue_s7,
     output logic                                                     pipe_tcs_lookahead_s7,
@@ -144,10 +145,22 @@ module ccd_tcont_pipe
   // The drain reads its T-CONT from the set-aside list one stage earlier
   assign tcont_s1 = (op_s[1].op == OP_DRAIN) ? aside_read_s1[op_s[1].port] : op_s[1].tcont;
 
+  // A round end that carries a promotion or set-aside reads the entry of
+  // that T-CONT at stage 3, and a set-aside goes on the list at stage 7.
+  logic take_read_s3;
+  logic follow_s7;
+  logic aside_take_s7;
+
+  assign take_read_s3 = valid_s[3] && op_s[3].op == OP_ROUND_END &&
+                        (op_s[3].take == TAKE_PROMOTE || op_s[3].take == TAKE_SET_ASIDE);
+
   for (genvar port = 0; port < PORTS; port++) begin : g_bank
     logic own_s0;
+    logic aside_command_s1;
 
     assign own_s0 = tcs_pipe_valid_s0 && op_s[0].port == PORT_W'(port);
+    assign aside_command_s1 = valid_s[1] && op_s[1].port == PORT_W'(port) &&
+                              op_s[1].op == OP_SET_ASIDE;
 
     ccd_tcont_bank u_bank (
         .clk(clk),
@@ -159,10 +172,11 @@ module ccd_tcont_pipe
         .pipe_bank_write_s7(valid_s[7] && write_s7 && op_s[7].port == PORT_W'(port)),
         .pipe_bank_write_tcont_s7(op_s[7].tcont),
         .pipe_bank_write_entry_s7(write_entry_s7),
-        .pipe_bank_aside_push_s1 (valid_s[1] && op_s[1].port == PORT_W'(port) &&
-                                  op_s[1].op == OP_SET_ASIDE),
+        .pipe_bank_take_read_s3(take_read_s3 && op_s[3].port == PORT_W'(port)),
+        .pipe_bank_take_tcont_s3(op_s[3].take_tcont),
+        .pipe_bank_aside_push(aside_command_s1 || (aside_take_s7 && port_s7 == PORT_W'(port))),
         .pipe_bank_aside_pop_s0(own_s0 && op_s[0].op == OP_DRAIN),
-        .pipe_bank_aside_tcont_s1(op_s[1].tcont),
+        .pipe_bank_aside_tcont(aside_take_s7 ? op_s[7].take_tcont : op_s[1].tcont),
         .bank_pipe_entry_s2(entry_read_s2[port]),
         .bank_pipe_aside_tcont_s1(aside_read_s1[port]),
         .bank_pipe_aside_count(pipe_tcs_aside_count[port])
@@ -357,6 +371,53 @@ module ccd_tcont_pipe
     end
   end
 
+  // Round of the T-CONT that a round end's take moves, from the stage-3 read.
+  // Its round weight is also the weight that a set-aside removes.
+  tag_entry_t take_entry_s4;
+  round_t     take_round_s5;
+  round_t     take_round_s6;
+  round_t     take_round_s7;
+
+  assign take_entry_s4 = entry_read_s2[op_s[4].port];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      take_round_s5 <= '0;
+    end else if (valid_s[4]) begin
+      take_round_s5 <= '{
+          tcont: op_s[4].take_tcont,
+          onu: take_entry_s4.onu,
+          profile: take_entry_s4.profile,
+          alloc_id: take_entry_s4.alloc_id,
+          round_left:
+          round_length
+          (
+              take_entry_s4.na, take_entry_s4.be, tcs_pipe_cfg[op_s[4].port].max_alloc
+          ),
+          served: '0,
+          round_weight:
+          round_weight
+          (
+              take_entry_s4.na, take_entry_s4.weight_na, take_entry_s4.weight_be
+          ),
+          na: take_entry_s4.na,
+          be: take_entry_s4.be,
+          weight_na: take_entry_s4.weight_na,
+          weight_be: take_entry_s4.weight_be
+      };
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      take_round_s6 <= '0;
+      take_round_s7 <= '0;
+    end else begin
+      if (valid_s[5]) take_round_s6 <= take_round_s5;
+      if (valid_s[6]) take_round_s7 <= take_round_s6;
+    end
+  end
+
   // Round end: continue as current or go back to the calendar
   logic                port_next_valid_s7;
   logic                port_select_pending_s7;
@@ -385,14 +446,14 @@ module ccd_tcont_pipe
   logic     first_push_s7;
   logic     second_push_s7;
   logic     may_raise_s7;
-  logic     follow_s7;
   logic     follow_raise_s7;
 
-  // A round end that does not continue queues the select of its take behind
-  // its insertion, so the calendar can carry out both in one turn of the
-  // port. The take's own operation then sends nothing.
-  assign follow_s7 = round_end_s7 && !continue_s7 && op_s[7].take != TAKE_NONE;
+  // A round end that does not continue carries out its take here and queues
+  // the take's select behind its insertion, so the calendar can carry out
+  // both in one turn of the port.
+  assign follow_s7       = round_end_s7 && !continue_s7 && op_s[7].take != TAKE_NONE;
   assign follow_raise_s7 = op_s[7].take != TAKE_PROMOTE;
+  assign aside_take_s7   = follow_s7 && op_s[7].take == TAKE_SET_ASIDE;
 
   always_comb begin
     write_entry_s7 = decision_s7.entry;
@@ -408,7 +469,7 @@ module ccd_tcont_pipe
 
     // A continued round needs no insertion, and its slot carries the
     // look-ahead selection when the tenant has no next T-CONT.
-    first_push_s7 = decision_s7.first_valid && !op_s[7].follow;
+    first_push_s7 = decision_s7.first_valid;
     if (continue_s7) first_push_s7 = lookahead_s7;
 
     // Only a selection made for a tenant without a current T-CONT may raise v[t]
@@ -500,6 +561,7 @@ module ccd_tcont_pipe
   assign pipe_tcs_select_push_s7  = select_push_s7;
   assign pipe_tcs_select_raise_s7 = select_raise_s7;
   assign pipe_tcs_follow_s7       = follow_s7;
+  assign pipe_tcs_take_round_s7   = take_round_s7;
   assign pipe_tcs_round_end_s7    = round_end_s7;
   assign pipe_tcs_continue_s7     = continue_s7;
   assign pipe_tcs_lookahead_s7    = lookahead_s7;
@@ -507,6 +569,8 @@ module ccd_tcont_pipe
   assign pipe_tcs_weight_s7       = weight_new_s[7];
 
   logic unused_fields;
-  assign unused_fields = ^{served_done_s5, decision_s7.mode, op_s[7].pass, op_s[7].words};
+  assign unused_fields = ^{served_done_s5, decision_s7.mode, op_s[7].pass, op_s[7].words,
+                           take_entry_s4.start, take_entry_s4.finish, take_entry_s4.tenant,
+                           take_entry_s4.scheduled};
 
 endmodule

@@ -107,16 +107,11 @@ module ccd_tcont_sched
   logic         [       PORTS-1:0][ TENANTS-1:0][TCONT_W-1:0] next_tcont;
   tag_t         [       PORTS-1:0][ TENANTS-1:0]              next_finish;
   logic         [       PORTS-1:0][ TENANTS-1:0]              select_pending;
-  logic         [       PORTS-1:0][ TENANTS-1:0]              take_pending;
 
   // Per port control
   logic         [       PORTS-1:0]                            cmd_pending;
   sched_cmd_t   [       PORTS-1:0]                            cmd_held;
   round_t       [       PORTS-1:0]                            cmd_round;
-  logic         [       PORTS-1:0]                            follow_valid;
-  logic         [       PORTS-1:0][TENANT_W-1:0]              follow_tenant;
-  sched_take_e  [       PORTS-1:0]                            follow_take;
-  logic         [       PORTS-1:0][ TCONT_W-1:0]              follow_tcont;
   outstanding_t [       PORTS-1:0]                            outstanding;
   aside_count_t [       PORTS-1:0]                            aside_count;
   phase_end_e   [       PORTS-1:0]                            phase_end_state;
@@ -129,7 +124,6 @@ module ccd_tcont_sched
   op_t                                                        op_s0;
   logic                                                       take_cmd_s0;
   logic                                                       take_phase_end_s0;
-  logic                                                       take_follow_s0;
   logic                                                       phase_end_ready_s0;
   round_t                                                     round_after_s0;
 
@@ -149,6 +143,7 @@ module ccd_tcont_sched
   logic                                                       select_push_s7;
   logic                                                       select_raise_s7;
   logic                                                       follow_s7;
+  round_t                                                     take_round_s7;
   logic                                                       round_end_s7;
   logic                                                       continue_s7;
   logic                                                       lookahead_s7;
@@ -168,10 +163,6 @@ module ccd_tcont_sched
       .tcs_inject_cmd_pending      (cmd_pending),
       .tcs_inject_cmd_held         (cmd_held),
       .tcs_inject_cmd_round        (cmd_round),
-      .tcs_inject_follow_valid     (follow_valid),
-      .tcs_inject_follow_tenant    (follow_tenant),
-      .tcs_inject_follow_take      (follow_take),
-      .tcs_inject_follow_tcont     (follow_tcont),
       .tcs_inject_phase_state      (phase_end_state),
       .tcs_inject_phase_tenant     (phase_end_tenant),
       .tcs_inject_phase_ready_s0   (phase_end_ready_s0),
@@ -181,7 +172,6 @@ module ccd_tcont_sched
       .inject_tcs_op_s0            (op_s0),
       .inject_tcs_take_cmd_s0      (take_cmd_s0),
       .inject_tcs_take_phase_end_s0(take_phase_end_s0),
-      .inject_tcs_take_follow_s0   (take_follow_s0),
       .inject_tcs_pass_ready_s0    (tcs_sla_op_ready),
       .inject_tcs_round_after_s0   (round_after_s0)
   );
@@ -199,7 +189,7 @@ module ccd_tcont_sched
       .tcs_phase_take_s0       (take_phase_end_s0),
       .tcs_phase_current_valid (current_valid),
       .tcs_phase_next_valid    (next_valid),
-      .tcs_phase_select_pending(take_pending),
+      .tcs_phase_select_pending(select_pending),
       .tcs_phase_aside_count   (aside_count),
       .tcs_phase_port_idle     (port_idle),
       .phase_tcs_state         (phase_end_state),
@@ -246,6 +236,7 @@ module ccd_tcont_sched
       .pipe_tcs_select_push_s7 (select_push_s7),
       .pipe_tcs_select_raise_s7(select_raise_s7),
       .pipe_tcs_follow_s7      (follow_s7),
+      .pipe_tcs_take_round_s7  (take_round_s7),
       .pipe_tcs_round_end_s7   (round_end_s7),
       .pipe_tcs_continue_s7    (continue_s7),
       .pipe_tcs_lookahead_s7   (lookahead_s7),
@@ -267,7 +258,6 @@ module ccd_tcont_sched
       .tcs_state_valid_s0       (valid_s0),
       .tcs_state_op_s0          (op_s0),
       .tcs_state_take_cmd_s0    (take_cmd_s0),
-      .tcs_state_take_follow_s0 (take_follow_s0),
       .tcs_state_round_after_s0 (round_after_s0),
       .tcs_state_valid_s2       (valid_s2),
       .tcs_state_op_s2          (op_s2),
@@ -283,6 +273,7 @@ module ccd_tcont_sched
       .tcs_state_select_push_s7 (select_push_s7),
       .tcs_state_select_raise_s7(select_raise_s7),
       .tcs_state_follow_s7      (follow_s7),
+      .tcs_state_take_round_s7  (take_round_s7),
       .tcs_state_round_end_s7   (round_end_s7),
       .tcs_state_continue_s7    (continue_s7),
       .tcs_state_lookahead_s7   (lookahead_s7),
@@ -301,15 +292,10 @@ module ccd_tcont_sched
       .state_tcs_next_tcont     (next_tcont),
       .state_tcs_next_finish    (next_finish),
       .state_tcs_select_pending (select_pending),
-      .state_tcs_take_pending   (take_pending),
       .state_tcs_backlogged     (tcs_tns_backlogged),
       .state_tcs_cmd_pending    (cmd_pending),
       .state_tcs_cmd_held       (cmd_held),
       .state_tcs_cmd_round      (cmd_round),
-      .state_tcs_follow_valid   (follow_valid),
-      .state_tcs_follow_tenant  (follow_tenant),
-      .state_tcs_follow_take    (follow_take),
-      .state_tcs_follow_tcont   (follow_tcont),
       .state_tcs_outstanding    (outstanding),
       .state_tcs_port_idle      (port_idle)
   );
@@ -326,7 +312,7 @@ module ccd_tcont_sched
   assign tcs_tns_current_valid  = current_valid;
   assign tcs_tns_next_valid     = next_valid;
   assign tcs_tns_next_tcont     = next_tcont;
-  assign tcs_tns_select_pending = take_pending;
+  assign tcs_tns_select_pending = select_pending;
 
   // Read only by the bound checker
   logic unused_checked;

@@ -7,60 +7,55 @@ module ccd_tcont_state
   import ccd_sched_pkg::*;
   import ccd_tcont_pkg::*;
 (
-    input  logic                                                        clk,
-    input  logic                                                        rst_n,
-    input  port_cfg_t     [       PORTS-1:0]                            tcs_state_cfg,
-    input  logic          [       PORTS-1:0][ TENANTS-1:0]              tcs_state_occupied,
-    input  logic                                                        tcs_state_cmd_valid,
-    input  sched_cmd_t                                                  tcs_state_cmd,
-    input  logic                                                        tcs_state_valid_s0,
-    input  op_t                                                         tcs_state_op_s0,
-    input  logic                                                        tcs_state_take_cmd_s0,
-    input  logic                                                        tcs_state_take_follow_s0,
-    input  round_t                                                      tcs_state_round_after_s0,
-    input  logic                                                        tcs_state_valid_s2,
-    input  op_t                                                         tcs_state_op_s2,
-    input  tag_entry_t    [       PORTS-1:0]                            tcs_state_entry_s2,
-    input  logic                                                        tcs_state_valid_s6,
-    input  op_t                                                         tcs_state_op_s6,
-    input  logic                                                        tcs_state_charge_valid_s6,
-    input  tag_t                                                        tcs_state_vtime_new_s6,
-    input  logic                                                        tcs_state_valid_s7,
-    input  op_t                                                         tcs_state_op_s7,
-    input  decision_t                                                   tcs_state_decision_s7,
-    input  cal_push_t                                                   tcs_state_push_s7,
-    input  logic                                                        tcs_state_select_push_s7,
-    input  logic                                                        tcs_state_select_raise_s7,
-    input  logic                                                        tcs_state_follow_s7,
-    input  logic                                                        tcs_state_round_end_s7,
-    input  logic                                                        tcs_state_continue_s7,
-    input  logic                                                        tcs_state_lookahead_s7,
-    input  logic          [     ROUND_W-1:0]                            tcs_state_length_s7,
-    input  logic          [WEIGHT_VAL_W-1:0]                            tcs_state_weight_s7,
-    input  logic                                                        tcs_state_resp_valid,
-    input  cal_resp_t                                                   tcs_state_resp,
-    input  logic          [       PORTS-1:0]                            tcs_state_in_flight,
-    output tag_t          [       PORTS-1:0][ TENANTS-1:0]              state_tcs_vtime,
-    output logic          [       PORTS-1:0][ TENANTS-1:0][ WSUM_W-1:0] state_tcs_weight_sum,
-    output logic          [       PORTS-1:0][ TENANTS-1:0]              state_tcs_select_raise,
-    output round_t        [       PORTS-1:0][ TENANTS-1:0]              state_tcs_round,
-    output logic          [       PORTS-1:0][ TENANTS-1:0]              state_tcs_current_valid,
-    output current_info_t [       PORTS-1:0][ TENANTS-1:0]              state_tcs_current,
-    output logic          [       PORTS-1:0][ TENANTS-1:0]              state_tcs_next_valid,
-    output logic          [       PORTS-1:0][ TENANTS-1:0][TCONT_W-1:0] state_tcs_next_tcont,
-    output tag_t          [       PORTS-1:0][ TENANTS-1:0]              state_tcs_next_finish,
-    output logic          [       PORTS-1:0][ TENANTS-1:0]              state_tcs_select_pending,
-    output logic          [       PORTS-1:0][ TENANTS-1:0]              state_tcs_take_pending,
-    output logic          [       PORTS-1:0][ TENANTS-1:0]              state_tcs_backlogged,
-    output logic          [       PORTS-1:0]                            state_tcs_cmd_pending,
-    output sched_cmd_t    [       PORTS-1:0]                            state_tcs_cmd_held,
-    output round_t        [       PORTS-1:0]                            state_tcs_cmd_round,
-    output logic          [       PORTS-1:0]                            state_tcs_follow_valid,
-    output logic          [       PORTS-1:0][TENANT_W-1:0]              state_tcs_follow_tenant,
-    output sched_take_e   [       PORTS-1:0]                            state_tcs_follow_take,
-    output logic          [       PORTS-1:0][ TCONT_W-1:0]              state_tcs_follow_tcont,
-    output outstanding_t  [       PORTS-1:0]                            state_tcs_outstanding,
-    output logic          [       PORTS-1:0]                            state_tcs_port_idle
+    input  logic                                                       clk,
+    input  logic                                                       rst_n,
+    input  port_cfg_t     [       PORTS-1:0]                           tcs_state_cfg,
+    input  logic          [       PORTS-1:0][TENANTS-1:0]              tcs_state_occupied,
+    input  logic                                                       tcs_state_cmd_valid,
+    input  sched_cmd_t                                                 tcs_state_cmd,
+    input  logic                                                       tcs_state_valid_s0,
+    input  op_t                                                        tcs_state_op_s0,
+    input  logic                                                       tcs_state_take_cmd_s0,
+    input  round_t                                                     tcs_state_round_after_s0,
+    input  logic                                                       tcs_state_valid_s2,
+    input  op_t                                                        tcs_state_op_s2,
+    input  tag_entry_t    [       PORTS-1:0]                           tcs_state_entry_s2,
+    input  logic                                                       tcs_state_valid_s6,
+    input  op_t                                                        tcs_state_op_s6,
+    input  logic                                                       tcs_state_charge_valid_s6,
+    input  tag_t                                                       tcs_state_vtime_new_s6,
+    input  logic                                                       tcs_state_valid_s7,
+    input  op_t                                                        tcs_state_op_s7,
+    input  decision_t                                                  tcs_state_decision_s7,
+    input  cal_push_t                                                  tcs_state_push_s7,
+    input  logic                                                       tcs_state_select_push_s7,
+    input  logic                                                       tcs_state_select_raise_s7,
+    input  logic                                                       tcs_state_follow_s7,
+    input  round_t                                                     tcs_state_take_round_s7,
+    input  logic                                                       tcs_state_round_end_s7,
+    input  logic                                                       tcs_state_continue_s7,
+    input  logic                                                       tcs_state_lookahead_s7,
+    input  logic          [     ROUND_W-1:0]                           tcs_state_length_s7,
+    input  logic          [WEIGHT_VAL_W-1:0]                           tcs_state_weight_s7,
+    input  logic                                                       tcs_state_resp_valid,
+    input  cal_resp_t                                                  tcs_state_resp,
+    input  logic          [       PORTS-1:0]                           tcs_state_in_flight,
+    output tag_t          [       PORTS-1:0][TENANTS-1:0]              state_tcs_vtime,
+    output logic          [       PORTS-1:0][TENANTS-1:0][ WSUM_W-1:0] state_tcs_weight_sum,
+    output logic          [       PORTS-1:0][TENANTS-1:0]              state_tcs_select_raise,
+    output round_t        [       PORTS-1:0][TENANTS-1:0]              state_tcs_round,
+    output logic          [       PORTS-1:0][TENANTS-1:0]              state_tcs_current_valid,
+    output current_info_t [       PORTS-1:0][TENANTS-1:0]              state_tcs_current,
+    output logic          [       PORTS-1:0][TENANTS-1:0]              state_tcs_next_valid,
+    output logic          [       PORTS-1:0][TENANTS-1:0][TCONT_W-1:0] state_tcs_next_tcont,
+    output tag_t          [       PORTS-1:0][TENANTS-1:0]              state_tcs_next_finish,
+    output logic          [       PORTS-1:0][TENANTS-1:0]              state_tcs_select_pending,
+    output logic          [       PORTS-1:0][TENANTS-1:0]              state_tcs_backlogged,
+    output logic          [       PORTS-1:0]                           state_tcs_cmd_pending,
+    output sched_cmd_t    [       PORTS-1:0]                           state_tcs_cmd_held,
+    output round_t        [       PORTS-1:0]                           state_tcs_cmd_round,
+    output outstanding_t  [       PORTS-1:0]                           state_tcs_outstanding,
+    output logic          [       PORTS-1:0]                           state_tcs_port_idle
 );
 
   // ==========================================================================
@@ -140,35 +135,13 @@ module ccd_tcont_state
       end
     end
 
-    // Take after a round end that did not continue. Its select is already
-    // queued, and a promotion or set-aside still needs a slot of its own.
+    // Take carried out by a round end that did not continue
     logic follow_here;
-    logic follow_slot_here;
-    assign follow_here      = own_s7 && tcs_state_follow_s7;
-    assign follow_slot_here = follow_here && op_s7.take != TAKE_SELECT;
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        state_tcs_follow_valid[port] <= 1'b0;
-      end else if (follow_slot_here) begin
-        state_tcs_follow_valid[port] <= 1'b1;
-      end else if (own_s0 && tcs_state_take_follow_s0) begin
-        state_tcs_follow_valid[port] <= 1'b0;
-      end
-    end
-
-    // The next T-CONT is taken here, before the select can replace it
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        state_tcs_follow_tenant[port] <= '0;
-        state_tcs_follow_take[port]   <= TAKE_NONE;
-        state_tcs_follow_tcont[port]  <= '0;
-      end else if (follow_slot_here) begin
-        state_tcs_follow_tenant[port] <= op_s7.tenant;
-        state_tcs_follow_take[port]   <= op_s7.take;
-        state_tcs_follow_tcont[port]  <= state_tcs_next_tcont[port][op_s7.tenant];
-      end
-    end
+    logic take_promote_here;
+    logic take_aside_here;
+    assign follow_here       = own_s7 && tcs_state_follow_s7;
+    assign take_promote_here = follow_here && op_s7.take == TAKE_PROMOTE;
+    assign take_aside_here   = follow_here && op_s7.take == TAKE_SET_ASIDE;
 
     // Requests in flight
     always_ff @(posedge clk or negedge rst_n) begin
@@ -189,7 +162,7 @@ module ccd_tcont_state
     logic [WEIGHT_VAL_W-1:0] weight_add_value_s8;
     logic                    weight_sub_valid_s8;
     logic [    TENANT_W-1:0] weight_sub_tenant_s8;
-    logic [WEIGHT_VAL_W-1:0] weight_sub_value_s8;
+    logic [      WSUM_W-1:0] weight_sub_value_s8;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -211,16 +184,17 @@ module ccd_tcont_state
         weight_sub_value_s8  <= '0;
       end else if (own_s7) begin
         weight_add_tenant_s8 <= decision_s7.add_tenant;
-        weight_add_value_s8  <= decision_s7.add_weight;
+        weight_add_value_s8 <= decision_s7.add_weight;
         weight_sub_tenant_s8 <= decision_s7.sub_tenant;
-        weight_sub_value_s8  <= decision_s7.sub_weight;
+        weight_sub_value_s8  <= WSUM_W'(decision_s7.sub_weight) +
+                                (take_aside_here ? WSUM_W'(tcs_state_take_round_s7.round_weight) : '0);
       end
     end
 
     // A port is idle when nothing of it is held, in flight or unanswered
     assign state_tcs_port_idle[port] = !(own_s0 || tcs_state_in_flight[port] ||
                                          state_tcs_cmd_pending[port] ||
-                                         state_tcs_follow_valid[port] || weight_write_s8 ||
+                                         weight_write_s8 ||
                                          state_tcs_outstanding[port] != '0);
 
     // ========================================================================
@@ -233,7 +207,6 @@ module ccd_tcont_state
       logic              select_here;
       logic              lookahead_here;
       logic              follow_tenant_here;
-      logic              command_take_s0;
       logic [WSUM_W-1:0] weight_add;
       logic [WSUM_W-1:0] weight_sub;
 
@@ -243,7 +216,6 @@ module ccd_tcont_state
                               resp_r.tenant == TENANT_W'(tenant);
       assign lookahead_here = own_s7 && tcs_state_lookahead_s7 && op_s7.tenant == TENANT_W'(tenant);
       assign follow_tenant_here = follow_here && op_s7.tenant == TENANT_W'(tenant);
-      assign command_take_s0 = own_tenant_s0 && !op_s0.follow;
 
       // Tenant virtual time: charges and the raise of a selection. A raising
       // selection is made only without a current T-CONT, so no charge of the
@@ -270,7 +242,7 @@ module ccd_tcont_state
       assign weight_add = (weight_add_valid_s8 && weight_add_tenant_s8 == TENANT_W'(tenant)) ?
                           WSUM_W'(weight_add_value_s8) : '0;
       assign weight_sub = (weight_sub_valid_s8 && weight_sub_tenant_s8 == TENANT_W'(tenant)) ?
-                          WSUM_W'(weight_sub_value_s8) : '0;
+                          weight_sub_value_s8 : '0;
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -286,8 +258,8 @@ module ccd_tcont_state
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           state_tcs_select_pending[port][tenant] <= 1'b0;
-        end else if ((command_take_s0 && (op_s0.op == OP_PROMOTE || op_s0.op == OP_SET_ASIDE ||
-                                          op_s0.op == OP_SELECT)) ||
+        end else if ((own_tenant_s0 && (op_s0.op == OP_PROMOTE || op_s0.op == OP_SET_ASIDE ||
+                                        op_s0.op == OP_SELECT)) ||
                      lookahead_here || follow_tenant_here) begin
           state_tcs_select_pending[port][tenant] <= 1'b1;
         end else if (select_here) begin
@@ -295,33 +267,15 @@ module ccd_tcont_state
         end
       end
 
-      // A promotion or set-aside after a round end can trail its select's
-      // answer, so the tenant shows a take in flight until it has passed
-      // stage 2, where a promotion makes its T-CONT current.
-      logic follow_busy;
-
-      always_ff @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          follow_busy <= 1'b0;
-        end else if (follow_tenant_here && follow_slot_here) begin
-          follow_busy <= 1'b1;
-        end else if (own_s2 && op_s2.follow && op_s2.tenant == TENANT_W'(tenant)) begin
-          follow_busy <= 1'b0;
-        end
-      end
-
-      assign state_tcs_take_pending[port][tenant] = state_tcs_select_pending[port][tenant] ||
-                                                    follow_busy;
-
       // Next T-CONT
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           state_tcs_next_valid[port][tenant] <= 1'b0;
         end else if (select_here) begin
           state_tcs_next_valid[port][tenant] <= resp_r.found;
-        end else if ((command_take_s0 && (op_s0.op == OP_PROMOTE || op_s0.op == OP_SET_ASIDE ||
-                                          op_s0.op == OP_RETURN)) ||
-                     (follow_tenant_here && follow_slot_here)) begin
+        end else if ((own_tenant_s0 && (op_s0.op == OP_PROMOTE || op_s0.op == OP_SET_ASIDE ||
+                                        op_s0.op == OP_RETURN)) ||
+                     (follow_tenant_here && op_s7.take != TAKE_SELECT)) begin
           state_tcs_next_valid[port][tenant] <= 1'b0;
         end
       end
@@ -359,7 +313,7 @@ module ccd_tcont_state
           state_tcs_current_valid[port][tenant] <= 1'b0;
         end else if (closing_here) begin
           state_tcs_current_valid[port][tenant] <= 1'b0;
-        end else if (promote_here || continue_here) begin
+        end else if (promote_here || continue_here || (take_promote_here && follow_tenant_here)) begin
           state_tcs_current_valid[port][tenant] <= 1'b1;
         end else if (round_end_here) begin
           state_tcs_current_valid[port][tenant] <= 1'b0;
@@ -383,6 +337,8 @@ module ccd_tcont_state
               weight_na: entry_s2.weight_na,
               weight_be: entry_s2.weight_be
           };
+        end else if (take_promote_here && follow_tenant_here) begin
+          state_tcs_round[port][tenant] <= tcs_state_take_round_s7;
         end else if (continue_here) begin
           state_tcs_round[port][tenant].round_left   <= tcs_state_length_s7;
           state_tcs_round[port][tenant].served       <= '0;
@@ -404,7 +360,7 @@ module ccd_tcont_state
           };
       assign state_tcs_backlogged[port][tenant] = state_tcs_current_valid[port][tenant] ||
                                                   state_tcs_next_valid[port][tenant] ||
-                                                  state_tcs_take_pending[port][tenant] ||
+                                                  state_tcs_select_pending[port][tenant] ||
                                                   tcs_state_occupied[port][tenant];
     end
   end
