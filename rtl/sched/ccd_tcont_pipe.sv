@@ -146,10 +146,15 @@ module ccd_tcont_pipe
   assign tcont_s1 = (op_s[1].op == OP_DRAIN) ? aside_read_s1[op_s[1].port] : op_s[1].tcont;
 
   // A round end that carries a promotion or set-aside reads the entry of
-  // that T-CONT at stage 3, and a set-aside goes on the list at stage 7.
-  logic take_read_s3;
-  logic follow_s7;
-  logic aside_take_s7;
+  // that T-CONT at stage 3. A set-aside goes on the list a cycle after
+  // stage 7, because the round end's continue decision leaves no time to
+  // reach the list memory in the same cycle.
+  logic               take_read_s3;
+  logic               follow_s7;
+  logic               aside_take_s7;
+  logic               aside_take_s8;
+  logic [ PORT_W-1:0] aside_port_s8;
+  logic [TCONT_W-1:0] aside_tcont_s8;
 
   assign take_read_s3 = valid_s[3] && op_s[3].op == OP_ROUND_END &&
                         (op_s[3].take == TAKE_PROMOTE || op_s[3].take == TAKE_SET_ASIDE);
@@ -174,9 +179,9 @@ module ccd_tcont_pipe
         .pipe_bank_write_entry_s7(write_entry_s7),
         .pipe_bank_take_read_s3(take_read_s3 && op_s[3].port == PORT_W'(port)),
         .pipe_bank_take_tcont_s3(op_s[3].take_tcont),
-        .pipe_bank_aside_push(aside_command_s1 || (aside_take_s7 && port_s7 == PORT_W'(port))),
+        .pipe_bank_aside_push(aside_command_s1 || (aside_take_s8 && aside_port_s8 == PORT_W'(port))),
         .pipe_bank_aside_pop_s0(own_s0 && op_s[0].op == OP_DRAIN),
-        .pipe_bank_aside_tcont(aside_take_s7 ? op_s[7].take_tcont : op_s[1].tcont),
+        .pipe_bank_aside_tcont(aside_command_s1 ? op_s[1].tcont : aside_tcont_s8),
         .bank_pipe_entry_s2(entry_read_s2[port]),
         .bank_pipe_aside_tcont_s1(aside_read_s1[port]),
         .bank_pipe_aside_count(pipe_tcs_aside_count[port])
@@ -454,6 +459,24 @@ module ccd_tcont_pipe
   assign follow_s7       = round_end_s7 && !continue_s7 && op_s[7].take != TAKE_NONE;
   assign follow_raise_s7 = op_s[7].take != TAKE_PROMOTE;
   assign aside_take_s7   = follow_s7 && op_s[7].take == TAKE_SET_ASIDE;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aside_take_s8 <= 1'b0;
+    end else begin
+      aside_take_s8 <= aside_take_s7;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aside_port_s8  <= '0;
+      aside_tcont_s8 <= '0;
+    end else if (aside_take_s7) begin
+      aside_port_s8  <= port_s7;
+      aside_tcont_s8 <= op_s[7].take_tcont;
+    end
+  end
 
   always_comb begin
     write_entry_s7 = decision_s7.entry;
