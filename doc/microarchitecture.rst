@@ -330,8 +330,8 @@ Signal                            From  Meaning
 
 Every request is pushed at stage 7 of an operation of its port, at most two
 per operation, in the order below. The two requests of one operation are
-written in the same cycle, so both are queued by the next
-issue cycle of the port and neither waits for another operation.
+written in the same cycle, so both are queued by the next issue cycle of the
+port and neither waits for another operation.
 
 ================================  ===========================================
 Operation                         Requests, in order
