@@ -88,25 +88,76 @@ the packer within one wheel turn of it. The grant table therefore takes an
 allocation only in the phase of its source, pass or surplus, and never in the
 abort cycle of the allocation's own port, and drops the rest.
 
-The budgets below are given in cycles from the sync. They hold at a round
-(``max_alloc``) of 1,024 words when a take needs one calendar select. The
-surplus budget counts one dispatch per turn and leaves out the selects of
-set-aside chains, their overflow filings and the close of the phase, which
-take one calendar operation per port turn each. Smaller rounds, and tenants
-whose takes set aside long chains of T-CONTs without an allocation, exceed
-the budgets, and such builds overrun the deadline, as the known issues of the
-README describe.
+The budgets below are given in cycles from the sync, for eight ports at full
+load with a commit in every frame. The surplus budget is that of section 2.1.
 
 ==========  =========================  =========
 Phase       Rate per port              Ends by
 ==========  =========================  =========
 BOUNDARY    16 placements, fences      200
-PASS        one T-CONT per turn        8,400
-CAPACITY    fixed                      8,450
-SURPLUS     one dispatch per turn      22,400
-PACKING     one piece per turn         24,700
-drain       one record per cycle       26,800
+PASS        one T-CONT per turn        8,450
+CAPACITY    fixed                      8,500
+SURPLUS     see section 2.1            26,500
+PACKING     one piece per turn         28,800
+drain       one record per cycle       30,900
 ==========  =========================  =========
+
+2.1 Surplus phase
+-----------------
+
+The surplus phase of a port runs on that port's turns alone. The tenant
+scheduler decides at most one dispatch per turn, the T-CONT scheduler queues
+the calendar requests of each port in a queue of that port (section 3.7),
+and the calendar takes each port's requests on a channel of its own and
+issues one step of a port in each turn of that port (section 5). No work of
+one port waits on another port.
+
+The worst case is a round and grain of 32 words with 1,024 backlogged
+T-CONTs per port, 16 tenants and an allocation budget of 256. Its work per
+build and port is counted below, with ``C`` the capacity at the start of the
+phase (at most 38,880) and ``A`` the allocations that receive surplus words
+(at most 256).
+
+=============================  ======================  =====================
+Work                           Count                   Turns
+=============================  ======================  =====================
+dispatches                     ``D <= C / 32 + A``     one each
+round ends, insert and select  at most ``D``           none of their own
+set-asides                     ``S <= 1,024 - A``      one each
+moves and overflow filings     see section 5.4         carried by the selects
+close                          ``32 + S`` inserts      none (runs in packing)
+=============================  ======================  =====================
+
+Four mechanisms keep these counts within the budget:
+
+* A round end that does not continue hands its insert and the select of the
+  take that follows to the port's queue together, and the calendar carries
+  out both within the port's next turn, so that the tenant's next T-CONT is
+  chosen before the tenant can win again.
+* Once the budget is spent, a take runs its chain of set-asides inside the
+  calendar. The calendar keeps one bit per T-CONT and port that is set when
+  the T-CONT receives an allocation in the build (a guaranteed allocation of
+  the pass or a surplus dispatch) and cleared at the port's boundary. A
+  select made with the budget spent unlinks each first ready entry whose bit
+  is clear, answers it as set aside and selects again in the next turn, so
+  each link costs one turn and no round trip through the schedulers.
+* The tenant scheduler holds the port for a take only until that take is
+  answered, never for the answers of other tenants.
+* The close of the phase (ending the open rounds and filing the next and the
+  set-aside T-CONTs again) runs after the tenant scheduler has given its
+  surplus done, while the packer works. The tenant scheduler does not give
+  its boundary done for the next build until the close of the previous one
+  has ended, which delays the next pass by at most the part of the close
+  that is still running at the next sync.
+
+With ``C = 38,880`` and ``A = 256``, ``D`` is at most 1,471 and ``S`` at most
+768, so the phase takes at most 2,239 turns, or 17,912 cycles, and ends by
+26,412 cycles. The packing phase and the drain then end by 30,812 cycles,
+3,188 cycles inside the deadline. The close takes at most 800 steps, one per
+turn, so it ends by 32,900 cycles, before the earliest next sync. A port
+turn spent on anything other than a dispatch, a take or a set-aside is
+counted by the tenant scheduler's checker against the bound of its own
+section.
 
 3. Channels between units
 =========================
