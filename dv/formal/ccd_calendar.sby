@@ -5,6 +5,8 @@ reach_remove
 reach_empty
 reach_move
 reach_retenant
+reach_check_due
+reach_check_pop
 
 [options]
 mode bmc
@@ -15,11 +17,15 @@ reach_remove: depth 30
 reach_empty: depth 30
 reach_move: depth 30
 reach_retenant: depth 30
+reach_check_due: depth 30
+reach_check_pop: depth 30
 reach_select: expect fail
 reach_remove: expect fail
 reach_empty: expect fail
 reach_move: expect fail
 reach_retenant: expect fail
+reach_check_due: expect fail
+reach_check_pop: expect fail
 
 [engines]
 abc bmc3
@@ -31,6 +37,8 @@ reach_remove: read_slang -DFORMAL -GREACH=2 ccd_reset_sync.sv ccd_init_sweep.sv 
 reach_empty: read_slang -DFORMAL -GREACH=3 ccd_reset_sync.sv ccd_init_sweep.sv ccd_ram_sp.sv ccd_ram_1r1w.sv ccd_pkg.sv ccd_calendar_pkg.sv ccd_calendar_bank.sv ccd_calendar_memory.sv ccd_calendar_state.sv ccd_calendar_issue.sv ccd_calendar_plan.sv ccd_calendar_link.sv ccd_calendar.sv ccd_formal_wheel.sv ccd_calendar_formal.sv --top ccd_calendar_formal
 reach_move: read_slang -DFORMAL -GREACH=4 ccd_reset_sync.sv ccd_init_sweep.sv ccd_ram_sp.sv ccd_ram_1r1w.sv ccd_pkg.sv ccd_calendar_pkg.sv ccd_calendar_bank.sv ccd_calendar_memory.sv ccd_calendar_state.sv ccd_calendar_issue.sv ccd_calendar_plan.sv ccd_calendar_link.sv ccd_calendar.sv ccd_formal_wheel.sv ccd_calendar_formal.sv --top ccd_calendar_formal
 reach_retenant: read_slang -DFORMAL -GREACH=5 ccd_reset_sync.sv ccd_init_sweep.sv ccd_ram_sp.sv ccd_ram_1r1w.sv ccd_pkg.sv ccd_calendar_pkg.sv ccd_calendar_bank.sv ccd_calendar_memory.sv ccd_calendar_state.sv ccd_calendar_issue.sv ccd_calendar_plan.sv ccd_calendar_link.sv ccd_calendar.sv ccd_formal_wheel.sv ccd_calendar_formal.sv --top ccd_calendar_formal
+reach_check_due: read_slang -DFORMAL -GREACH=6 ccd_reset_sync.sv ccd_init_sweep.sv ccd_ram_sp.sv ccd_ram_1r1w.sv ccd_pkg.sv ccd_calendar_pkg.sv ccd_calendar_bank.sv ccd_calendar_memory.sv ccd_calendar_state.sv ccd_calendar_issue.sv ccd_calendar_plan.sv ccd_calendar_link.sv ccd_calendar.sv ccd_formal_wheel.sv ccd_calendar_formal.sv --top ccd_calendar_formal
+reach_check_pop: read_slang -DFORMAL -GREACH=7 ccd_reset_sync.sv ccd_init_sweep.sv ccd_ram_sp.sv ccd_ram_1r1w.sv ccd_pkg.sv ccd_calendar_pkg.sv ccd_calendar_bank.sv ccd_calendar_memory.sv ccd_calendar_state.sv ccd_calendar_issue.sv ccd_calendar_plan.sv ccd_calendar_link.sv ccd_calendar.sv ccd_formal_wheel.sv ccd_calendar_formal.sv --top ccd_calendar_formal
 prep -top ccd_calendar_formal
 # The banks of the idle ports answer freely, which only widens what is checked
 cutpoint ccd_calendar_formal/u_dut.u_memory.u_*_bank.g_port?[0123567]?.* t:* %i

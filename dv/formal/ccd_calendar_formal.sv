@@ -390,7 +390,7 @@ module ccd_calendar_formal
 
   // A reach run sets REACH to one of the cases below and turns the proof off.
   // Its assertion must fail within the depth, which shows the case reachable.
-  logic [4:0] reach_case;
+  logic [6:0] reach_case;
 
   assign reach_case[0] = select_response && cal_tcs_resp.found;
   assign reach_case[1] = update_response && (cal_tcs_resp.op == CAL_REMOVE) && cal_tcs_resp.found;
@@ -398,6 +398,9 @@ module ccd_calendar_formal
   assign reach_case[3] = update_response && (cal_tcs_resp.op == CAL_REINSERT) && cal_tcs_resp.found;
   assign reach_case[4] = update_response && cal_tcs_resp.found &&
       (owner[response_node] != cal_tcs_resp.tenant);
+  assign reach_case[5] = u_dut.check_due_s3;
+  assign reach_case[6] = valid_s3 && u_dut.uop_s3.wait_check &&
+      (u_dut.uop_s3.kind == UOP_POP) && !u_dut.check_due_s3;
 
   always_comb begin
     if (rst_n && started && (REACH != 0)) begin
