@@ -67,10 +67,11 @@ module ccd_tenant_sched
   logic       [   PORTS-1:0]                               budget_free;
   logic       [   PORTS-1:0]                               budget_empty;
   logic       [   PORTS-1:0][     TENANTS-1:0]             settling;
-  tns_state_e                                              state            [PORTS];
-  logic       [TENANT_W-1:0]                               step_index       [PORTS];
+  tns_state_e                                              state             [PORTS];
+  logic       [TENANT_W-1:0]                               step_index        [PORTS];
   logic       [   PORTS-1:0]                               take_pending;
-  logic       [TENANT_W-1:0]                               take_tenant      [PORTS];
+  logic       [   PORTS-1:0]                               held_by_round_end;
+  logic       [TENANT_W-1:0]                               take_tenant       [PORTS];
   logic       [   PORTS-1:0]                               boundary_request;
   logic       [   PORTS-1:0]                               surplus_request;
   logic       [   PORTS-1:0]                               abort_request;
@@ -177,6 +178,7 @@ module ccd_tenant_sched
   logic [   CAP_W-1:0]             capacity_s3;
   logic                            capacity_low_s3;
   logic                            take_pending_s3;
+  logic                            held_by_round_end_s3;
   logic [TENANT_W-1:0]             take_tenant_s3;
   logic [ TENANTS-1:0][WORD_W-1:0] port_tokens_s3;
 
@@ -187,6 +189,7 @@ module ccd_tenant_sched
       capacity_s3                 <= '0;
       capacity_low_s3             <= 1'b1;
       take_pending_s3             <= 1'b0;
+      held_by_round_end_s3        <= 1'b0;
       take_tenant_s3              <= '0;
       port_tokens_s3              <= '0;
     end else begin
@@ -195,11 +198,12 @@ module ccd_tenant_sched
         capacity_less_by_profile_s3[profile] <=
             capacity[port_s2] - CAP_W'(cfg_all_profile[port_s2][profile].overhead);
       end
-      capacity_s3     <= capacity[port_s2];
-      capacity_low_s3 <= capacity[port_s2] < CAP_W'(MIN_GRANT) + CAP_W'(cfg_all_hmax[port_s2]);
-      take_pending_s3 <= take_pending[port_s2];
-      take_tenant_s3  <= take_tenant[port_s2];
-      port_tokens_s3  <= tokens[port_s2];
+      capacity_s3          <= capacity[port_s2];
+      capacity_low_s3      <= capacity[port_s2] < CAP_W'(MIN_GRANT) + CAP_W'(cfg_all_hmax[port_s2]);
+      take_pending_s3      <= take_pending[port_s2];
+      held_by_round_end_s3 <= held_by_round_end[port_s2];
+      take_tenant_s3       <= take_tenant[port_s2];
+      port_tokens_s3       <= tokens[port_s2];
     end
   end
 
@@ -222,6 +226,7 @@ module ccd_tenant_sched
   logic                         take_s3;
   logic                         settling_s3;
   logic                         budget_unsure_s3;
+  logic                         take_early_s3;
 
   assign state_s3 = state[port_s3];
   assign take_s3 = take_pending_s3 || (selected_s3 && !phase_over_s3 &&
@@ -236,6 +241,14 @@ module ccd_tenant_sched
   assign grain_s3 = cfg_all_port[port_s3].grain;
   assign round_s3 = current_s3.round_left;
   assign phase_over_s3 = !winner_valid_s3 || capacity_low_s3 || abort_request[port_s3];
+
+  // A tenant whose own take has settled takes its next T-CONT without waiting
+  // for the other tenants' work in the T-CONT scheduler. A port held by a
+  // round end that may still continue waits until the whole port is idle,
+  // because nothing else shows when that round end has been decided.
+  assign take_early_s3 = !(take_pending_s3 && held_by_round_end_s3) && !settling_s3 &&
+                         tcs_tns_cmd_ready[port_s3] && tcs_tns_next_valid[port_s3][tenant_s3] &&
+                         !budget_unsure_s3;
 
   always_comb begin
     turn_s3 = '0;
@@ -279,12 +292,14 @@ module ccd_tenant_sched
         if (take_s3) begin
           if (!take_pending_s3 && settling_s3) begin
             turn_s3.turn = TURN_NONE;
-          end else if (!tcs_tns_idle[port_s3] || abort_request[port_s3]) begin
+          end else if (abort_request[port_s3]) begin
             // A take issued in the abort turn would be marked pending after
             // the close, and the next build would start with it.
             turn_s3.turn = TURN_NONE;
           end else if (tcs_tns_current_valid[port_s3][tenant_s3]) begin
             continued_s3 = 1'b1;
+          end else if (!tcs_tns_idle[port_s3]) begin
+            if (take_early_s3) turn_s3.turn = TURN_TAKE_NEXT;
           end else if (tcs_tns_next_valid[port_s3][tenant_s3]) begin
             if (!budget_unsure_s3) turn_s3.turn = TURN_TAKE_NEXT;
           end else if (tcs_tns_backlogged[port_s3][tenant_s3]) begin
@@ -532,13 +547,14 @@ module ccd_tenant_sched
     // Port sequence
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        state[port]        <= TNS_IDLE;
-        step_index[port]   <= '0;
-        aborted[port]      <= 1'b0;
-        end_sent[port]     <= 1'b0;
-        end_done[port]     <= 1'b0;
-        take_pending[port] <= 1'b0;
-        take_tenant[port]  <= '0;
+        state[port]             <= TNS_IDLE;
+        step_index[port]        <= '0;
+        aborted[port]           <= 1'b0;
+        end_sent[port]          <= 1'b0;
+        end_done[port]          <= 1'b0;
+        take_pending[port]      <= 1'b0;
+        held_by_round_end[port] <= 1'b0;
+        take_tenant[port]       <= '0;
       end else begin
         if (tcs_tns_phase_done[port]) end_done[port] <= 1'b1;
         if (own_s3) begin
@@ -564,6 +580,7 @@ module ccd_tenant_sched
                 if (turn_s3.turn == TURN_NONE && (take_pending[port] || !settling_s3)) begin
                   take_pending[port] <= !sit_out_s3 && !continued_s3;
                   take_tenant[port]  <= tenant_s3;
+                  if (!take_pending[port] || continued_s3) held_by_round_end[port] <= 1'b0;
                 end
               end else if (selected_s3 && phase_over_s3) begin
                 state[port]        <= TNS_CLOSE;
@@ -603,11 +620,13 @@ module ccd_tenant_sched
           if (charge_s5.turn == TURN_TAKE_NEXT || charge_s5.turn == TURN_SELECT) begin
             take_pending[port] <= !(charge_s5.turn == TURN_TAKE_NEXT &&
                                     charge_s5.take_op == SCHED_PROMOTE);
+            held_by_round_end[port] <= 1'b0;
             take_tenant[port] <= charge_s5.tenant;
           end else if (charge_s5.dispatch && charge_s5.end_round &&
                        charge_s5.follow == TAKE_NONE) begin
             take_pending[port] <= 1'b1;
-            take_tenant[port]  <= charge_s5.tenant;
+            held_by_round_end[port] <= 1'b1;
+            take_tenant[port] <= charge_s5.tenant;
           end
         end
       end

@@ -44,6 +44,12 @@ module ccd_tenant_sched_sva
   localparam int unsigned IdleTurnBound = TENANTS + 1;
   localparam int unsigned IdleTurnW = $clog2(IdleTurnBound + 2);
 
+  // Turns of one surplus phase that send nothing while the T-CONT scheduler
+  // is idle for the port: each tenant sitting out once, the turn that closes
+  // the phase, and one turn for each round end sent without a take, whose
+  // tenant is found to continue
+  localparam int unsigned PhaseCountW = 12;
+
   // ==========================================================================
   // Dispatches
   // ==========================================================================
@@ -115,6 +121,41 @@ module ccd_tenant_sched_sva
     idle_turns_bounded_a :
     assert property (@(posedge clk) disable iff (!rst_n)
       idle_turns[port] <= IdleTurnW'(IdleTurnBound));
+
+    // ========================================================================
+    // Idle turns of a surplus phase
+    // ========================================================================
+
+    logic [PhaseCountW-1:0] phase_idle_turns;
+    logic [PhaseCountW-1:0] phase_open_ends;
+    logic                   idle_turn_s5;
+    logic                   open_end_s5;
+
+    assign idle_turn_s5 = turn_port_s5 == PORT_W'(port) && turn_surplus_s5 && turn_idle_s5 &&
+                          !tns_pck_alloc_valid && !tns_tcs_cmd_valid;
+    assign open_end_s5 = tns_tcs_cmd_valid && tns_tcs_cmd.port == PORT_W'(port) &&
+                         tns_tcs_cmd.op == SCHED_DISPATCH && tns_tcs_cmd.end_round &&
+                         tns_tcs_cmd.take == TAKE_NONE;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        phase_idle_turns <= '0;
+        phase_open_ends  <= '0;
+      end else if (state[port] == TNS_SURPLUS_START) begin
+        phase_idle_turns <= '0;
+        phase_open_ends  <= '0;
+      end else begin
+        if (idle_turn_s5 && phase_idle_turns != '1) phase_idle_turns <= phase_idle_turns + 1'b1;
+        if (open_end_s5 && phase_open_ends != '1) phase_open_ends <= phase_open_ends + 1'b1;
+      end
+    end
+
+`ifndef FORMAL
+    phase_idle_turns_bounded_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (PhaseCountW + 1)'(phase_idle_turns) <=
+        (PhaseCountW + 1)'(TENANTS + 1) + (PhaseCountW + 1)'(phase_open_ends));
+`endif
 
     // ========================================================================
     // Allocation budget
@@ -197,7 +238,7 @@ module ccd_tenant_sched_sva
 
   // Unused
   logic unused_fields;
-  assign unused_fields = ^{tns_pck_alloc, tns_sts_stat, tns_tcs_cmd.take};
+  assign unused_fields = ^{tns_pck_alloc, tns_sts_stat};
 
   outputs_known_a :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
