@@ -108,6 +108,61 @@ PACKING     one piece per turn         24,700
 drain       one record per cycle       26,800
 ==========  =========================  =========
 
+2.1 Surplus port turn
+---------------------
+
+In the surplus phase the tenant scheduler makes one decision for a port in
+each wheel turn, at stage 3 of its pipeline, from the winner of the tenant
+selection of stages 0 to 2. A set-aside, a select and a round end sent
+without a take hold the port for their tenant until the take is answered,
+and the held tenant then stands in for the winner. The decision is the first
+row of the table below whose condition holds.
+
+====================  ==========================================================
+Decision              Condition
+====================  ==========================================================
+Close                 no candidate tenant, capacity below the minimum grant plus
+                      the largest overhead, or an abort
+Dispatch              the winner has a current T-CONT and the T-CONT
+                      scheduler's command slot is free
+Wait                  the tenant's own round end or take is not yet answered
+Release               the held tenant has a current T-CONT again
+Take the next T-CONT  the tenant has a known next T-CONT, the command slot is
+                      free and the budget is sure to be left or sure to be spent
+Select or sit out     the T-CONT scheduler is idle for the port
+====================  ==========================================================
+
+A held port is closed only by an abort. A take of the next T-CONT promotes it, or sets it aside when the allocation
+budget is spent and the T-CONT holds no allocation. It does not wait for the
+port's other work in the T-CONT scheduler, because that work belongs to
+other tenants and cannot change the tenant's next T-CONT. The budget it
+reads already counts every open reservation, which the tenant scheduler
+tracks itself. A select, a sit-out and a port held by a round end sent
+without a take still wait until the T-CONT scheduler is idle for the port.
+The first two are chosen from the tenant's calendar occupancy, which is
+final only when every insertion of the port has been answered, and the T-CONT
+scheduler gives no signal of its own when it has decided such a round end.
+
+A turn sends nothing to the T-CONT scheduler in the following cases:
+
+* the winner's round end waits for its look-ahead select, because the take
+  sent with a round end depends on the next T-CONT;
+* the command slot still holds the port's previous command;
+* the tenant's own round end or take is not yet answered by the T-CONT
+  scheduler or the calendar;
+* a select, a sit-out or a held round end waits for the port to be idle;
+* a tenant sits out, the held tenant is released, or the phase closes.
+
+Only the last case is left to the tenant scheduler alone. While the T-CONT
+scheduler is idle for the port, a surplus phase has at most ``TENANTS + 1 +
+E`` turns that send nothing, where ``E`` is the number of round ends sent
+without a take in that phase. Each tenant sits out at most once, one turn
+closes the phase, and each such round end whose T-CONT continues costs one
+release turn. The tenant scheduler checker asserts this bound in every
+simulation (``phase_idle_turns_bounded_a``). The other turns wait for the
+T-CONT scheduler or the calendar, so their number follows the calendar's
+answer time and the length of the set-aside chains.
+
 3. Channels between units
 =========================
 
