@@ -236,22 +236,22 @@ The placer's read requests are ``plc_cfg_tcont_req_*`` and its answers
 The pass feeds the two schedulers and the packer, and the T-CONT scheduler
 drives the calendar, through the signals below.
 
-=================================  ===========  ===========================================
-Signal                             From         Meaning
-=================================  ===========  ===========================================
-``sla_tcs_op_valid``, ``_ready``   sla, tcs     ``pass_op_t``
-``sla_tcs_op``                     sla          one per visited T-CONT
-``sla_tns_pass_valid``             sla          per T-CONT with a grant or surplus
-``sla_tns_pass_port``              sla          port
-``sla_tns_pass_tenant``            sla          tenant
-``sla_tns_pass_guaranteed``        sla          guaranteed words of the T-CONT
-``sla_tns_pass_surplus``           sla          surplus demand of the T-CONT
-``sla_pck_alloc_valid``            sla          guaranteed allocation
-``sla_pck_alloc``                  sla          ``alloc_req_t``
-``tcs_cal_req_valid``, ``_ready``  tcs, cal     ``cal_req_t``
-``cal_tcs_resp_valid``             cal          ``cal_resp_t``
-``cal_tcs_occupied[p][t]``         cal          tenant has calendar entries
-=================================  ===========  ===========================================
+=====================================  ===========  ===========================================
+Signal                                 From         Meaning
+=====================================  ===========  ===========================================
+``sla_tcs_op_valid``, ``_ready``       sla, tcs     ``pass_op_t``
+``sla_tcs_op``                         sla          one per visited T-CONT
+``sla_tns_pass_valid``                 sla          per T-CONT with a grant or surplus
+``sla_tns_pass_port``                  sla          port
+``sla_tns_pass_tenant``                sla          tenant
+``sla_tns_pass_guaranteed``            sla          guaranteed words of the T-CONT
+``sla_tns_pass_surplus``               sla          surplus demand of the T-CONT
+``sla_pck_alloc_valid``                sla          guaranteed allocation
+``sla_pck_alloc``                      sla          ``alloc_req_t``
+``tcs_cal_req_valid[p]``, ``_ready``   tcs, cal     ``cal_req_t``, one channel per port
+``cal_tcs_resp_valid``                 cal          ``cal_resp_t``
+``cal_tcs_occupied[p][t]``             cal          tenant has calendar entries
+=====================================  ===========  ===========================================
 
 The tenant scheduler and the T-CONT scheduler exchange their own signals.
 A dispatch that ends a round carries the take that follows when the T-CONT
@@ -262,23 +262,7 @@ tracked until they settle. A T-CONT that may leave the scheduler with no
 sure successor still holds the port until its take is answered, because its
 tenant may have to sit out.
 
-A calendar select takes a START, a MOVE check of the wait calendar and a
-POP, one per port turn. A select that is already held by the calendar five
-cycles before its port's turn is planned from the held request and issues
-its first step in that turn without a START. The MOVE check is skipped only
-when all of the following hold, because no wait entry can then be due and the
-virtual time cannot be raised to one:
-
-* the base bucket of the wait calendar is occupied;
-* no entry was filed at the head of that bucket with a key behind its base
-  (a flag set by such an insertion and cleared when the wait base is
-  written);
-* the tenant virtual time, as of the request, is behind the wait base bucket
-  by less than half the tag range;
-* the select is not one that may raise the virtual time while the ready
-  calendar is empty. A select may raise it when its tenant has no current
-  T-CONT, which is a select or set-aside take, and not a promotion or the
-  look-ahead select of a round start.
+Section 5 describes how the calendar carries out these requests.
 
 The tenant scheduler closes a surplus phase, at its end or at an abort, only
 when the T-CONT scheduler holds no work of the port: no command, no queued
@@ -380,6 +364,77 @@ before its boundary work, which would hold the copy past its limit. These
 beats of the cut build may arrive while the copy is open. The checker of the
 statistics asserts that no other tenant count does.
 
+3.7 T-CONT scheduler request queues
+-----------------------------------
+
+The T-CONT scheduler holds one calendar request queue per port, and the
+head of the queue of port ``p`` drives the request channel of that port.
+The signals of one port are listed below. Answers come back on the shared
+``cal_tcs_resp_valid`` and ``cal_tcs_resp``, one per cycle, and are matched
+to their port by the port field.
+
+================================  ====  ==============================================
+Signal                            From  Meaning
+================================  ====  ==============================================
+``tcs_cal_req_valid[p]``          tcs   the queue of port ``p`` is not empty
+``tcs_cal_req[p]``                tcs   ``cal_req_t`` at the head, port field ``p``
+``tcs_cal_req_may_raise[p]``      tcs   the select at the head may raise ``v[t]``
+``cal_tcs_req_ready[p]``          cal   the head of port ``p`` is taken, never
+                                        depends on a valid
+================================  ====  ==============================================
+
+Every request is pushed at stage 7 of an operation of its port, at most two
+per operation, in the order below. The two requests of one operation are
+written in the same cycle, so both are queued by the next issue cycle of the
+port and neither waits for another operation.
+
+================================  ===========================================
+Operation                         Requests, in order
+================================  ===========================================
+pass update, tenant changed       remove from the old tenant, insert under the
+                                  new tenant
+pass update, otherwise            one insert, reinsert or remove, or none
+round end that continues          the look-ahead select, when the tenant has
+                                  no next T-CONT
+round end that does not continue  the insert when 16 words or more remain,
+                                  then the select of the take it carries
+promote, set aside or select      the select
+close of a surplus phase          one insert per next or set-aside T-CONT,
+                                  and per current one with 16 words or more
+================================  ===========================================
+
+The sizes of a queue are given below.
+
+=================================  =====
+Item                               Value
+=================================  =====
+entries per port                   4
+requests pushed per operation      0 to 2
+free entries needed at stage 0     2
+=================================  =====
+
+An operation of port ``p`` enters stage 0 only in the issue cycle of ``p``,
+and the previous operation of ``p`` leaves stage 7 in the cycle before. The
+room check at stage 0 therefore looks only at the queue of ``p`` and needs
+two free entries. When it fails, the slot of ``p`` goes unused for one wheel
+turn and no other port's slot is touched. A dispatch that does not end its
+round pushes nothing and is never held.
+
+A round-end dispatch that does not continue carries out its take in its
+own operation. It reads the tag entry of the next T-CONT at stage 3, between
+its own read at stage 1 and its write at stage 7, and at stage 7 makes that
+T-CONT current or sets it aside, clears the next T-CONT and queues the
+select behind its insert. The tenant scheduler ends a round with a take only
+when no select of that tenant is in flight, so the next T-CONT cannot change
+between stage 0 and stage 7.
+
+The commands, set-aside lists, phase-end sequences and request counts are
+all held per port, so no state of one port waits on another. Two shared
+paths remain. The pass updates arrive from the pass in one queue in wheel
+order, and a pass update that finds its port's request queue full holds
+that queue head, which delays the pass updates of every port by one wheel
+turn. The calendar answers one request per cycle over all ports.
+
 4. Memories
 ===========
 
@@ -403,3 +458,222 @@ statistics                  33       128        sts (live tenants, snapshot)
 
 Tenant, profile, placement and port tables, tenant scheduler state,
 calendar occupancy maps and hints are registers.
+
+5. Calendar
+===========
+
+``ccd_calendar`` holds the ready and wait calendars of every tenant of every
+port, as the Interface Specification, section 13.3, defines them. Node
+entries, node links and list words sit in per-port RAM banks, and the
+occupancy maps, overflow flags and bases of the calendars are registers. The
+unit carries out each request of the T-CONT scheduler as a series of steps,
+and issues at most one step of port ``p`` in each issue cycle of port ``p``.
+
+5.1 Requests
+------------
+
+Every port has its own request channel, and the answers of all ports share
+one channel. The signals are listed below.
+
+============================  ==============  ====  ==========================================
+Signal                        Type            From  Meaning
+============================  ==============  ====  ==========================================
+``tcs_cal_req_valid[p]``      1 bit           tcs   request of port ``p`` is valid
+``tcs_cal_req[p]``            ``cal_req_t``   tcs   the request, with ``port`` equal to ``p``
+``tcs_cal_req_may_raise[p]``  1 bit           tcs   the select may raise ``v[t]``
+``cal_tcs_req_ready[p]``      1 bit           cal   the queue of port ``p`` has room
+``cal_tcs_resp_valid``        1 bit           cal   an answer is valid
+``cal_tcs_resp``              ``cal_resp_t``  cal   the answer, with its port
+``cal_tcs_occupied[p][t]``    1 bit           cal   tenant ``t`` has calendar entries
+============================  ==============  ====  ==========================================
+
+A request of port ``p`` is taken in a cycle in which both
+``tcs_cal_req_valid[p]`` and ``cal_tcs_req_ready[p]`` are asserted, and
+several ports can be taken in the same cycle. The valid stays asserted with
+the request unchanged until the request is taken. The ready of a port is
+deasserted during the initialization sweep and while the queue of the port
+is full, and never depends on any valid.
+
+Each port has a queue of two requests. Two are enough to hold the insert of
+a round end and the select behind it while a select of the same port is
+under way. Requests of one port are carried out and answered in the order in
+which they were taken. An answer leaves in cycle 7 after the issue cycle of
+its port, so two answers never meet.
+
+5.2 Port turn
+-------------
+
+The issue cycle of port ``p`` is the cycle in which ``seq_wheel_port``
+equals ``p``. In that cycle the unit issues one step of port ``p``, taken
+from the first source below that has one:
+
+1. the next step of a select of port ``p`` that is under way, which the
+   planner chose in cycles 5 to 7 of the previous turn of the port;
+2. the request at the head of the queue of port ``p``;
+3. a request of port ``p`` taken in this cycle while its queue is empty,
+   which passes the queue.
+
+An insert, reinsert or remove is one step. A select issues a START, which
+opens the select context with its tenant, ``v[t]`` and raise flag. A select
+that was already at the head of its queue in cycle 5 of the previous turn,
+while no select of the port was under way, is planned in that turn instead,
+and its first planned step issues in place of the START.
+
+Stage ``sN`` of a step runs ``N`` cycles after its issue cycle. The bank of
+port ``p`` belongs to the step of port ``p`` for the eight cycles that
+follow its issue cycle, and the table below gives the cycles in which each
+RAM is accessed. Every access of a step falls within those eight cycles, so
+the next step of the same port reads what the previous step wrote without a
+bypass.
+
+===========  ==================================  ===================
+RAM          Reads                               Writes
+===========  ==================================  ===================
+node entry   1, and 2 for a wait check           6
+prev link    1                                   3 or 4, 6, 7
+next link    1                                   3, 4, 6
+list word    0 for a wait check, 3, 4, and 7     5, 6
+             for the planner
+===========  ==================================  ===================
+
+The calendar registers are written at the end of cycle 4 and read in cycle 1
+by the step and in cycle 5 by the planner. The planner reads the head of the
+list that the next step starts from in cycle 7, and the word arrives in the
+issue cycle of that step.
+
+One step per turn is issued. An insert with the planner's read can take
+five of the eight cycles of the list word bank, and a second step of the
+same port would have to read what the first writes in cycles 4 to 7, which
+needs a bypass that this revision does not have. The unit instead folds the
+work of two select steps into one, as section 5.3 describes.
+
+5.3 Steps
+---------
+
+The steps and what each does are listed below.
+
+=============  ====================================================  ======
+Step           Effect                                                Answer
+=============  ====================================================  ======
+``INSERT``     unlinks the node if it is linked, then files it       yes
+``REMOVE``     unlinks the node if it is linked                      yes
+``START``      opens the select context                              no
+``NORMALIZE``  moves the base of one calendar and starts a walk of   no
+               its overflow list
+``WALK``       files one overflow entry back into the buckets when   no
+               its key is inside the horizon, else leaves it
+``MOVE``       moves the first wait entry to the ready calendar, or  no
+               ends the wait checks of the select
+``POP``        removes the first ready entry and answers it          found
+``EMPTY``      answers that no T-CONT was found                      none
+=============  ====================================================  ======
+
+A ``MOVE`` moves the entry when its start key is due, or when the select may
+raise ``v[t]`` and the ready calendar is empty, in which case ``v[t]`` rises
+to that key. When neither holds, the entry stays and the wait checks of the
+select end.
+
+When the base bucket of a calendar is empty and some other bucket is
+occupied, the base moves to the first occupied bucket counting up from it.
+If the calendar has no overflow entries, the ``MOVE`` or ``POP`` that takes
+the first entry carries this base move and writes the new base at the end
+of cycle 4. Otherwise the base move is a ``NORMALIZE``, which is followed by
+a walk of the overflow list, one ``WALK`` per entry. When every bucket is
+empty, the ``NORMALIZE`` moves the base to the key of the first overflow
+entry instead.
+
+A ``POP`` or ``EMPTY`` can also carry the check of the first wait entry. The
+step then reads the head of the wait base bucket in its issue cycle and that
+node's entry in cycle 2, and compares its start key with ``v[t]`` in cycle 3.
+If the entry is not due, the step completes as a ``POP`` or ``EMPTY`` and
+the wait checks end. If it is due, the step stands back. It writes nothing,
+gives no answer and leaves the base where it was, and the select continues
+with ``MOVE`` steps. A ``POP`` that carries a check unlinks its node in
+cycle 4 instead of cycle 3, so that no RAM enable depends on the comparison.
+
+The planner chooses the steps of a select in the order of the selection
+rules. A walk under way continues first. While the wait checks are open,
+the wait calendar gets a ``NORMALIZE`` when its base bucket is empty and it
+has overflow entries, and a ``MOVE`` otherwise, unless the check can ride on
+the closing step. The ready calendar then gets a ``NORMALIZE`` when its base
+bucket is empty and it has overflow entries, and the select ends with a
+``POP``, or with an ``EMPTY`` when the ready calendar is empty.
+
+The wait check rides on the closing ``POP`` or ``EMPTY`` when all of the
+following hold:
+
+* the base bucket of the wait calendar is occupied;
+* no check of this select has yet found its entry due;
+* the select cannot raise ``v[t]`` to the entry, because it may not raise it
+  or the ready calendar is not empty;
+* the ready calendar needs no ``NORMALIZE``.
+
+The wait checks of a select are skipped when all of the following hold,
+because no wait entry can then be due and ``v[t]`` cannot be raised to one:
+
+* the base bucket of the wait calendar is occupied;
+* no entry was filed at the head of that bucket with a key behind its base
+  (a flag set by such an insertion and cleared when the wait base is
+  written);
+* ``v[t]``, as of the request, is behind the wait base bucket by less than
+  half the tag range;
+* the select is not one that may raise ``v[t]`` while the ready calendar is
+  empty. A select may raise it when its tenant has no current T-CONT, which
+  is a select or set-aside take, and not a promotion or the look-ahead
+  select of a round start.
+
+5.4 Cost and progress bound
+---------------------------
+
+An insert, reinsert or remove costs one step. A select costs
+
+``k = s + n + w + m + c + x + 1``
+
+steps, with the terms given in the table below.
+
+======  ==================================================================
+Term    Steps
+======  ==================================================================
+``s``   1 for the ``START``, 0 when the select was planned ahead
+``n``   ``NORMALIZE`` steps, at most ``m + 2``
+``w``   overflow entries walked, over every walk of the select
+``m``   wait entries moved to the ready calendar, each raise included
+``c``   1 when a ``MOVE`` finds the first wait entry not due, else 0
+``x``   1 when a ``POP`` or ``EMPTY`` stood back for a due wait entry,
+        else 0
+``1``   the closing ``POP`` or ``EMPTY``
+======  ==================================================================
+
+A wait ``NORMALIZE`` comes at the start of the wait checks or after a move
+that emptied the wait buckets, and a ready ``NORMALIZE`` comes at most once,
+which gives the limit on ``n``. A step stands back at most once in a select,
+and only for an entry that the next step moves, so ``x`` is 0 when ``m`` is
+0. A select therefore costs at most ``5 + 2m + w + x`` steps.
+
+A select that needs no walk, moves no wait entry and finds the wait base
+bucket occupied, or the wait calendar empty, costs two steps, the ``START``
+and the closing step, or one when it was planned ahead. A select queued
+behind the insert of a round end by cycle 5 of the insert's turn is planned
+ahead, so the pair then takes two turns of the port, whether or not the
+ready base moves and whether or not the first wait entry is checked. A wait
+base bucket that is empty costs a ``MOVE`` with the base move, and ``c`` is
+then 1 when that entry is not due.
+
+Each turn of port ``p`` with a request of port ``p`` under way or queued
+issues a step of port ``p``, and no other port takes part in that choice.
+A request of port ``p`` is therefore answered in cycle 7 of the
+``(A + k)``-th turn of port ``p``, counted from the first turn of the port
+at or after the cycle in which the request was taken, whatever the other
+ports do. ``k`` is the cost of the request and ``A`` the steps still to
+issue for the requests of port ``p`` taken before it, of which there are at
+most two, one under way and one queued.
+
+The calendar checker asserts this bound for the oldest request of each port,
+with turns counted from the cycle in which it became the oldest: one turn
+for an insert, reinsert or remove (``update_answered_in_one_turn_a``) and
+``5 + 2m + w + x`` turns for a select (``select_answered_within_bound_a``),
+with ``m``, ``w`` and ``x`` counted from the steps. It also asserts that
+``x`` is at most 1 and is 0 when ``m`` is 0 (``select_cancels_once_a``),
+and that a port with work never lets its turn pass without a step
+(``turn_never_idle_a``). The calendar proof harness carries the same checks
+for one port.

@@ -1,5 +1,5 @@
 // ============================================================================
-// ccd_cover_calendar.sv  Calendar base wrap, overflow return and move skip
+// ccd_cover_calendar.sv  Calendar base, wait check and queue cover points
 // ============================================================================
 
 module ccd_cover_calendar
@@ -34,9 +34,10 @@ module ccd_cover_calendar
 
   assign bucket_reached = {1'b0, step_base[BUCKET_IDX_W-1:0]} + {1'b0, step_offset};
 
-  // The base moves forward past bucket 63 to a lower bucket index
+  // The base moves forward past bucket 63 to a lower bucket index, in the
+  // wait move or pop that takes the first entry there
   cover_calendar_wrap: cover property (@(posedge clk)
-      rst_n && step_valid && step_kind == UOP_NORMALIZE && step_from_map &&
+      rst_n && step_valid && (step_kind inside {UOP_MOVE, UOP_POP}) && step_from_map &&
       bucket_reached[BUCKET_IDX_W]);
 
   // Overflow entries filed back into the buckets
@@ -119,3 +120,103 @@ module ccd_cover_calendar
       rst_n && outcome_here && outcome_move.front && head_behind && outcome_due);
 
 endmodule
+
+// ============================================================================
+// Request queues of several ports
+// ============================================================================
+
+module ccd_cover_calendar_issue
+  import ccd_pkg::*;
+  import ccd_calendar_pkg::*;
+(
+    input logic                                     clk,
+    input logic                                     rst_n,
+    input logic [PORTS-1:0]                         queue_valid,
+    input logic [PORTS-1:0][$clog2(QUEUE_DEPTH+1)-1:0] queue_count,
+    input logic [PORTS-1:0]                         request_accept
+);
+
+  logic [$clog2(PORTS+1)-1:0] queued_ports;
+  logic [$clog2(PORTS+1)-1:0] accepting_ports;
+  logic                       queue_full;
+
+  always_comb begin
+    queued_ports    = '0;
+    accepting_ports = '0;
+    queue_full      = 1'b0;
+    for (int port = 0; port < PORTS; port++) begin
+      queued_ports    += $bits(queued_ports)'(queue_valid[port]);
+      accepting_ports += $bits(accepting_ports)'(request_accept[port]);
+      queue_full      |= (queue_count[port] == $bits(queue_count[port])'(QUEUE_DEPTH));
+    end
+  end
+
+  cover_calendar_several_ports_queued: cover property (@(posedge clk)
+      rst_n && (queued_ports > 1));
+
+  cover_calendar_every_port_queued: cover property (@(posedge clk)
+      rst_n && (int'(queued_ports) == PORTS));
+
+  // Insert of a round end and the select behind it, both held
+  cover_calendar_queue_full: cover property (@(posedge clk) rst_n && queue_full);
+
+  cover_calendar_several_ports_taken: cover property (@(posedge clk)
+      rst_n && (accepting_ports > 1));
+
+endmodule
+
+bind ccd_calendar_issue ccd_cover_calendar_issue u_ccd_cover_calendar_issue (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .queue_valid   (issue_plan_held_valid),
+    .queue_count   (queue_count),
+    .request_accept(request_accept_s0)
+);
+
+// ============================================================================
+// Steps that do the work of two
+// ============================================================================
+
+module ccd_cover_calendar_step
+  import ccd_pkg::*;
+  import ccd_calendar_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic valid_s3,
+    input uop_t uop_s3,
+    input logic check_due_s3
+);
+
+  logic rebase_s3;
+
+  assign rebase_s3 = valid_s3 && uop_s3.from_map &&
+      ((uop_s3.kind == UOP_MOVE) || (uop_s3.kind == UOP_POP));
+
+  // Base move and wait move, or base move and pop, in one turn
+  cover_calendar_move_with_base: cover property (@(posedge clk)
+      rst_n && rebase_s3 && (uop_s3.kind == UOP_MOVE));
+
+  cover_calendar_pop_with_base: cover property (@(posedge clk)
+      rst_n && rebase_s3 && (uop_s3.kind == UOP_POP) && !check_due_s3);
+
+  // Wait check and pop, or wait check and empty answer, in one turn
+  cover_calendar_check_and_pop: cover property (@(posedge clk)
+      rst_n && valid_s3 && uop_s3.wait_check && (uop_s3.kind == UOP_POP) && !check_due_s3);
+
+  cover_calendar_check_and_empty: cover property (@(posedge clk)
+      rst_n && valid_s3 && uop_s3.wait_check && (uop_s3.kind == UOP_EMPTY) && !check_due_s3);
+
+  // The checked entry was due, so the pop stood back
+  cover_calendar_check_cancels_pop: cover property (@(posedge clk)
+      rst_n && valid_s3 && check_due_s3);
+
+endmodule
+
+bind ccd_calendar ccd_cover_calendar_step u_ccd_cover_calendar_step (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .valid_s3    (valid_s3),
+    .uop_s3      (uop_s3),
+    .check_due_s3(check_due_s3)
+);

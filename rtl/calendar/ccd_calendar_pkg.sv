@@ -21,6 +21,7 @@ package ccd_calendar_pkg;
   localparam int unsigned GROUP_IDX_W = $clog2(GROUPS);
   localparam int unsigned MEMBER_W = $clog2(GROUP_W);
   localparam int unsigned WHEEL_AHEAD = 3;
+  localparam int unsigned QUEUE_DEPTH = 2;
 
   // ===========================================================================
   // Lists and nodes
@@ -85,10 +86,10 @@ package ccd_calendar_pkg;
   // RAM accesses
   // ===========================================================================
 
-  localparam int unsigned INFO_CLIENTS = 2;
-  localparam int unsigned PREV_CLIENTS = 4;
+  localparam int unsigned INFO_CLIENTS = 3;
+  localparam int unsigned PREV_CLIENTS = 5;
   localparam int unsigned NEXT_CLIENTS = 4;
-  localparam int unsigned LIST_CLIENTS = 5;
+  localparam int unsigned LIST_CLIENTS = 6;
 
   typedef struct packed {
     logic               enable;
@@ -136,24 +137,28 @@ package ccd_calendar_pkg;
     UOP_EMPTY     = 3'd7
   } uop_e;
 
-  // One operation of one port turn
+  // One operation of one port turn. A pop or empty answer with wait_check
+  // set first checks the head of the wait base bucket, and stands back when
+  // that entry is due.
   typedef struct packed {
-    uop_e                kind;
-    cal_op_e             op;
-    logic [PORT_W-1:0]   port;
-    logic [TENANT_W-1:0] tenant;
-    logic [TCONT_W-1:0]  node;
-    logic                node_valid;
-    cal_sel_e            calendar;
-    logic                from_map;
-    logic [BASE_W-1:0]   base;
-    logic                may_raise;
-    tag_t                key_start;
-    tag_t                key_finish;
-    tag_t                vtime;
+    uop_e                    kind;
+    cal_op_e                 op;
+    logic [PORT_W-1:0]       port;
+    logic [TENANT_W-1:0]     tenant;
+    logic [TCONT_W-1:0]      node;
+    logic                    node_valid;
+    cal_sel_e                calendar;
+    logic                    from_map;
+    logic                    wait_check;
+    logic [BUCKET_IDX_W-1:0] wait_bucket;
+    logic [BASE_W-1:0]       base;
+    logic                    may_raise;
+    tag_t                    key_start;
+    tag_t                    key_finish;
+    tag_t                    vtime;
   } uop_t;
 
-  // Request held for the issue cycle of its port
+  // Request queued for the issue cycle of its port
   typedef struct packed {
     cal_req_t request;
     logic     may_raise;
@@ -174,6 +179,9 @@ package ccd_calendar_pkg;
     cal_sel_e            target_calendar;
     list_t               target_list;
     logic [BASE_W-1:0]   target_base;
+    logic                rebase;
+    cal_sel_e            rebase_calendar;
+    logic [BASE_W-1:0]   rebase_base;
   } state_update_t;
 
   // Unlink result handed to the link stages
@@ -199,6 +207,10 @@ package ccd_calendar_pkg;
     logic                target_occupied;
     logic                base_write;
     logic [BASE_W-1:0]   base;
+    logic                rebase;
+    cal_sel_e            rebase_calendar;
+    logic [BASE_W-1:0]   rebase_base;
+    logic                late_unlink;
     node_info_t          info;
     logic                respond;
     cal_resp_t           response;
@@ -215,6 +227,8 @@ package ccd_calendar_pkg;
     logic               vtime_write;
     tag_t               vtime;
     logic               wait_done;
+    logic               check_due;
+    logic               finish;
   } select_update_t;
 
 endpackage

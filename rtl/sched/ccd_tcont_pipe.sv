@@ -1,5 +1,5 @@
 // ============================================================================
-// ccd_tcont_pipe.sv  Operation pipeline, tag tables and calendar queue
+// ccd_tcont_pipe.sv  Operation pipeline, tag tables and calendar queues
 // ============================================================================
 
 module ccd_tcont_pipe
@@ -19,12 +19,11 @@ module ccd_tcont_pipe
     input  logic         [       PORTS-1:0][TENANTS-1:0]             tcs_pipe_next_valid,
     input  tag_t         [       PORTS-1:0][TENANTS-1:0]             tcs_pipe_next_finish,
     input  logic         [       PORTS-1:0][TENANTS-1:0]             tcs_pipe_select_pending,
-    input  cal_req_t     [       PORTS-1:0]                          tcs_pipe_deferred_req,
-    input  logic                                                     tcs_pipe_cal_ready,
-    output logic                                                     pipe_tcs_cal_valid,
-    output cal_req_t                                                 pipe_tcs_cal_req,
-    output logic                                                     pipe_tcs_cal_may_raise,
-    output cal_count_t                                               pipe_tcs_fifo_count,
+    input  logic         [       PORTS-1:0]                          tcs_pipe_cal_ready,
+    output logic         [       PORTS-1:0]                          pipe_tcs_cal_valid,
+    output cal_req_t     [       PORTS-1:0]                          pipe_tcs_cal_req,
+    output logic         [       PORTS-1:0]                          pipe_tcs_cal_may_raise,
+    output cal_count_t   [       PORTS-1:0]                          pipe_tcs_queue_count,
     output aside_count_t [       PORTS-1:0]                          pipe_tcs_aside_count,
     output logic         [       PORTS-1:0]                          pipe_tcs_in_flight,
     output tag_entry_t   [       PORTS-1:0]                          pipe_tcs_entry_s2,
@@ -37,11 +36,11 @@ module ccd_tcont_pipe
     output logic                                                     pipe_tcs_valid_s7,
     output op_t                                                      pipe_tcs_op_s7,
     output decision_t                                                pipe_tcs_decision_s7,
-    output logic                                                     pipe_tcs_push_s7,
-    output logic                                                     pipe_tcs_push_ready,
-    output cal_req_t                                                 pipe_tcs_first_req_s7,
-    output cal_req_t                                                 pipe_tcs_second_req_s7,
-    output logic                                                     pipe_tcs_may_raise_s7,
+    output cal_push_t                                                pipe_tcs_push_s7,
+    output logic                                                     pipe_tcs_select_push_s7,
+    output logic                                                     pipe_tcs_select_raise_s7,
+    output logic                                                     pipe_tcs_follow_s7,
+    output round_t                                                   pipe_tcs_take_round_s7,
     output logic                                                     pipe_tcs_round_end_s7,
     output logic                                                     pipe_tcs_continue_s7,
     output logic                                                     pipe_tcs_lookahead_s7,
@@ -146,10 +145,27 @@ module ccd_tcont_pipe
   // The drain reads its T-CONT from the set-aside list one stage earlier
   assign tcont_s1 = (op_s[1].op == OP_DRAIN) ? aside_read_s1[op_s[1].port] : op_s[1].tcont;
 
+  // A round end that carries a promotion or set-aside reads the entry of
+  // that T-CONT at stage 3. A set-aside goes on the list a cycle after
+  // stage 7, because the round end's continue decision leaves no time to
+  // reach the list memory in the same cycle.
+  logic               take_read_s3;
+  logic               follow_s7;
+  logic               aside_take_s7;
+  logic               aside_take_s8;
+  logic [ PORT_W-1:0] aside_port_s8;
+  logic [TCONT_W-1:0] aside_tcont_s8;
+
+  assign take_read_s3 = valid_s[3] && op_s[3].op == OP_ROUND_END &&
+                        (op_s[3].take == TAKE_PROMOTE || op_s[3].take == TAKE_SET_ASIDE);
+
   for (genvar port = 0; port < PORTS; port++) begin : g_bank
     logic own_s0;
+    logic aside_command_s1;
 
     assign own_s0 = tcs_pipe_valid_s0 && op_s[0].port == PORT_W'(port);
+    assign aside_command_s1 = valid_s[1] && op_s[1].port == PORT_W'(port) &&
+                              op_s[1].op == OP_SET_ASIDE;
 
     ccd_tcont_bank u_bank (
         .clk(clk),
@@ -161,10 +177,11 @@ module ccd_tcont_pipe
         .pipe_bank_write_s7(valid_s[7] && write_s7 && op_s[7].port == PORT_W'(port)),
         .pipe_bank_write_tcont_s7(op_s[7].tcont),
         .pipe_bank_write_entry_s7(write_entry_s7),
-        .pipe_bank_aside_push_s1 (valid_s[1] && op_s[1].port == PORT_W'(port) &&
-                                  op_s[1].op == OP_SET_ASIDE),
+        .pipe_bank_take_read_s3(take_read_s3 && op_s[3].port == PORT_W'(port)),
+        .pipe_bank_take_tcont_s3(op_s[3].take_tcont),
+        .pipe_bank_aside_push(aside_command_s1 || (aside_take_s8 && aside_port_s8 == PORT_W'(port))),
         .pipe_bank_aside_pop_s0(own_s0 && op_s[0].op == OP_DRAIN),
-        .pipe_bank_aside_tcont_s1(op_s[1].tcont),
+        .pipe_bank_aside_tcont(aside_command_s1 ? op_s[1].tcont : aside_tcont_s8),
         .bank_pipe_entry_s2(entry_read_s2[port]),
         .bank_pipe_aside_tcont_s1(aside_read_s1[port]),
         .bank_pipe_aside_count(pipe_tcs_aside_count[port])
@@ -359,6 +376,53 @@ module ccd_tcont_pipe
     end
   end
 
+  // Round of the T-CONT that a round end's take moves, from the stage-3 read.
+  // Its round weight is also the weight that a set-aside removes.
+  tag_entry_t take_entry_s4;
+  round_t     take_round_s5;
+  round_t     take_round_s6;
+  round_t     take_round_s7;
+
+  assign take_entry_s4 = entry_read_s2[op_s[4].port];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      take_round_s5 <= '0;
+    end else if (valid_s[4]) begin
+      take_round_s5 <= '{
+          tcont: op_s[4].take_tcont,
+          onu: take_entry_s4.onu,
+          profile: take_entry_s4.profile,
+          alloc_id: take_entry_s4.alloc_id,
+          round_left:
+          round_length
+          (
+              take_entry_s4.na, take_entry_s4.be, tcs_pipe_cfg[op_s[4].port].max_alloc
+          ),
+          served: '0,
+          round_weight:
+          round_weight
+          (
+              take_entry_s4.na, take_entry_s4.weight_na, take_entry_s4.weight_be
+          ),
+          na: take_entry_s4.na,
+          be: take_entry_s4.be,
+          weight_na: take_entry_s4.weight_na,
+          weight_be: take_entry_s4.weight_be
+      };
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      take_round_s6 <= '0;
+      take_round_s7 <= '0;
+    end else begin
+      if (valid_s[5]) take_round_s6 <= take_round_s5;
+      if (valid_s[6]) take_round_s7 <= take_round_s6;
+    end
+  end
+
   // Round end: continue as current or go back to the calendar
   logic                port_next_valid_s7;
   logic                port_select_pending_s7;
@@ -385,7 +449,34 @@ module ccd_tcont_pipe
   cal_req_t first_req_s7;
   cal_req_t second_req_s7;
   logic     first_push_s7;
+  logic     second_push_s7;
   logic     may_raise_s7;
+  logic     follow_raise_s7;
+
+  // A round end that does not continue carries out its take here and queues
+  // the take's select behind its insertion, so the calendar can carry out
+  // both in one turn of the port.
+  assign follow_s7       = round_end_s7 && !continue_s7 && op_s[7].take != TAKE_NONE;
+  assign follow_raise_s7 = op_s[7].take != TAKE_PROMOTE;
+  assign aside_take_s7   = follow_s7 && op_s[7].take == TAKE_SET_ASIDE;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aside_take_s8 <= 1'b0;
+    end else begin
+      aside_take_s8 <= aside_take_s7;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aside_port_s8  <= '0;
+      aside_tcont_s8 <= '0;
+    end else if (aside_take_s7) begin
+      aside_port_s8  <= port_s7;
+      aside_tcont_s8 <= op_s[7].take_tcont;
+    end
+  end
 
   always_comb begin
     write_entry_s7 = decision_s7.entry;
@@ -421,65 +512,60 @@ module ccd_tcont_pipe
       first_req_s7.key_finish = decision_s7.old_finish;
     end
 
-    second_req_s7            = '0;
-    second_req_s7.op         = CAL_INSERT;
-    second_req_s7.port       = port_s7;
-    second_req_s7.tcont      = op_s[7].tcont;
-    second_req_s7.key_start  = write_entry_s7.start;
-    second_req_s7.key_finish = write_entry_s7.finish;
-    second_req_s7.tenant     = decision_s7.second_tenant;
-    second_req_s7.vtime      = tcs_pipe_vtime[port_s7][decision_s7.second_tenant];
-  end
+    // Insertion under the new tenant of a pass update, or the take's select
+    second_push_s7 = follow_s7 || (op_s[7].op == OP_PASS && decision_s7.second_valid);
 
-  // ==========================================================================
-  // Calendar request queue
-  // ==========================================================================
-
-  typedef struct packed {
-    logic     may_raise;
-    cal_req_t request;
-  } queued_req_t;
-
-  logic        push_s7;
-  cal_req_t    push_req_s7;
-  queued_req_t push_entry_s7;
-  queued_req_t queue_head;
-
-  always_comb begin
-    push_s7     = 1'b0;
-    push_req_s7 = first_req_s7;
-    if (valid_s[7]) begin
-      if (op_s[7].op == OP_DEFERRED) begin
-        push_s7     = 1'b1;
-        push_req_s7 = tcs_pipe_deferred_req[port_s7];
-      end else begin
-        push_s7 = first_push_s7;
-      end
+    second_req_s7 = '0;
+    second_req_s7.port = port_s7;
+    second_req_s7.tcont = op_s[7].tcont;
+    if (follow_s7) begin
+      second_req_s7.op     = CAL_SELECT;
+      second_req_s7.tenant = tenant_s7;
+      second_req_s7.vtime  = vtime_new_s7;
+    end else begin
+      second_req_s7.op         = CAL_INSERT;
+      second_req_s7.key_start  = write_entry_s7.start;
+      second_req_s7.key_finish = write_entry_s7.finish;
+      second_req_s7.tenant     = decision_s7.second_tenant;
+      second_req_s7.vtime      = tcs_pipe_vtime[port_s7][decision_s7.second_tenant];
     end
   end
 
-  assign push_entry_s7 = '{
-          may_raise: may_raise_s7 && op_s[7].op != OP_DEFERRED,
-          request: push_req_s7
-      };
+  // ==========================================================================
+  // Calendar request queues, one per port
+  // ==========================================================================
 
-  ccd_fifo #(
-      .WIDTH($bits(queued_req_t)),
-      .DEPTH(TCS_CAL_FIFO_DEPTH)
-  ) u_cal_fifo (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .upstream_fifo_valid  (push_s7),
-      .upstream_fifo_data   (push_entry_s7),
-      .fifo_upstream_ready  (pipe_tcs_push_ready),
-      .fifo_downstream_valid(pipe_tcs_cal_valid),
-      .fifo_downstream_data (queue_head),
-      .downstream_fifo_ready(tcs_pipe_cal_ready),
-      .fifo_count           (pipe_tcs_fifo_count)
-  );
+  cal_push_t                        push_s7;
+  queued_req_t [TCS_CAL_PUSHES-1:0] push_entry_s7;
+  logic                             select_push_s7;
+  logic                             select_raise_s7;
 
-  assign pipe_tcs_cal_req         = queue_head.request;
-  assign pipe_tcs_cal_may_raise   = queue_head.may_raise;
+  assign push_s7 = valid_s[7] ? {second_push_s7, first_push_s7} : '0;
+  assign push_entry_s7[0] = '{may_raise: may_raise_s7, request: first_req_s7};
+  assign push_entry_s7[1] = '{may_raise: follow_s7 && follow_raise_s7, request: second_req_s7};
+
+  // At most one selection per operation
+  assign select_push_s7 = (push_s7[0] && first_req_s7.op == CAL_SELECT) ||
+                          (push_s7[1] && follow_s7);
+  assign select_raise_s7 = follow_s7 ? follow_raise_s7 : may_raise_s7;
+
+  for (genvar port = 0; port < PORTS; port++) begin : g_queue
+    queued_req_t head;
+
+    ccd_tcont_cal_queue u_queue (
+        .clk                (clk),
+        .rst_n              (rst_n),
+        .pipe_queue_push_s7 ((port_s7 == PORT_W'(port)) ? push_s7 : '0),
+        .pipe_queue_entry_s7(push_entry_s7),
+        .cal_queue_ready    (tcs_pipe_cal_ready[port]),
+        .queue_cal_valid    (pipe_tcs_cal_valid[port]),
+        .queue_cal_head     (head),
+        .queue_pipe_count   (pipe_tcs_queue_count[port])
+    );
+
+    assign pipe_tcs_cal_req[port]       = head.request;
+    assign pipe_tcs_cal_may_raise[port] = head.may_raise;
+  end
 
   // ==========================================================================
   // Outputs
@@ -495,9 +581,10 @@ module ccd_tcont_pipe
   assign pipe_tcs_op_s7           = op_s[7];
   assign pipe_tcs_decision_s7     = decision_s7;
   assign pipe_tcs_push_s7         = push_s7;
-  assign pipe_tcs_first_req_s7    = first_req_s7;
-  assign pipe_tcs_second_req_s7   = second_req_s7;
-  assign pipe_tcs_may_raise_s7    = may_raise_s7;
+  assign pipe_tcs_select_push_s7  = select_push_s7;
+  assign pipe_tcs_select_raise_s7 = select_raise_s7;
+  assign pipe_tcs_follow_s7       = follow_s7;
+  assign pipe_tcs_take_round_s7   = take_round_s7;
   assign pipe_tcs_round_end_s7    = round_end_s7;
   assign pipe_tcs_continue_s7     = continue_s7;
   assign pipe_tcs_lookahead_s7    = lookahead_s7;
@@ -505,6 +592,8 @@ module ccd_tcont_pipe
   assign pipe_tcs_weight_s7       = weight_new_s[7];
 
   logic unused_fields;
-  assign unused_fields = ^{served_done_s5, decision_s7.mode, op_s[7].pass, op_s[7].words};
+  assign unused_fields = ^{served_done_s5, decision_s7.mode, op_s[7].pass, op_s[7].words,
+                           take_entry_s4.start, take_entry_s4.finish, take_entry_s4.tenant,
+                           take_entry_s4.scheduled};
 
 endmodule

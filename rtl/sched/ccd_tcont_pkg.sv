@@ -12,13 +12,15 @@ package ccd_tcont_pkg;
   // ==========================================================================
 
   localparam int unsigned TCS_STAGES = 8;
-  localparam int unsigned TCS_CAL_FIFO_DEPTH = 16;
-  localparam int unsigned TCS_CAL_COUNT_W = $clog2(TCS_CAL_FIFO_DEPTH + 1);
+  localparam int unsigned TCS_CAL_QUEUE_DEPTH = 4;
+  localparam int unsigned TCS_CAL_PUSHES = 2;
+  localparam int unsigned TCS_CAL_COUNT_W = $clog2(TCS_CAL_QUEUE_DEPTH + 1);
   localparam int unsigned TCS_OUTSTANDING_W = 6;
   localparam int unsigned TCS_ASIDE_COUNT_W = TCONT_W + 1;
 
   typedef logic [TCS_STAGES-1:1] stage_valid_t;
   typedef logic [TCS_CAL_COUNT_W-1:0] cal_count_t;
+  typedef logic [TCS_CAL_PUSHES-1:0] cal_push_t;
   typedef logic [TCS_OUTSTANDING_W-1:0] outstanding_t;
   typedef logic [TCS_ASIDE_COUNT_W-1:0] aside_count_t;
 
@@ -55,6 +57,12 @@ package ccd_tcont_pkg;
     logic [WEIGHT_W-1:0]     weight_be;
   } round_t;
 
+  // Calendar request as queued
+  typedef struct packed {
+    logic     may_raise;
+    cal_req_t request;
+  } queued_req_t;
+
   // ==========================================================================
   // Operations
   // ==========================================================================
@@ -67,8 +75,7 @@ package ccd_tcont_pkg;
     OP_SET_ASIDE = 4'd4,
     OP_SELECT    = 4'd5,
     OP_RETURN    = 4'd6,
-    OP_DRAIN     = 4'd7,
-    OP_DEFERRED  = 4'd8
+    OP_DRAIN     = 4'd7
   } tcs_op_e;
 
   typedef enum logic [2:0] {
@@ -85,6 +92,7 @@ package ccd_tcont_pkg;
     logic [PORT_W-1:0]   port;
     logic [TENANT_W-1:0] tenant;
     logic [TCONT_W-1:0]  tcont;
+    logic [TCONT_W-1:0]  take_tcont;
     logic [WORD_W-1:0]   words;
     logic                closing;
     sched_take_e         take;
