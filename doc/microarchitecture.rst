@@ -132,16 +132,17 @@ Take the next T-CONT  the tenant has a known next T-CONT, the command slot is
 Select or sit out     the T-CONT scheduler is idle for the port
 ====================  ==========================================================
 
-A held port is closed only by an abort. A take of the next T-CONT promotes it, or sets it aside when the allocation
-budget is spent and the T-CONT holds no allocation. It does not wait for the
-port's other work in the T-CONT scheduler, because that work belongs to
-other tenants and cannot change the tenant's next T-CONT. The budget it
-reads already counts every open reservation, which the tenant scheduler
-tracks itself. A select, a sit-out and a port held by a round end sent
-without a take still wait until the T-CONT scheduler is idle for the port.
-The first two are chosen from the tenant's calendar occupancy, which is
-final only when every insertion of the port has been answered, and the T-CONT
-scheduler gives no signal of its own when it has decided such a round end.
+A held port is closed only by an abort. A take of the next T-CONT promotes
+it, or sets it aside when the allocation budget is spent and the T-CONT
+holds no allocation. It does not wait for the port's other work in the
+T-CONT scheduler, because that work belongs to other tenants and cannot
+change the tenant's next T-CONT. The budget it reads already counts every
+open reservation, which the tenant scheduler tracks itself. A select, a
+sit-out and a port held by a round end sent without a take still wait until
+the T-CONT scheduler is idle for the port. The first two are chosen from the
+tenant's calendar occupancy, which is final only when every insertion of the
+port has been answered, and the T-CONT scheduler gives no signal of its own
+when it has decided such a round end.
 
 A turn sends nothing to the T-CONT scheduler in the following cases:
 
