@@ -156,8 +156,7 @@ With ``C = 38,880`` and ``A = 256``, ``D`` is at most 1,471 and ``S`` at most
 3,188 cycles inside the deadline. The close takes at most 800 steps, one per
 turn, so it ends by 32,900 cycles, before the earliest next sync. A port
 turn spent on anything other than a dispatch, a take or a set-aside is
-counted by the tenant scheduler's checker against the bound of its own
-section.
+counted by the tenant scheduler's checker against the bound of section 2.2.
 
 2.2 Surplus port turn
 ---------------------
