@@ -156,20 +156,13 @@ module ccd_tcont_decide
         rebase_words_s2 = INC_WORD_W'(pipe_decide_length_s2);
       end
 
-      // Selections
-      OP_PROMOTE, OP_SELECT: begin
-        decision_s2.first_valid  = 1'b1;
-        decision_s2.first_op     = CAL_SELECT;
-        decision_s2.first_tenant = op_s2.tenant;
-      end
+      // Selections, whose select was queued at stage 1
+      OP_PROMOTE, OP_SELECT: ;
 
       OP_SET_ASIDE: begin
-        decision_s2.first_valid  = 1'b1;
-        decision_s2.first_op     = CAL_SELECT;
-        decision_s2.first_tenant = op_s2.tenant;
-        decision_s2.sub_valid    = 1'b1;
-        decision_s2.sub_tenant   = op_s2.tenant;
-        decision_s2.sub_weight   = weight_recorded_s2;
+        decision_s2.sub_valid  = 1'b1;
+        decision_s2.sub_tenant = op_s2.tenant;
+        decision_s2.sub_weight = weight_recorded_s2;
       end
 
       // Reinsertion at the end of the phase, tags unchanged

@@ -37,6 +37,7 @@ module ccd_tcont_pipe
     output op_t                                                      pipe_tcs_op_s7,
     output decision_t                                                pipe_tcs_decision_s7,
     output cal_push_t                                                pipe_tcs_push_s7,
+    output logic         [       PORTS-1:0][        1:0]             pipe_tcs_pushes,
     output logic                                                     pipe_tcs_select_push_s7,
     output logic                                                     pipe_tcs_select_raise_s7,
     output logic                                                     pipe_tcs_follow_s7,
@@ -139,7 +140,6 @@ module ccd_tcont_pipe
   logic       [TCONT_W-1:0] aside_read_s1  [PORTS];
   tag_entry_t               entry_s2;
   tag_entry_t               write_entry_s7;
-  logic                     write_s7;
   logic       [TCONT_W-1:0] tcont_s1;
 
   // The drain reads its T-CONT from the set-aside list one stage earlier
@@ -149,15 +149,17 @@ module ccd_tcont_pipe
   // that T-CONT at stage 3. A set-aside goes on the list a cycle after
   // stage 7, because the round end's continue decision leaves no time to
   // reach the list memory in the same cycle.
-  logic               take_read_s3;
   logic               follow_s7;
   logic               aside_take_s7;
   logic               aside_take_s8;
   logic [ PORT_W-1:0] aside_port_s8;
   logic [TCONT_W-1:0] aside_tcont_s8;
 
-  assign take_read_s3 = valid_s[3] && op_s[3].op == OP_ROUND_END &&
-                        (op_s[3].take == TAKE_PROMOTE || op_s[3].take == TAKE_SET_ASIDE);
+  // Tag table enables per port, decoded a stage early so that the port
+  // compare stays off the memory address
+  logic [  PORTS-1:0] bank_read_s1;
+  logic [  PORTS-1:0] bank_take_read_s3;
+  logic [  PORTS-1:0] bank_write_s7;
 
   for (genvar port = 0; port < PORTS; port++) begin : g_bank
     logic own_s0;
@@ -172,12 +174,12 @@ module ccd_tcont_pipe
         .rst_n(rst_n),
         .pipe_bank_init_busy(tcs_pipe_init_busy),
         .pipe_bank_init_index(tcs_pipe_init_index),
-        .pipe_bank_read_s1(valid_s[1] && op_s[1].port == PORT_W'(port)),
+        .pipe_bank_read_s1(bank_read_s1[port]),
         .pipe_bank_read_tcont_s1(tcont_s1),
-        .pipe_bank_write_s7(valid_s[7] && write_s7 && op_s[7].port == PORT_W'(port)),
+        .pipe_bank_write_s7(bank_write_s7[port]),
         .pipe_bank_write_tcont_s7(op_s[7].tcont),
         .pipe_bank_write_entry_s7(write_entry_s7),
-        .pipe_bank_take_read_s3(take_read_s3 && op_s[3].port == PORT_W'(port)),
+        .pipe_bank_take_read_s3(bank_take_read_s3[port]),
         .pipe_bank_take_tcont_s3(op_s[3].take_tcont),
         .pipe_bank_aside_push(aside_command_s1 || (aside_take_s8 && aside_port_s8 == PORT_W'(port))),
         .pipe_bank_aside_pop_s0(own_s0 && op_s[0].op == OP_DRAIN),
@@ -328,6 +330,23 @@ module ccd_tcont_pipe
     end
   end
 
+  for (genvar port = 0; port < PORTS; port++) begin : g_bank_enable
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        bank_read_s1[port]      <= 1'b0;
+        bank_take_read_s3[port] <= 1'b0;
+        bank_write_s7[port]     <= 1'b0;
+      end else begin
+        bank_read_s1[port] <= tcs_pipe_valid_s0 && op_s[0].port == PORT_W'(port);
+        bank_take_read_s3[port] <= valid_s[2] && op_s[2].port == PORT_W'(port) &&
+                                   op_s[2].op == OP_ROUND_END &&
+                                   (op_s[2].take == TAKE_PROMOTE || op_s[2].take == TAKE_SET_ASIDE);
+        bank_write_s7[port] <= valid_s[6] && decision_s6.write_entry &&
+                               op_s[6].port == PORT_W'(port);
+      end
+    end
+  end
+
   // Both finish tags of a kept round are formed here, so stage 7 only picks
   // one. The start is due (s <= v) exactly when max() picks v[t].
   logic      start_due_s6;
@@ -450,7 +469,6 @@ module ccd_tcont_pipe
   cal_req_t second_req_s7;
   logic     first_push_s7;
   logic     second_push_s7;
-  logic     may_raise_s7;
   logic     follow_raise_s7;
 
   // A round end that does not continue carries out its take here and queues
@@ -480,7 +498,6 @@ module ccd_tcont_pipe
 
   always_comb begin
     write_entry_s7 = decision_s7.entry;
-    write_s7       = decision_s7.write_entry;
     if (op_s[7].op == OP_ROUND_END) begin
       if (decision_s7.keep) begin
         write_entry_s7.start  = start_keep_s7;
@@ -494,9 +511,6 @@ module ccd_tcont_pipe
     // look-ahead selection when the tenant has no next T-CONT.
     first_push_s7 = decision_s7.first_valid;
     if (continue_s7) first_push_s7 = lookahead_s7;
-
-    // Only a selection made for a tenant without a current T-CONT may raise v[t]
-    may_raise_s7 = (op_s[7].op == OP_SELECT) || (op_s[7].op == OP_SET_ASIDE);
 
     first_req_s7 = '0;
     first_req_s7.op = continue_s7 ? CAL_SELECT : decision_s7.first_op;
@@ -541,22 +555,58 @@ module ccd_tcont_pipe
   logic                             select_raise_s7;
 
   assign push_s7 = valid_s[7] ? {second_push_s7, first_push_s7} : '0;
-  assign push_entry_s7[0] = '{may_raise: may_raise_s7, request: first_req_s7};
+  // Only a select for a tenant without a current T-CONT may raise v[t], and
+  // at stage 7 that is the select of a take other than a promotion
+  assign push_entry_s7[0] = '{may_raise: 1'b0, request: first_req_s7};
   assign push_entry_s7[1] = '{may_raise: follow_s7 && follow_raise_s7, request: second_req_s7};
 
-  // At most one selection per operation
+  // Selects pushed at stage 7, at most one per operation
   assign select_push_s7 = (push_s7[0] && first_req_s7.op == CAL_SELECT) ||
                           (push_s7[1] && follow_s7);
-  assign select_raise_s7 = follow_s7 ? follow_raise_s7 : may_raise_s7;
+  assign select_raise_s7 = follow_s7 && follow_raise_s7;
+
+  // The select of a command needs only the tenant and v[t], which no earlier
+  // operation of the port still changes, so it is queued at stage 1 rather
+  // than stage 7. No operation of the same port is at stage 7 then.
+  logic        command_select_s1;
+  queued_req_t command_entry_s1;
+
+  assign command_select_s1 = valid_s[1] && (op_s[1].op == OP_PROMOTE ||
+                                            op_s[1].op == OP_SET_ASIDE || op_s[1].op == OP_SELECT);
+
+  always_comb begin
+    command_entry_s1                = '0;
+    command_entry_s1.may_raise      = op_s[1].op != OP_PROMOTE;
+    command_entry_s1.request.op     = CAL_SELECT;
+    command_entry_s1.request.port   = op_s[1].port;
+    command_entry_s1.request.tenant = op_s[1].tenant;
+    command_entry_s1.request.tcont  = op_s[1].tcont;
+    command_entry_s1.request.vtime  = tcs_pipe_vtime[op_s[1].port][op_s[1].tenant];
+  end
 
   for (genvar port = 0; port < PORTS; port++) begin : g_queue
-    queued_req_t head;
+    queued_req_t                      head;
+    cal_push_t                        queue_push;
+    queued_req_t [TCS_CAL_PUSHES-1:0] queue_entry;
+
+    always_comb begin
+      queue_push  = '0;
+      queue_entry = push_entry_s7;
+      if (command_select_s1 && op_s[1].port == PORT_W'(port)) begin
+        queue_push     = cal_push_t'(1);
+        queue_entry[0] = command_entry_s1;
+      end else if (port_s7 == PORT_W'(port)) begin
+        queue_push = push_s7;
+      end
+    end
+
+    assign pipe_tcs_pushes[port] = 2'(queue_push[0]) + 2'(queue_push[1]);
 
     ccd_tcont_cal_queue u_queue (
         .clk                (clk),
         .rst_n              (rst_n),
-        .pipe_queue_push_s7 ((port_s7 == PORT_W'(port)) ? push_s7 : '0),
-        .pipe_queue_entry_s7(push_entry_s7),
+        .pipe_queue_push_s7 (queue_push),
+        .pipe_queue_entry_s7(queue_entry),
         .cal_queue_ready    (tcs_pipe_cal_ready[port]),
         .queue_cal_valid    (pipe_tcs_cal_valid[port]),
         .queue_cal_head     (head),

@@ -141,6 +141,7 @@ module ccd_tcont_sched
   decision_t                                                  decision_s7;
   cal_push_t                                                  push_s7;
   logic                                                       select_push_s7;
+  logic         [       PORTS-1:0][         1:0]              cal_pushes;
   logic                                                       select_raise_s7;
   logic                                                       follow_s7;
   round_t                                                     take_round_s7;
@@ -233,6 +234,7 @@ module ccd_tcont_sched
       .pipe_tcs_op_s7          (op_s7),
       .pipe_tcs_decision_s7    (decision_s7),
       .pipe_tcs_push_s7        (push_s7),
+      .pipe_tcs_pushes         (cal_pushes),
       .pipe_tcs_select_push_s7 (select_push_s7),
       .pipe_tcs_select_raise_s7(select_raise_s7),
       .pipe_tcs_follow_s7      (follow_s7),
@@ -269,7 +271,7 @@ module ccd_tcont_sched
       .tcs_state_valid_s7       (valid_s7),
       .tcs_state_op_s7          (op_s7),
       .tcs_state_decision_s7    (decision_s7),
-      .tcs_state_push_s7        (push_s7),
+      .tcs_state_pushes         (cal_pushes),
       .tcs_state_select_push_s7 (select_push_s7),
       .tcs_state_select_raise_s7(select_raise_s7),
       .tcs_state_follow_s7      (follow_s7),
@@ -316,6 +318,6 @@ module ccd_tcont_sched
 
   // Read only by the bound checker
   logic unused_checked;
-  assign unused_checked = ^{cal_queue_count, select_raise, outstanding};
+  assign unused_checked = ^{cal_queue_count, select_raise, outstanding, push_s7};
 
 endmodule

@@ -27,7 +27,7 @@ module ccd_tcont_state
     input  logic                                                       tcs_state_valid_s7,
     input  op_t                                                        tcs_state_op_s7,
     input  decision_t                                                  tcs_state_decision_s7,
-    input  cal_push_t                                                  tcs_state_push_s7,
+    input  logic          [       PORTS-1:0][        1:0]              tcs_state_pushes,
     input  logic                                                       tcs_state_select_push_s7,
     input  logic                                                       tcs_state_select_raise_s7,
     input  logic                                                       tcs_state_follow_s7,
@@ -93,7 +93,7 @@ module ccd_tcont_state
     assign own_s2       = tcs_state_valid_s2 && op_s2.port == PORT_W'(port);
     assign own_s6       = tcs_state_valid_s6 && op_s6.port == PORT_W'(port);
     assign own_s7       = tcs_state_valid_s7 && op_s7.port == PORT_W'(port);
-    assign pushed       = own_s7 ? 2'(tcs_state_push_s7[0]) + 2'(tcs_state_push_s7[1]) : '0;
+    assign pushed       = tcs_state_pushes[port];
     assign responded    = tcs_state_resp_valid && resp_r.port == PORT_W'(port);
     assign command_here = tcs_state_cmd_valid && tcs_state_cmd.port == PORT_W'(port);
 
@@ -233,6 +233,9 @@ module ccd_tcont_state
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           state_tcs_select_raise[port][tenant] <= 1'b0;
+        end else if (own_tenant_s0 && (op_s0.op == OP_PROMOTE || op_s0.op == OP_SET_ASIDE ||
+                                       op_s0.op == OP_SELECT)) begin
+          state_tcs_select_raise[port][tenant] <= op_s0.op != OP_PROMOTE;
         end else if (own_s7 && tcs_state_select_push_s7 && op_s7.tenant == TENANT_W'(tenant)) begin
           state_tcs_select_raise[port][tenant] <= tcs_state_select_raise_s7;
         end

@@ -30,6 +30,7 @@ module ccd_tcont_sched_sva
     input logic         [TENANT_W-1:0]              tenant_s7,
     input logic         [   PORTS-1:0][TENANTS-1:0] select_pending,
     input cal_count_t   [   PORTS-1:0]              cal_queue_count,
+    input logic         [   PORTS-1:0][        1:0] cal_pushes,
     input logic         [  PORT_W-1:0]              port_s7,
     input outstanding_t [   PORTS-1:0]              outstanding,
     input logic         [  PORT_W-1:0]              port_s0,
@@ -79,10 +80,10 @@ module ccd_tcont_sched_sva
     assert property (@(posedge clk) disable iff (!rst_n)
       cal_queue_count[port] <= cal_count_t'(TCS_CAL_QUEUE_DEPTH));
 
-    // The stage-0 room check leaves space for every push of stage 7
+    // The stage-0 room check leaves space for every push that follows it
     queue_room_a :
     assert property (@(posedge clk) disable iff (!rst_n)
-      push_s7 != '0 && port_s7 == PORT_W'(port) |->
+      cal_pushes[port] != '0 |->
         cal_queue_count[port] <= cal_count_t'(TCS_CAL_QUEUE_DEPTH - TCS_CAL_PUSHES));
   end
 
@@ -163,6 +164,7 @@ bind ccd_tcont_sched ccd_tcont_sched_sva u_ccd_tcont_sched_sva (
     .tenant_s7             (op_s7.tenant),
     .select_pending        (select_pending),
     .cal_queue_count       (cal_queue_count),
+    .cal_pushes            (cal_pushes),
     .port_s7               (op_s7.port),
     .outstanding           (outstanding),
     .port_s0               (port_s0),
