@@ -328,8 +328,10 @@ Signal                            From  Meaning
                                         depends on a valid
 ================================  ====  ==============================================
 
-Every request is pushed at stage 7 of an operation of its port, at most two
-per operation, in the order below. The two requests of one operation are
+Every request is pushed by an operation of its port, at most two per
+operation, in the order below. The select of a promote, set-aside or select
+command is pushed at stage 1, because it needs only the tenant and ``v[t]``,
+and every other request at stage 7. The two requests of one operation are
 written in the same cycle, so both are queued by the next issue cycle of the
 port and neither waits for another operation.
 
@@ -361,7 +363,8 @@ free entries needed at stage 0     2
 An operation of port ``p`` enters stage 0 only in the issue cycle of ``p``,
 and the previous operation of ``p`` leaves stage 7 in the cycle before. The
 room check at stage 0 therefore looks only at the queue of ``p`` and needs
-two free entries. When it fails, the slot of ``p`` goes unused for one wheel
+two free entries. No operation of ``p`` is at stage 7 while another is at
+stage 1, so a queue takes pushes from one stage at a time. When it fails, the slot of ``p`` goes unused for one wheel
 turn and no other port's slot is touched. A dispatch that does not end its
 round pushes nothing and is never held.
 
