@@ -203,6 +203,7 @@ package ccd_model_pkg;
     int ev_tag_wrap;
     int ev_aside;
     int ev_dispatch;
+    int ev_clamp;
 
     // last build
     int last_surplus[TENANTS];
@@ -260,6 +261,7 @@ package ccd_model_pkg;
       ev_tag_wrap    = 0;
       ev_aside       = 0;
       ev_dispatch    = 0;
+      ev_clamp       = 0;
       last_capacity  = 0;
       last_budget    = 0;
       last_hmax      = 0;
@@ -502,7 +504,7 @@ package ccd_model_pkg;
       be = port_model[port].st.tc[tcont].offer_be;
     endfunction
 
-    // Scheduler events since reset: overflow, base_wrap, tag_wrap, aside, dispatch
+    // Scheduler events since reset: overflow, base_wrap, tag_wrap, aside, dispatch, clamp
     function int events(int port, string name);
       if (!port_ok(port)) return 0;
       case (name)
@@ -511,6 +513,7 @@ package ccd_model_pkg;
         "tag_wrap":  return port_model[port].st.ev_tag_wrap;
         "aside":     return port_model[port].st.ev_aside;
         "dispatch":  return port_model[port].st.ev_dispatch;
+        "clamp":     return port_model[port].st.ev_clamp;
         default:     $fatal(1, "model: no event named %s", name);
       endcase
       return 0;

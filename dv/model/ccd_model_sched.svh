@@ -259,8 +259,9 @@
       return;
     end
 
+    // A backlogged T-CONT keeps what it is owed or ahead
     wc = round_weight_of(i);
-    st.tc[i].s = tag_max(st.tc[i].f, st.tenant_vtime[t]);
+    st.tc[i].s = st.tc[i].f;
     st.tc[i].f = st.tc[i].s + tag_inc(round_length(i), wc);
     st.weight_sum[t] += wc - wr;
     st.tc[i].weight_in = wc;
@@ -292,6 +293,25 @@
     st.tc[i].na = 0;
     st.tc[i].be = 0;
     st.tc[i].f = tag_max(st.tc[i].f, st.tenant_vtime[st.tc[i].rec_tenant]);
+  endfunction
+
+  // Debt and credit are held to one frame of words at the T-CONT's weight.
+  // A start tag moved by the window changes the calendar key, so the T-CONT
+  // is removed and inserted again.
+  local function void clamp_window(int t, int i, int wc);
+    tag_t window;
+    tag_t low;
+    tag_t high;
+    window = tag_inc(FrameWords, wc);
+    low    = st.tenant_vtime[t] - window;
+    high   = st.tenant_vtime[t] + window;
+    if (tag_le(low, st.tc[i].s) && tag_le(st.tc[i].s, high)) return;
+
+    cal_remove(i);
+    st.tc[i].s = tag_le(low, st.tc[i].s) ? high : low;
+    st.tc[i].f = st.tc[i].s + tag_inc(round_length(i), wc);
+    insert_tcont(t, i);
+    st.ev_clamp++;
   endfunction
 
   local function void sched_pass(int i, int na, int be);
@@ -347,6 +367,7 @@
       st.tc[i].weight_in = wc;
     end
 
+    if (st.tc[i].cal >= 0) clamp_window(t, i, wc);
     if (st.tc[i].cal < 0) st.tc[i].f = tag_max(st.tc[i].f, st.tenant_vtime[t]);
     st.tc[i].rec_tenant    = t;
     st.tc[i].rec_weight_na = int'(c.weight_na);
