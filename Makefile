@@ -77,6 +77,12 @@ TEST.host            := ccd_host_tb        dv/unit/host/ccd_host_tb.f -fno-gate 
 TEST.model           := ccd_model_tb       dv/unit/model/ccd_model_tb.f +frames=600
 TEST.model_share     := ccd_model_tb       dv/unit/model/ccd_model_tb.f +share
 TEST.model_budget    := ccd_model_tb       dv/unit/model/ccd_model_tb.f +budget
+TEST.model_lag       := ccd_model_lag_tb   dv/unit/model/ccd_model_lag_tb.f +seed=1 +frames=24
+TEST.model_lag_r32_g32 := ccd_model_lag_tb dv/unit/model/ccd_model_lag_tb.f +seed=1 +frames=24 +round=32 +grain=32
+
+# The model's T-CONT lag over the 200 frames of the full-load soak, without the RTL
+LONG_TEST.model_lag_soak         := ccd_model_lag_tb dv/unit/model/ccd_model_lag_tb.f +seed=1 +frames=200
+LONG_TEST.model_lag_soak_r32_g32 := ccd_model_lag_tb dv/unit/model/ccd_model_lag_tb.f +seed=1 +frames=200 +round=32 +grain=32
 
 # Top-level tests: TEST entries run in CI, LONG_TEST entries in test-long
 include dv/tests.mk
@@ -106,6 +112,7 @@ MUTANT_LISTED := $(patsubst MUTANT_WAIVED.%,%,$(filter MUTANT_WAIVED.%,$(.VARIAB
 
 KNOWN_FAILURE.top_all_granted      := with a round of 80 words builds overrun, because a calendar select takes several port turns from request to answer and selects of different ports wait behind each other in the scheduler's request queue
 KNOWN_FAILURE.top_all_granted_long := $(KNOWN_FAILURE.top_all_granted)
+KNOWN_FAILURE.model_lag_soak_r32_g32 := at a round and grain of 32 words the allocation budget is spent in every frame and T-CONTs are set aside, which the T-CONT lag bound leaves out, and the model's tenant lag also passes its bound of max_alloc + HMAX
 
 # -----------------------------------------------------------------------------
 # Rules
