@@ -291,7 +291,8 @@ module ccd_model_tb;
   // calendar with f = INC(128, 3) = 174,762 and T-CONT 1 with f = 524,288.
   //
   // INC(64, 4) = 65,536, so v[0] grows by 131,072 a round.  The first
-  // dispatch takes T-CONT 0 and selects T-CONT 1 as next.  Rounds in order:
+  // dispatch takes T-CONT 0 and selects T-CONT 1 as next.  A T-CONT that
+  // stays starts its next round at its finish tag.  Rounds in order:
   //
   //  1. T-CONT 0, v = 131,072.  s = 174,762 > v, so it goes to the wait
   //     calendar (base 131,072) and T-CONT 1 is taken.  The key 174,762 of
@@ -299,15 +300,15 @@ module ccd_model_tb;
   //  2. T-CONT 1, v = 262,144.  s = 524,288 > v joins bucket 8 of the wait
   //     calendar.  Selection moves T-CONT 0 to the ready calendar
   //     (f = 349,524), stops at T-CONT 1 and takes T-CONT 0.
-  //  3. T-CONT 0, v = 393,216.  s = max(349,524, v) = v and there is no
-  //     next, so it continues.
-  //  4. T-CONT 0, v = 524,288.  s = 567,978 > v joins bucket 8 behind
-  //     T-CONT 1 (wait base 524,288).  Only the key of T-CONT 1 is at or
-  //     before v, so it alone moves to the ready calendar and is taken.
-  //  5. T-CONT 1, v = 655,360.  s = 1,048,576 goes to bucket 16 of the wait
-  //     calendar, and T-CONT 0 (key 567,978) moves with f = 742,740 and is
-  //     taken.
-  //  6. T-CONT 0, v = 786,432.  s = v, no next, it continues.
+  //  3. T-CONT 0, v = 393,216.  s = 349,524 is before v and there is no
+  //     next, so it continues with f = 524,286.
+  //  4. T-CONT 0, v = 524,288.  s = 524,286 is still before v, so it
+  //     continues again.  The look-ahead of the new round moves T-CONT 1
+  //     (key 524,288) to the ready calendar and makes it next.
+  //  5. T-CONT 0, v = 655,360.  s = 699,048 > v goes to the wait calendar
+  //     and T-CONT 1 is taken.
+  //  6. T-CONT 1, v = 786,432.  s = 1,048,576 goes to the wait calendar,
+  //     and T-CONT 0 (key 699,048) moves with f = 873,810 and is taken.
   //  7. T-CONT 0 takes 64 and then 48 words, when C reaches 0.
   //
   // T-CONT 0 gets 624 words and T-CONT 1 256, one burst of ONU 0 in creation
@@ -349,17 +350,14 @@ module ccd_model_tb;
   //  2. T-CONT 1, v = 16,132.  s = 524,288 goes to bucket 8 of the wait
   //     calendar.  T-CONT 0 moves to the ready calendar (f = 16,384), the
   //     wait base moves on to 524,288, and T-CONT 0 is taken.
-  //  3. T-CONT 0, v = 24,198.  s = v and no next, so it continues.
-  //  4. T-CONT 0, v = 32,264.  s = 32,390 is before the wait base and goes
-  //     to the head of bucket 8, in front of T-CONT 1.  The ready calendar
-  //     is empty, so selection raises v to 32,390, moves T-CONT 0 alone and
-  //     takes it again.
+  //  3. T-CONT 0, v = 24,198.  s = 16,384 is before v and there is no
+  //     next, so it continues.
   //
-  // Rounds 5 to 12 repeat round 4.  Each starts at s = v and ends 126 units
-  // short of f, and the raise to the wait head makes up the difference, so
-  // v[0] grows by 8,192 a round and stays far below the key 524,288 of
-  // T-CONT 1.  T-CONT 0 gets eleven rounds (1,408 words) and T-CONT 1 one
-  // (128).
+  // From round 3 on, T-CONT 0 ends round n with s = 8,192 * (n - 1) and
+  // v = 8,066 * n, so s stays before v up to round 65 and T-CONT 0
+  // continues through round 12.  The look-ahead never reaches the key
+  // 524,288 of T-CONT 1.  T-CONT 0 gets eleven rounds (1,408 words) and
+  // T-CONT 1 one (128).
   function automatic void case_share_rounds();
     grant_rec_t expected[$];
     fresh();
