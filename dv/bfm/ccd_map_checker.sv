@@ -69,6 +69,9 @@ module ccd_map_checker
   bit     lag_started           [PORTS];
   int     lag_aside_base        [PORTS];
   int     lag_asides;
+  int     lag_clamp_base        [PORTS];
+  int     lag_clamps;
+  int     lag_weight_top        [PORTS] [TENANTS];
 
   // Words of every grant record queued since reset, by the tenant of the map,
   // and of each map, by frame * TENANTS + tenant
@@ -157,6 +160,7 @@ module ccd_map_checker
     lag_varied_tenants    = 0;
     lag_unplaced          = 0.0;
     lag_asides            = 0;
+    lag_clamps            = 0;
     marker_tcont          = -1;
     not_ready_cycle       = -1;
     sync_pending          = '0;
@@ -173,6 +177,8 @@ module ccd_map_checker
       open[p]              = 1'b0;
       lag_started[p]       = 1'b0;
       lag_aside_base[p]    = 0;
+      lag_clamp_base[p]    = 0;
+      foreach (lag_weight_top[p][t]) lag_weight_top[p][t] = 0;
     end
     foreach (tenant_granted[p, t]) tenant_granted[p][t] = 0;
     foreach (tenant_surplus[p, t]) tenant_surplus[p][t] = 0;
@@ -692,6 +698,8 @@ module ccd_map_checker
   // tag charge is within 0.1% of exact, so two T-CONTs' shares can drift
   // apart by twice that.
   localparam real TagRounding = 0.002;
+  localparam int BucketWords = (1 << BUCKET_SHIFT) / 4096;
+  localparam int WeightLimit = 32768;
 
   function automatic void lag(int p);
     ccd_port_cfg             cfg;
@@ -702,9 +710,12 @@ module ccd_map_checker
     int                      capacity;
     int                      round_max;
     int                      asides;
+    int                      clamps;
+    int                      weight_now [TENANTS];
     real                     limit;
     real                     tcont_base;
     cfg = cur_cfg[p];
+    foreach (weight_now[t]) weight_now[t] = 0;
     foreach (got_words[t]) begin
       got_words[t]  = 0;
       weight[t]     = cfg.tenant[t].enable ? int'(cfg.tenant[t].weight) + 1 : 0;
@@ -726,7 +737,11 @@ module ccd_map_checker
           got: 0
       };
       if (cfg.serves(i) && !is_placed(cfg, i)) model.surplus_offer(p, i, tcont[i].na, tcont[i].be);
+      if (tcont[i].na > 0) weight_now[tc.tenant] += tcont[i].weight_na;
+      else if (tcont[i].be > 0) weight_now[tc.tenant] += tcont[i].weight_be;
     end
+    foreach (weight_now[t])
+    if (weight_now[t] > lag_weight_top[p][t]) lag_weight_top[p][t] = weight_now[t];
     foreach (touched[p][n]) begin
       int i, extra;
       i = touched[p][n];
@@ -750,9 +765,14 @@ module ccd_map_checker
            gps.fill_error()
            ));
 
-    // Set-asides since the reference started, which the bound leaves out
+    // Set-asides and window clamps since the reference started, which the
+    // bound leaves out
     asides = model.events(p, "aside");
-    if (!lag_started[p]) lag_aside_base[p] = asides;
+    clamps = model.events(p, "clamp");
+    if (!lag_started[p]) begin
+      lag_aside_base[p] = asides;
+      lag_clamp_base[p] = clamps;
+    end
     lag_started[p] = 1'b1;
 
     limit = real'(cfg.port.max_alloc) + real'(cfg.hmax());
@@ -777,16 +797,31 @@ module ccd_map_checker
 
     // T-CONT lag: the tenant bound and the tenant's lead at the start passed
     // down whole, a round in service, a round of look-ahead, a round of lead
-    // at the start, and the tag rounding of the fluid share
+    // at the start, one bucket of each calendar at the T-CONT's weight, the
+    // late virtual time of the tenant's total weight, and the tag rounding of
+    // the fluid share
     round_max  = int'(cfg.port.max_alloc) + MIN_GRANT - 1;
-    tcont_base = limit + real'(cfg.port.grain) + 3.0 * real'(round_max);
+    tcont_base = limit + real'(cfg.port.grain) + real'(MIN_GRANT - 1) + 3.0 * real'(round_max);
     for (int i = 0; i < TCONTS; i++) begin
       real tcont_limit, seen;
-      int t;
+      int t, w, total;
       if (gps.tcont_fluid(p, i) == 0.0 && gps.tcont_words(p, i) == 0.0) continue;
-      t           = tcont[i].tenant;
-      tcont_limit = tcont_base + TagRounding * gps.tcont_fluid(p, i);
-      seen        = gps.tcont_lag(p, i);
+      t     = tcont[i].tenant;
+      w     = (tcont[i].weight_na > tcont[i].weight_be) ? tcont[i].weight_na : tcont[i].weight_be;
+      total = lag_weight_top[p][t];
+      if (total > WeightLimit)
+        fail($sformatf(
+             "map checker: port %0d frame %0d tenant %0d has a total weight of %0d, above the %0d of the T-CONT bound",
+             p,
+             cur_frame[p],
+             t,
+             total,
+             WeightLimit
+             ));
+      tcont_limit = tcont_base + real'(2 * BucketWords * w) +
+          real'(round_max) * real'(total) / real'(65536 - total) +
+          TagRounding * gps.tcont_fluid(p, i);
+      seen = gps.tcont_lag(p, i);
       lag_tconts_checked++;
       if (seen > tcont_lag_max) begin
         tcont_lag_max = seen;
@@ -796,7 +831,7 @@ module ccd_map_checker
       end
       if (seen > tcont_limit)
         fail($sformatf(
-             "map checker: port %0d frame %0d tenant %0d T-CONT %0d lags the two-level fluid share by %0.1f words (fluid %0.1f, granted %0.0f), limit %0.1f, weights %s, %0d set-asides since the reference started",
+             "map checker: port %0d frame %0d tenant %0d T-CONT %0d lags the two-level fluid share by %0.1f words (fluid %0.1f, granted %0.0f), limit %0.1f, weights %s, %0d set-asides and %0d window clamps since the reference started",
              p,
              cur_frame[p],
              t,
@@ -812,7 +847,8 @@ module ccd_map_checker
              gps.tenant_steady(
                  p, t
              ) ? "steady" : "varied",
-             asides - lag_aside_base[p]
+             asides - lag_aside_base[p],
+             clamps - lag_clamp_base[p]
              ));
     end
 
@@ -820,9 +856,11 @@ module ccd_map_checker
     lag_varied_tenants = 0;
     lag_unplaced       = 0.0;
     lag_asides         = 0;
+    lag_clamps         = 0;
     for (int q = 0; q < PORTS; q++) begin
       if (!lag_started[q]) continue;
       lag_asides += model.events(q, "aside") - lag_aside_base[q];
+      lag_clamps += model.events(q, "clamp") - lag_clamp_base[q];
       for (int t = 0; t < TENANTS; t++) begin
         if (!gps.tenant_steady(q, t)) lag_varied_tenants++;
         lag_unplaced += gps.tenant_unplaced(q, t);
