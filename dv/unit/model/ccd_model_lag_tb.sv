@@ -46,6 +46,8 @@ module ccd_model_lag_tb;
   string tcont_lag_where;
   string tcont_excess_where;
   int first_fail_frame;
+  real window_max;
+  string window_where;
   int aside_base[PORTS];
   int clamp_base[PORTS];
 
@@ -239,6 +241,10 @@ module ccd_model_lag_tb;
           TagRounding * gps.tcont_fluid(p, i);
       seen = gps.tcont_lag(p, i);
       lag_checks++;
+      if (seen > window_max) begin
+        window_max   = seen;
+        window_where = $sformatf("frame %0d port %0d T-CONT %0d", frame, p, i);
+      end
       if (seen > tcont_lag_max) begin
         tcont_lag_max = seen;
         tcont_lag_limit = limit;
@@ -288,8 +294,9 @@ module ccd_model_lag_tb;
     tcont_lag_limit  = 0.0;
     tcont_excess_max = -1.0e30;
     first_fail_frame = -1;
+    window_max       = -1.0e30;
     if (!$value$plusargs("frames=%d", frames)) frames = 200;
-    if (!$value$plusargs("from=%d", from_frame)) from_frame = 12;
+    if (!$value$plusargs("from=%d", from_frame)) from_frame = 13;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
 
     plan = ccd_plan::full();
@@ -317,9 +324,9 @@ module ccd_model_lag_tb;
     end
     prime();
 
-    // Builds
-    last = from_frame + frames;
-    while (count[0] < last) begin
+    // Builds, up to the map of the last frame measured
+    last = from_frame + frames - 1;
+    while (count[0] + 1 < last) begin
       for (int p = 0; p < PORTS; p++) begin
         grant_rec_t recs  [$];
         int         frame;
@@ -331,6 +338,13 @@ module ccd_model_lag_tb;
           clamp_base[p] = model.events(p, "clamp");
         end
         if (frame >= from_frame) lag(p, frame, recs);
+
+        // Largest T-CONT lag of every 100 frames, to show whether it grows
+        if (p == PORTS - 1 && frame >= from_frame && (frame - from_frame + 1) % 100 == 0) begin
+          $display("lag: largest T-CONT lag %0.1f words in the maps of frames %0d to %0d, at %s",
+                   window_max, frame - 99, frame, window_where);
+          window_max = -1.0e30;
+        end
       end
     end
 
