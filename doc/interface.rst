@@ -787,12 +787,17 @@ tenant has no next T-CONT, one is selected as its next T-CONT.
 
 End of a round. ``f[i] = s[i] + INC(served, wr)``. If ``na[i] + be[i]`` is
 below 16, the T-CONT leaves the scheduler, ``W[t]`` falls by ``wr`` and the
-tenant has no current T-CONT. Otherwise ``s[i] = max(f[i], v[t])``,
+tenant has no current T-CONT. Otherwise ``s[i] = f[i]``,
 ``f[i] = s[i] + INC(L[i], wc[i])`` and ``W[t]`` changes by
 ``wc[i] - wr``. Then, if ``s[i] <= v[t]`` and either the tenant has no next
 T-CONT or ``f[i]`` is before the next T-CONT's ``f``, the T-CONT continues as
 current with a new round. Otherwise it is inserted and the tenant has no
 current T-CONT.
+
+A T-CONT that stays backlogged therefore starts each round at the finish tag
+of the one before. Service it is owed, because it was selected late, stays
+owed, and service it took early stays charged. Neither is dropped at the end
+of a round, so neither adds up over a run.
 
 When the tenant has no current T-CONT after a round ends, one is taken at
 once. The next T-CONT is thus chosen one round ahead, which keeps the
@@ -817,11 +822,25 @@ In step 10.5 of the pass, with ``NA`` and ``BE`` from 10.4:
 4. Otherwise, for a T-CONT in no calendar with surplus demand above zero,
    ``s[i] = max(f[i], v[t])``, ``f[i] = s[i] + INC(L[i], wc[i])``, and it is
    inserted.
-5. A T-CONT in no calendar after these steps gets ``f[i] = max(f[i], v[t])``.
+5. A T-CONT in a calendar after these steps is held inside a window around
+   ``v[t]`` of ``d = INC(FRAME_WORDS, wc[i])``. If ``s[i]`` is before
+   ``v[t] - d`` it becomes ``v[t] - d``, and if it is after ``v[t] + d`` it
+   becomes ``v[t] + d``. A T-CONT whose ``s[i]`` changes gets
+   ``f[i] = s[i] + INC(L[i], wc[i])`` and is removed and inserted again.
+6. A T-CONT in no calendar after these steps gets ``f[i] = max(f[i], v[t])``.
 
 A T-CONT removed from the scheduler by 10.1 or 10.2 also gets
 ``f[i] = max(f[i], v[t])`` with the tenant it is recorded under, so that no
 idle tag falls out of range while it is away.
+
+The window of step 5 bounds the debt and the credit that a T-CONT can bring
+back. It applies to a T-CONT set aside in the previous surplus phase, which
+returned to its calendar with its tags unchanged, and to one inserted by
+step 2 or step 4 after being idle. It also bounds the debt that the rounding
+of ``v[t]`` (section 20) can build up in a T-CONT that stays backlogged. A
+T-CONT is moved by the window only when it is owed, or has taken ahead, more
+than a frame of words at its weight. The window costs two tag comparisons
+per visit, and a removal and an insertion in a calendar when it moves a tag.
 
 ``W[t]`` always equals the sum of ``wc[i]`` over the T-CONTs of ``t`` that
 are in a calendar, current or next.
@@ -1093,18 +1112,40 @@ loses less than one unit, so each charge is within 0.1% of ``q / w``. The
 error does not accumulate against the fluid share beyond that fraction,
 because every tenant is charged by the same rule. Over 64 frames the
 rounding therefore moves no tenant's share by more than 0.1%, well inside
-the 1% window.
+the 1% window. A T-CONT tag grows by ``INC(served, wr)`` with ``wr`` at most
+64, and every round that charges words serves at least 16, so the same 0.1%
+holds for each T-CONT charge.
+
+Tenant virtual time. ``v[t]`` grows by ``INC(q, W[t])``, where ``W[t]`` can
+reach 65,536 (1,024 T-CONTs at weight 64). Above 1,023 the weight loses its
+``e`` low bits before the reciprocal is looked up, which makes the increment
+up to 0.2% too large, and the reciprocal of ten bits is within 0.05%. The
+final shift loses less than one unit per dispatch. A dispatch is at least 16
+words, so the loss is less than ``W[t] / 65,536`` of the exact increment, and
+``v[t]`` can run either fast or slow. Its error moves no T-CONT's share
+directly, because each T-CONT is charged by its own tags. A fast ``v[t]``
+makes T-CONTs eligible early, and they are still served in the order of
+their finish tags. It also adds the same debt to every backlogged T-CONT,
+which the window of section 13.4 bounds. A slow ``v[t]``
+makes a T-CONT in the wait calendar eligible late, by less than
+``W[t] / (65,536 - W[t])`` of its wait. The delay does not carry into the
+next round, because a T-CONT keeps its tags and selection raises ``v[t]`` to
+the first start tag when no T-CONT is eligible.
 
 Tag range. ``V`` advances by at most ``INC(q, 1)`` per dispatch, which is
 4,096 units per word, so by less than ``2^28`` in one frame. A backlogged
 tenant's start tag is at most one grain and one ``max_alloc`` ahead of
 ``V`` after the minimum-rate clamp, and is behind ``V`` by at most the
 service it is owed, which WF2Q+ bounds by one grain per competing tenant.
-An idle or rate-limited tenant is clamped to ``V`` at every boundary. A
-T-CONT's tags are within one round (at most 38,880 words, under ``2^28``
-units) of its tenant's ``v[t]``, and an idle T-CONT is clamped to ``v[t]``
-by the pass in every build. Every live tag therefore stays within ``2^29``
-of its virtual time, well inside half the range of ``2^31``.
+An idle or rate-limited tenant is clamped to ``V`` at every boundary. The
+pass holds the start tag of every T-CONT in a calendar within
+``INC(FRAME_WORDS, wc[i])`` of its tenant's ``v[t]``, which is under ``2^28``
+units, and clamps the finish tag of an idle T-CONT to ``v[t]``. In the
+surplus phase that follows, ``v[t]`` advances by less than ``2^28``, and a
+round starts only with ``s[i] <= v[t]`` and adds at most
+``INC(38,895, 1)``, also under ``2^28``, to the tags. Every live tag
+therefore stays within ``2^29`` of its virtual time, well inside half the
+range of ``2^31``.
 
 No search. A dispatch compares 16 tenant tags held in registers. Finding the
 first entry of a calendar is a find-first on a 64-bit occupancy map. The
