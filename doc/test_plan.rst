@@ -93,68 +93,127 @@ A backlogged tenant must not lag its fluid share by more than
 
 A T-CONT must not lag its two-level fluid share ``F`` by more than
 
-``max_alloc + HMAX + grain + 3 * (max_alloc + 15) + 0.002 * F``
+``max_alloc + HMAX + grain + 15 + 3 * (max_alloc + 15) + 32 * w
++ (max_alloc + 15) * W / (65,536 - W) + 0.002 * F``
 
-words. With the reset port parameters (``max_alloc`` 1,024, ``grain`` 64)
-and ``HMAX`` of 48 words this is 4,253 words plus 0.2% of ``F``. The terms
-come from the rules of the specification as listed in the table below.
+words, where ``w`` is the larger of the T-CONT's two class weights and ``W``
+the largest total weight ``W[t]`` of its tenant over the run. With the reset
+port parameters (``max_alloc`` 1,024, ``grain`` 64) and ``HMAX`` of 48
+words, a T-CONT of weight 64 in a tenant whose total weight reaches 2,560,
+as in the full-load plan, has a bound of 6,358.2 words plus 0.2% of ``F``.
+The terms come from the rules of the Changchun-DBA Interface Specification
+as listed in the table below.
 
-=======================  ===========================  ====================================================
-Term                     Words                        Reason
-=======================  ===========================  ====================================================
-Tenant lag               ``max_alloc + HMAX``         The tenant's words trail its fluid share by at most
-                                                      the tenant bound. The T-CONT's part of that shortfall
-                                                      is its weight ratio in the tenant, at most all of it.
-Tenant lead at start     ``grain``                    A tenant wins only with ``S[t] <= V`` and a dispatch
-                                                      is at most ``grain`` words (section 13.5), so it is
-                                                      at most one dispatch ahead when the reference starts.
-Round in service         ``max_alloc + 15``           The T-CONT level is WF2Q+ over rounds that are not
-                                                      preempted. A round is at most ``max_alloc`` words, or
-                                                      15 more when the rest would be below 16 (13.3).
-Look-ahead round         ``max_alloc + 15``           The next T-CONT is chosen when a round starts, so a
-                                                      T-CONT that becomes eligible during a round is served
-                                                      at most one round late (13.3).
-T-CONT lead at start     ``max_alloc + 15``           A round starts only with ``s[i] <= v[t]``, so a T-CONT
-                                                      is at most one round ahead when the reference starts.
-Tag rounding             ``0.002 * F``                Each charge is within 0.1% of exact (section 20), and
-                                                      the shares of two T-CONTs drift by at most the sum of
-                                                      their errors.
-=======================  ===========================  ====================================================
+==========================  ===========================  ====================================================
+Term                        Words                        Reason
+==========================  ===========================  ====================================================
+Tenant lag                  ``max_alloc + HMAX``         The tenant's words trail its fluid share by at most
+                                                         the tenant bound. The T-CONT's part of that shortfall
+                                                         is its weight ratio in the tenant, at most all of it.
+Tenant lead at start        ``grain + 15``               A tenant wins only with ``S[t] <= V`` and a dispatch
+                                                         is at most ``grain`` words, or 15 more when it ends a
+                                                         round (13.5), so it is at most one dispatch ahead
+                                                         when the reference starts.
+Round in service            ``max_alloc + 15``           The T-CONT level is WF2Q+ over rounds that are not
+                                                         preempted. A round is at most ``max_alloc`` words, or
+                                                         15 more when the rest would be below 16 (13.3).
+Look-ahead round            ``max_alloc + 15``           The next T-CONT is chosen when a round starts, so a
+                                                         T-CONT that becomes eligible during a round is served
+                                                         at most one round late (13.3).
+T-CONT lead at start        ``max_alloc + 15``           A round starts only with ``s[i] <= v[t]``, so a T-CONT
+                                                         is at most one round ahead when the reference starts.
+Ready calendar bucket       ``16 * w``                   Entries of a bucket of 2^16 units are taken in
+                                                         insertion order, so a T-CONT whose key is at or after
+                                                         the calendar base can be selected after others whose
+                                                         finish tags are up to one bucket later. A bucket is
+                                                         16 words at weight one (13.3).
+Wait calendar bucket        ``16 * w``                   An entry leaves the wait calendar only behind the
+                                                         first entry of its bucket, so a T-CONT can become
+                                                         eligible up to one bucket late (13.3).
+Late tenant virtual time    ``(max_alloc + 15) * W /     ``v[t]`` loses less than one unit per dispatch of at
+                            (65,536 - W)``               least 16 words, a fraction below ``W / 65,536`` of
+                                                         its increment, so it reaches a waiting T-CONT's start
+                                                         tag late. The words served meanwhile lengthen the
+                                                         wait in turn, which gives the factor
+                                                         ``W / (65,536 - W)`` of a round (section 20).
+Tag rounding                ``0.002 * F``                Each charge is within 0.1% of exact (section 20), and
+                                                         the shares of two T-CONTs drift by at most the sum of
+                                                         their errors.
+==========================  ===========================  ====================================================
 
-The burst overhead adds no T-CONT term, because it is taken from the
-capacity and the fluid shares only the words that were granted. A round cut
-by the end of the surplus phase is charged with the words it served (13.3),
-so the frame edge adds no term either.
+In brief, the derivation runs as follows. A T-CONT that stays backlogged
+starts each round at the finish tag of the one before (13.3), so its start
+tag grows by exactly its words over its weight, to within the rounding term.
+Over any stretch in which a tenant's T-CONTs stay backlogged with fixed
+weights, the words of a T-CONT then differ from its weight ratio of the
+tenant's words by its weight times the distance of its tag behind the
+weighted mean of the tenant's tags. That distance is what the terms from
+round in service to late tenant virtual time bound. A T-CONT that is
+eligible is selected before any T-CONT with a later finish tag, except for
+the round in service and the look-ahead round chosen before it became
+eligible, and except for one bucket of each calendar. None of these terms
+depends on the length of the run, because a delay moves no tag and the
+words owed stay owed until they are served. The tenant terms are then added
+as the tenant's own lag and lead, passed down whole. The burst overhead adds
+no T-CONT term, because it is taken from the capacity and the fluid shares
+only the words that were granted. A round cut by the end of the surplus
+phase is charged with the words it served (13.3), so the frame edge adds no
+term either.
 
 The bound holds under the conditions below. The full-load and weight-raise
-plans are built to meet them, and their runs report no set-aside and no
-varied tenant (section 6.2).
+plans are built to meet them, and the checker prints what each run met
+(section 6.2).
 
 * No T-CONT is set aside under a spent allocation budget (13.3). A T-CONT set
-  aside gets nothing for the rest of the phase, whatever its share.
+  aside gets nothing for the rest of the phase, whatever its share. It keeps
+  its tags, so the words it missed stay owed, but when it is served again
+  depends on the budget of later frames, which the bound does not cover.
+* The window of the pass (13.4) moves no tag during the run, since a moved
+  start tag gives up words owed or taken.
 * Every tenant has a minimum rate of zero, since the minimum-rate rule lets a
   tenant run ahead of its weight (13.5).
 * The T-CONTs of a tenant keep their surplus demand and class weights, and
   none reaches the end of its ``NA`` words in the fluid. The weight ratio of
   the tenant-lag term is then fixed over the run.
+* ``W[t]`` stays at or below 32,768, which keeps the late-virtual-time term
+  within one round.
 
-The checker counts the set-asides and the tenants that broke the last
-condition and prints them with the lag figures. A lag above the bound fails
-the test whether or not the conditions held, and the failure message names
-them.
-
-Three rules of the specification are not part of the bound. A dispatch can
-take up to 15 words above ``grain`` to end a round (13.5), which the
-tenant-lead term leaves out. The truncation of ``INC(q, W[t])`` in the
-tenant virtual time, where ``W[t]`` can be far above 64, is not covered by
-section 20. The calendars file keys by buckets of 2^16 tag units and keep
-insertion order within a bucket (13.3), so a T-CONT can be selected after
-others whose tags are up to one bucket later, in the ready calendar by
-finish tag and in the wait calendar by start tag. A bucket is 16 words at
-weight one, so each calendar can hold back a T-CONT of weight ``w`` by up to
-about ``16 * w`` words more than exact WF2Q+ would. None of the three is
-included, so a lag above the bound can come from them as well as from a
+One rule of the specification is not part of the bound. A key before the
+base of a calendar is filed at the head of the base bucket (13.3), so the
+entries filed there are taken last-filed first, whatever their keys. A
+T-CONT whose finish tag fell behind the base, because it is owed words, can
+then be selected after T-CONTs with later finish tags by more than a
+bucket. A lag above the bound can come from this rule as well as from a
 fault.
+
+The checker counts the set-asides, the window moves and the tenants whose
+T-CONT weights or demand varied. A lag above the bound fails the test
+whether or not the conditions held, and the failure message names the
+set-asides and window moves since the reference started. A total weight
+above 32,768 fails the check.
+
+2.4 Model-only lag runs
+-----------------------
+
+The lag of the reference model alone is measured by ``ccd_model_lag_tb``,
+without the RTL. It drives the model with the stimulus of the full-load
+test: the full-load plan on all eight ports, committed at frame 0, the
+first occupancy of every queue sent port by port on one stream after two
+frames, and then an occupancy report of 1,000,000 words from every T-CONT
+granted in a map, taken one to three frames later as set by its ONU. It
+checks every map from frame 13 on against the fluid reference and the two
+bounds above, with the accounting of the map checker, and fails when a
+tenant or a T-CONT is over its bound or the model reports an error. The
+runs are listed in the table below.
+
+==========================  =============  =============  ======  =================
+Run                         Round (words)  Grain (words)  Frames  Target
+==========================  =============  =============  ======  =================
+``model_lag``               1,024          64             24      ``make test``
+``model_lag_r32_g32``       32             32             24      ``make test``
+``model_lag_soak``          1,024          64             200     ``make test-long``
+``model_lag_soak_r32_g32``  32             32             200     ``make test-long``
+==========================  =============  =============  ======  =================
 
 3. Line and branch coverage
 ===========================
@@ -549,9 +608,15 @@ Test                           Wall time
 ---------------
 
 The lag figures below were printed by the tests named, the first two in
-``make test`` and the others in ``make test-long``, on the present revision. Each T-CONT limit is the bound of section 2.3 for the
+``make test`` and the others in ``make test-long``, on the RTL and model
+in which the end of a round started the next at ``max(f[i], v[t])``. Each
+T-CONT limit is the bound that was in force then,
+``max_alloc + HMAX + grain + 3 * (max_alloc + 15) + 0.002 * F``, for the
 T-CONT with the largest lag. Every run reported no set-aside, no varied
-tenant and no fluid words above the T-CONTs' demand.
+tenant and no fluid words above the T-CONTs' demand. The top-level tests
+compare every map with the model, so these runs have to be repeated with
+RTL that follows the present rules of the Changchun-DBA Interface
+Specification, section 13, before their figures stand for this revision.
 
 ==========================  =====  ================  ==================  ==================================
 Test                        Maps   Tenant lag        T-CONT lag          T-CONT with the largest lag
@@ -570,5 +635,39 @@ over 200 frames, ``top_full_load_soak``, exceeds the T-CONT bound in 59
 checks, the largest at frame 212, with no set-aside, no varied tenant and
 every map equal to the model, and is listed as a known failure. Insertion
 order inside a calendar bucket delays heavy T-CONTs, and the start tag rule
-at the end of a round (the larger of the finish tag and the tenant virtual
-time) forgives the service they are owed, so their lag grows.
+of that revision (the larger of the finish tag and the tenant virtual time)
+forgave the service they were owed, so their lag grew. The present rule
+keeps that service owed (section 6.3).
+
+6.3 Surplus lag of the reference model
+--------------------------------------
+
+The figures below were printed by the model-only runs of section 2.4 on
+this revision, with the present rules of the Changchun-DBA Interface
+Specification, sections 13.3 and 13.4, and the bound of section 2.3. The
+run at the reset round and grain passes, and its largest T-CONT lag in the
+first and the second hundred frames is 2,764.8 and 2,740.7 words, so it
+does not grow with the run.
+
+==========================  =====  ================  ==================  =========================  ===========  =============
+Run                         Maps   Tenant lag        T-CONT lag          T-CONT with the            Set-asides   Window moves
+                                   (limit)           (limit)             largest lag
+==========================  =====  ================  ==================  =========================  ===========  =============
+``model_lag_soak``          1,600  104.7 (1,072)     2,764.8 (5,937.0)   port 0, tenant 10,         0            0
+                                                                         T-CONT 1018, frame 103
+``model_lag_soak_r32_g32``  1,600  132.3 (80)        2,424.8 (2,327.5)   port 0, tenant 9,          494,808      0
+                                                                         T-CONT 969, frame 212
+==========================  =====  ================  ==================  =========================  ===========  =============
+
+The least margin of ``model_lag_soak`` is 2,870.0 words, for T-CONT 21 at
+frame 157 (lag 2,069.2, limit 4,939.2). The eight ports receive the same
+stimulus except for the stamps of the first reports.
+
+``model_lag_soak_r32_g32`` fails and is listed as a known failure. The
+allocation budget is spent in every frame, so the T-CONTs of a tenant that
+wins late are set aside, and the tenant lag exceeds its bound of
+``max_alloc + HMAX`` from frame 114. The T-CONT lag exceeds the bound of
+section 2.3 from frame 131, which the set-asides and the filing of keys
+before a calendar's base both leave open (section 2.3). Its largest T-CONT
+lag in the first and the second hundred frames is 1,805.9 and 2,424.8
+words, so it grows with the run.
