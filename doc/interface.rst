@@ -795,9 +795,9 @@ current with a new round. Otherwise it is inserted and the tenant has no
 current T-CONT.
 
 A T-CONT that stays backlogged therefore starts each round at the finish tag
-of the one before. Service it is owed, because it was selected late, stays
-owed, and service it took early stays charged. Neither is dropped at the end
-of a round, so neither adds up over a run.
+of the one before. Words it is owed because it was selected late stay owed,
+and words it took early stay charged, so the errors of selection do not add
+up over a run.
 
 When the tenant has no current T-CONT after a round ends, one is taken at
 once. The next T-CONT is thus chosen one round ahead, which keeps the
