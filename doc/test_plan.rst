@@ -647,7 +647,7 @@ this revision, with the present rules of the Changchun-DBA Interface
 Specification, sections 13.3 and 13.4, and the bound of section 2.3. The
 run at the reset round and grain passes, and its largest T-CONT lag in the
 first and the second hundred frames is 2,764.8 and 2,740.7 words, so it
-does not grow with the run.
+did not grow over the run.
 
 ==========================  =====  ================  ==================  =========================  ===========  =============
 Run                         Maps   Tenant lag        T-CONT lag          T-CONT with the            Set-asides   Window moves
