@@ -17,7 +17,8 @@ module ccd_tcont_decide
     output decision_t                     decide_pipe_decision_s2,
     output tag_t                          decide_pipe_rebase_vtime_s2,
     output logic       [      WSUM_W-1:0] decide_pipe_rebase_weight_s2,
-    output logic       [  INC_WORD_W-1:0] decide_pipe_rebase_words_s2
+    output logic       [  INC_WORD_W-1:0] decide_pipe_rebase_words_s2,
+    output logic                          decide_pipe_rebase_window_s2
 );
 
   // ==========================================================================
@@ -196,6 +197,9 @@ module ccd_tcont_decide
   assign decide_pipe_rebase_vtime_s2  = rebase_vtime_s2;
   assign decide_pipe_rebase_weight_s2 = rebase_weight_s2;
   assign decide_pipe_rebase_words_s2  = rebase_words_s2;
+
+  // Every T-CONT that a pass update leaves in a calendar is held to the window
+  assign decide_pipe_rebase_window_s2 = (op_s2.op == OP_PASS) && decision_s2.entry.scheduled;
 
   logic unused_fields;
   assign unused_fields = ^{op_s2, pass_s2};

@@ -200,6 +200,7 @@ module ccd_tcont_pipe
   tag_t                  rebase_vtime_s2;
   logic [    WSUM_W-1:0] rebase_weight_s2;
   logic [INC_WORD_W-1:0] rebase_words_s2;
+  logic                  rebase_window_s2;
   tag_t                  rebase_start_in_s2;
   logic                  charge_valid_s2;
   logic                  served_valid_s2;
@@ -215,7 +216,8 @@ module ccd_tcont_pipe
       .decide_pipe_decision_s2     (decision_s2),
       .decide_pipe_rebase_vtime_s2 (rebase_vtime_s2),
       .decide_pipe_rebase_weight_s2(rebase_weight_s2),
-      .decide_pipe_rebase_words_s2 (rebase_words_s2)
+      .decide_pipe_rebase_words_s2 (rebase_words_s2),
+      .decide_pipe_rebase_window_s2(rebase_window_s2)
   );
 
   // The start tag keeps the entry's value, so a round end can reuse KEEP mode
@@ -228,6 +230,7 @@ module ccd_tcont_pipe
   tag_t rebase_start_s5;
   tag_t rebase_finish_s5;
   logic rebase_done_s5;
+  logic rebase_moved_s5;
 
   ccd_tag_rebase u_rebase (
       .clk                    (clk),
@@ -239,9 +242,11 @@ module ccd_tcont_pipe
       .caller_rebase_vtime_s0 (rebase_vtime_s2),
       .caller_rebase_weight_s0(rebase_weight_s2),
       .caller_rebase_words_s0 (rebase_words_s2),
+      .caller_rebase_window_s0(rebase_window_s2),
       .rebase_caller_valid_s3 (rebase_done_s5),
       .rebase_caller_start_s3 (rebase_start_s5),
-      .rebase_caller_finish_s3(rebase_finish_s5)
+      .rebase_caller_finish_s3(rebase_finish_s5),
+      .rebase_caller_moved_s3 (rebase_moved_s5)
   );
 
   // INC(q, W[t]) for the tenant virtual time
@@ -295,6 +300,13 @@ module ccd_tcont_pipe
     if (op_s[5].op == OP_PASS && rebase_done_s5) begin
       decision_pass_s5.entry.start  = rebase_start_s5;
       decision_pass_s5.entry.finish = rebase_finish_s5;
+
+      // A T-CONT that kept its place gets an insert when the window moves
+      // its tags, and the calendar unlinks it before filing it again.
+      if (rebase_moved_s5 && decision_s[5].mode == REBASE_HOLD) begin
+        decision_pass_s5.first_valid = 1'b1;
+        decision_pass_s5.first_op    = CAL_INSERT;
+      end
     end
   end
 
@@ -328,14 +340,12 @@ module ccd_tcont_pipe
     end
   end
 
-  // Both finish tags of a kept round are formed here, so stage 7 only picks
-  // one. The start is due (s <= v) exactly when max() picks v[t].
+  // A kept round starts at its finish tag, and the next round's finish tag
+  // is formed here so that stage 7 only compares it.
   logic      start_due_s6;
   decision_t decision_s7;
-  tag_t      start_keep_s7;
   logic      start_due_s7;
-  tag_t      finish_late_s7;
-  tag_t      finish_due_s7;
+  tag_t      finish_keep_s7;
   tag_t      vtime_new_s7;
   tag_t      f_round_s7;
 
@@ -344,18 +354,14 @@ module ccd_tcont_pipe
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       decision_s7    <= '0;
-      start_keep_s7  <= '0;
       start_due_s7   <= 1'b0;
-      finish_late_s7 <= '0;
-      finish_due_s7  <= '0;
+      finish_keep_s7 <= '0;
       vtime_new_s7   <= '0;
       f_round_s7     <= '0;
     end else if (valid_s[6]) begin
       decision_s7    <= decision_s6;
-      start_keep_s7  <= start_due_s6 ? vtime_new_s6 : f_round_s6;
       start_due_s7   <= start_due_s6;
-      finish_late_s7 <= f_round_s6 + inc_length_s6;
-      finish_due_s7  <= vtime_new_s6 + inc_length_s6;
+      finish_keep_s7 <= f_round_s6 + inc_length_s6;
       vtime_new_s7   <= vtime_new_s6;
       f_round_s7     <= f_round_s6;
     end
@@ -440,7 +446,7 @@ module ccd_tcont_pipe
   assign port_next_valid_s7 = tcs_pipe_next_valid[port_s7][tenant_s7];
   assign port_select_pending_s7 = tcs_pipe_select_pending[port_s7][tenant_s7];
   assign next_finish_s7 = tcs_pipe_next_finish[port_s7][tenant_s7];
-  assign before_next_s7 = !tag_le(next_finish_s7, finish_due_s7);
+  assign before_next_s7 = !tag_le(next_finish_s7, finish_keep_s7);
   assign continue_s7            = round_end_s7 && decision_s7.keep && !op_s[7].closing &&
                                   start_due_s7 && (!port_next_valid_s7 || before_next_s7);
   assign lookahead_s7 = continue_s7 && !port_next_valid_s7 && !port_select_pending_s7;
@@ -483,8 +489,8 @@ module ccd_tcont_pipe
     write_s7       = decision_s7.write_entry;
     if (op_s[7].op == OP_ROUND_END) begin
       if (decision_s7.keep) begin
-        write_entry_s7.start  = start_keep_s7;
-        write_entry_s7.finish = start_due_s7 ? finish_due_s7 : finish_late_s7;
+        write_entry_s7.start  = f_round_s7;
+        write_entry_s7.finish = finish_keep_s7;
       end else begin
         write_entry_s7.finish = f_round_s7;
       end
