@@ -460,6 +460,112 @@ module ccd_tcont_sched_tb;
     end
   endtask
 
+  // One whole round of the current T-CONT of tenant t in chunks of 40 words,
+  // then the given take
+  task automatic serve_round(int t, sched_take_e take);
+    int q;
+    bit finish;
+    finish = 1'b0;
+    while (!finish) begin
+      q = (model.round_left[t] < 40) ? model.round_left[t] : 40;
+      if (model.round_left[t] - q > 0 && model.round_left[t] - q < 16) q = model.round_left[t];
+      finish = model.round_left[t] == q;
+      model_dispatch(t, q, finish);
+      if (finish) model_follow(t, take);
+      send_command(SCHED_DISPATCH, t, q, finish, finish ? take : TAKE_NONE);
+    end
+    wait_quiet();
+    check_state("window round");
+  endtask
+
+  // Start tags moved both ways by the window of the next pass update. In
+  // tenant 5, T-CONT 100 (weight 64) is set aside while T-CONT 101 (weight
+  // 1) runs two rounds of 1,000 words, so 100 comes back owed more than a
+  // frame at weight 64. In tenant 6, T-CONT 110 runs a round at its
+  // non-assured weight 1 against a total weight of 65 and then has only
+  // best-effort words at weight 64, so it is ahead by more than a frame.
+  task automatic window_case();
+    pass_plan_t entry;
+    mtag_t      window;
+    int         previous;
+    int         low_before;
+    int         high_before;
+
+    cfg_all_port[Port].max_alloc = 16'd1000;
+    model.max_alloc = 1000;
+    entry = '{tenant: 5, weight_na: 63, weight_be: 63, na: 600, be: 0, leave: 0};
+    send_pass(100, entry);
+    entry = '{tenant: 5, weight_na: 0, weight_be: 0, na: 5000, be: 0, leave: 0};
+    send_pass(101, entry);
+    entry = '{tenant: 6, weight_na: 0, weight_be: 63, na: 1000, be: 400, leave: 0};
+    send_pass(110, entry);
+    entry = '{tenant: 6, weight_na: 63, weight_be: 63, na: 5000, be: 0, leave: 0};
+    send_pass(111, entry);
+    wait_quiet();
+    check_state("window setup");
+
+    // Tenant 5: select 100, set it aside, run 101
+    model.next[5] = model.select_next(5);
+    send_command(SCHED_SELECT, 5, 0, 0);
+    wait_quiet();
+    model.aside[5].push_back(model.next[5]);
+    model.total_weight[5] -= model.wc(model.next[5]);
+    model.next[5] = -1;
+    model.next[5] = model.select_next(5);
+    send_command(SCHED_SET_ASIDE, 5, 0, 0);
+    wait_quiet();
+    model_promote(5);
+    send_command(SCHED_PROMOTE, 5, 0, 0);
+    wait_quiet();
+    serve_round(5, TAKE_NONE);
+    if (model.current[5] >= 0) serve_round(5, TAKE_NONE);
+
+    // Tenant 6: 111 first by finish tag, then 110
+    model.next[6] = model.select_next(6);
+    send_command(SCHED_SELECT, 6, 0, 0);
+    wait_quiet();
+    model_promote(6);
+    send_command(SCHED_PROMOTE, 6, 0, 0);
+    wait_quiet();
+    serve_round(6, (model.next[6] >= 0) ? TAKE_PROMOTE : TAKE_NONE);
+    if (model.current[6] >= 0) serve_round(6, TAKE_NONE);
+
+    previous = phase_done_count;
+    model_end_phase();
+    send_command(SCHED_END_PHASE, 0, 0, 0);
+    while (phase_done_count == previous) @(negedge clk);
+    wait_quiet();
+    check_state("window phase end");
+
+    // Both are outside the window before the pass update
+    window = model_inc(ModelFrameWords, 64);
+    checks++;
+    if (!mlt(model.s[100], model.v[5] - window) || !mlt(model.v[6] + window, model.s[110])) begin
+      $display("ERROR: window case not reached: s[100] %h v[5] %h, s[110] %h v[6] %h, d %h",
+               model.s[100], model.v[5], model.s[110], model.v[6], window);
+      errors++;
+    end
+
+    low_before = model.count_window_low;
+    high_before = model.count_window_high;
+    entry = '{tenant: 5, weight_na: 63, weight_be: 63, na: 600, be: 0, leave: 0};
+    send_pass(100, entry);
+    entry = '{tenant: 6, weight_na: 0, weight_be: 63, na: 0, be: 400, leave: 0};
+    send_pass(110, entry);
+    wait_quiet();
+    check_state("window pass");
+
+    // The keys of both inserts were compared with the model's
+    checks++;
+    if (model.count_window_low != low_before + 1 || model.count_window_high != high_before + 1 ||
+        model.s[100] != model.v[5] - window || model.s[110] != model.v[6] + window) begin
+      $display("ERROR: window moves low %0d high %0d, s[100] %h v[5] %h, s[110] %h v[6] %h",
+               model.count_window_low - low_before, model.count_window_high - high_before,
+               model.s[100], model.v[5], model.s[110], model.v[6]);
+      errors++;
+    end
+  endtask
+
   // ==========================================================================
   // Sequence
   // ==========================================================================
@@ -523,6 +629,10 @@ module ccd_tcont_sched_tb;
       wait_quiet();
       check_state("end of phase");
     end
+
+    $display("window moves in the random passes: %0d down, %0d up", model.count_window_low,
+             model.count_window_high);
+    window_case();
 
     // Round-end rule and the look-ahead selection
     checks++;

@@ -13,6 +13,7 @@ package ccd_sched_model_pkg;
   localparam int ModelTconts = 1024;
   localparam int ModelTenants = 16;
   localparam int ModelBuckets = 64;
+  localparam int ModelFrameWords = 38880;
   localparam mtag_t BucketMask = 32'hFFFF_0000;
 
   function automatic bit mle(mtag_t a, mtag_t b);
@@ -166,7 +167,9 @@ package ccd_sched_model_pkg;
       return !ready.empty() || !waiting.empty();
     endfunction
 
+    // A T-CONT already filed is unlinked first, as the calendar's insert does
     function void insert(int tcont, mtag_t s, mtag_t f, mtag_t v);
+      if (ready.key.exists(tcont) || waiting.key.exists(tcont)) void'(remove(tcont));
       start[tcont]  = s;
       finish[tcont] = f;
       if (mle(s, v)) ready.insert(tcont, f);
@@ -300,6 +303,8 @@ package ccd_sched_model_pkg;
     int                   count_continue;
     int                   count_lookahead_hold;
     int                   count_new_alloc;
+    int                   count_window_low;
+    int                   count_window_high;
 
     function new();
       foreach (cal[t]) begin
@@ -337,6 +342,23 @@ package ccd_sched_model_pkg;
       requests.push_back('{op: MODEL_REMOVE, tenant: t, tcont: i, start: 0, finish: 0,
                          vtime: 0, may_raise: 0});
       void'(cal[t].remove(i));
+    endfunction
+
+    // Start tag held within INC(FRAME_WORDS, wc) of v[t]; returns 1 when moved
+    function bit hold_window(int i, int t);
+      mtag_t window;
+      window = model_inc(ModelFrameWords, wc(i));
+      if (!mle(v[t] - window, s[i])) begin
+        s[i] = v[t] - window;
+        count_window_low++;
+        return 1;
+      end
+      if (!mle(s[i], v[t] + window)) begin
+        s[i] = v[t] + window;
+        count_window_high++;
+        return 1;
+      end
+      return 0;
     endfunction
 
     // Pass update of one T-CONT
@@ -388,10 +410,14 @@ package ccd_sched_model_pkg;
             weight_na[i] = new_wna;
             weight_be[i] = new_wbe;
             void'(cal[t].remove(i));
+            void'(hold_window(i, t));
             f[i] = s[i] + model_inc(length(i), wc(i));
             requests.push_back('{op: MODEL_REINSERT, tenant: t, tcont: i, start: s[i],
                                finish: f[i], vtime: v[t], may_raise: 0});
             cal[t].insert(i, s[i], f[i], v[t]);
+          end else if (hold_window(i, t)) begin
+            f[i] = s[i] + model_inc(length(i), wc(i));
+            insert(i, t);
           end
           total_weight[t] += wc(i);
         end
@@ -400,6 +426,7 @@ package ccd_sched_model_pkg;
         weight_be[i] = new_wbe;
         if (demand) begin
           s[i] = mmax(f[i], v[t]);
+          void'(hold_window(i, t));
           f[i] = s[i] + model_inc(length(i), wc(i));
           insert(i, t);
           scheduled[i] = 1;
@@ -499,7 +526,7 @@ package ccd_sched_model_pkg;
         current[t] = -1;
         return;
       end
-      s[i] = mmax(f[i], v[t]);
+      s[i] = f[i];
       f[i] = s[i] + model_inc(length(i), wc(i));
       total_weight[t] += wc(i) - round_weight[t];
       if (!closing && mle(s[i], v[t]) && (next[t] < 0 || mlt(f[i], f[next[t]]))) begin
