@@ -454,6 +454,21 @@ close of a surplus phase          one insert per next or set-aside T-CONT,
                                   and per current one with 16 words or more
 ================================  ===========================================
 
+The tags of a pass update are formed by the tag unit between stages 2 and
+5. When the update leaves its T-CONT in a calendar, the unit also holds the
+start tag within ``INC(FRAME_WORDS, wc[i])`` of ``v[t]``, with the bound
+taken from a table of the 64 weights that is built at elaboration. The edges
+of the window are formed at stage 3 and compared with the start tag at stage
+4, and a moved start tag receives its new finish tag at stage 5 like any
+other. An update that would otherwise push no request then pushes one
+insert, which the calendar carries out as a removal and a new filing
+(section 5.3). No pass update pushes more than two requests.
+
+A round end that keeps its T-CONT writes the finish tag of the round as the
+new start tag, and the new finish tag is formed at stage 6. The continue
+test compares the new start tag with the charged ``v[t]`` at stage 6 and
+the new finish tag with that of the next T-CONT at stage 7.
+
 The sizes of a queue are given below.
 
 =================================  =====

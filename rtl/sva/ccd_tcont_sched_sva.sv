@@ -33,7 +33,11 @@ module ccd_tcont_sched_sva
     input logic         [  PORT_W-1:0]              port_s7,
     input outstanding_t [   PORTS-1:0]              outstanding,
     input logic         [  PORT_W-1:0]              port_s0,
-    input logic         [   PORTS-1:0][TENANTS-1:0] select_raise
+    input logic         [   PORTS-1:0][TENANTS-1:0] select_raise,
+    input logic                                     valid_s7,
+    input tcs_op_e                                  op_kind_s7,
+    input decision_t                                decision_s7,
+    input tag_t         [   PORTS-1:0][TENANTS-1:0] vtime
 );
 
   // ==========================================================================
@@ -126,6 +130,36 @@ module ccd_tcont_sched_sva
       select_raise[cal_tcs_resp.port][cal_tcs_resp.tenant] |->
       !tcs_tns_current_valid[cal_tcs_resp.port][cal_tcs_resp.tenant]);
 
+  // ==========================================================================
+  // Tags of a pass update
+  // ==========================================================================
+
+  function automatic tag_t frame_window(logic [WEIGHT_VAL_W-1:0] weight);
+    return TAG_W'((longint'(FRAME_WORDS) * longint'(recip_value(int'(weight)))) >> 8);
+  endfunction
+
+  tag_entry_t pass_entry_s7;
+  tag_t       pass_vtime_s7;
+  tag_t       pass_window_s7;
+
+  assign pass_entry_s7 = decision_s7.entry;
+  assign pass_vtime_s7 = vtime[port_s7][pass_entry_s7.tenant];
+  assign pass_window_s7 = frame_window(
+      round_weight(pass_entry_s7.na, pass_entry_s7.weight_na, pass_entry_s7.weight_be)
+  );
+
+  logic pass_above_low_s7;
+  logic pass_below_high_s7;
+
+  assign pass_above_low_s7  = tag_le(pass_vtime_s7 - pass_window_s7, pass_entry_s7.start);
+  assign pass_below_high_s7 = tag_le(pass_entry_s7.start, pass_vtime_s7 + pass_window_s7);
+
+  // Every T-CONT left in a calendar starts within a frame of words of v[t]
+  pass_start_in_window_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    valid_s7 && op_kind_s7 == OP_PASS && pass_entry_s7.scheduled |->
+      pass_above_low_s7 && pass_below_high_s7);
+
   local_wheel_a :
   assert property (@(posedge clk) disable iff (!rst_n) port_s0 == seq_wheel_port);
 
@@ -134,7 +168,7 @@ module ccd_tcont_sched_sva
 
   // Unused
   logic unused_fields;
-  assign unused_fields = ^{cal_tcs_resp, tns_tcs_cmd};
+  assign unused_fields = ^{cal_tcs_resp, tns_tcs_cmd, decision_s7, pass_entry_s7};
 
 
 endmodule
@@ -166,5 +200,9 @@ bind ccd_tcont_sched ccd_tcont_sched_sva u_ccd_tcont_sched_sva (
     .port_s7               (op_s7.port),
     .outstanding           (outstanding),
     .port_s0               (port_s0),
-    .select_raise          (select_raise)
+    .select_raise          (select_raise),
+    .valid_s7              (valid_s7),
+    .op_kind_s7            (op_s7.op),
+    .decision_s7           (decision_s7),
+    .vtime                 (vtime)
 );
