@@ -181,6 +181,27 @@ module ccd_tenant_sched
   logic                            held_by_round_end_s3;
   logic [TENANT_W-1:0]             take_tenant_s3;
   logic [ TENANTS-1:0][WORD_W-1:0] port_tokens_s3;
+  logic                            take_owed_s2;
+  logic [TENANT_W-1:0]             take_owed_tenant_s2;
+  logic                            take_owed_s3;
+  logic [TENANT_W-1:0]             take_owed_tenant_s3;
+
+  // Unfinished takes of round ends. A take sent with a round end, or one
+  // whose set-aside chain was left to the tenant's later wins, has no
+  // current T-CONT yet. The phase must not close on it, because the take
+  // belongs to the round end and may still set T-CONTs aside.
+  always_comb begin
+    take_owed_s2        = 1'b0;
+    take_owed_tenant_s2 = '0;
+    for (int tenant = TENANTS - 1; tenant >= 0; tenant--) begin
+      if (!tcs_tns_current_valid[port_s2][tenant] && !sit_out[port_s2][tenant] &&
+          (settling[port_s2][tenant] || tcs_tns_select_pending[port_s2][tenant] ||
+           tcs_tns_next_valid[port_s2][tenant])) begin
+        take_owed_s2        = 1'b1;
+        take_owed_tenant_s2 = TENANT_W'(tenant);
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -192,6 +213,8 @@ module ccd_tenant_sched
       held_by_round_end_s3        <= 1'b0;
       take_tenant_s3              <= '0;
       port_tokens_s3              <= '0;
+      take_owed_s3                <= 1'b0;
+      take_owed_tenant_s3         <= '0;
     end else begin
       for (int profile = 0; profile < PROFILES; profile++) begin
         overhead_by_profile_s3[profile] <= CAP_W'(cfg_all_profile[port_s2][profile].overhead);
@@ -204,6 +227,8 @@ module ccd_tenant_sched
       held_by_round_end_s3 <= held_by_round_end[port_s2];
       take_tenant_s3       <= take_tenant[port_s2];
       port_tokens_s3       <= tokens[port_s2];
+      take_owed_s3         <= take_owed_s2;
+      take_owed_tenant_s3  <= take_owed_tenant_s2;
     end
   end
 
@@ -582,6 +607,10 @@ module ccd_tenant_sched
                   take_tenant[port]  <= tenant_s3;
                   if (!take_pending[port] || continued_s3) held_by_round_end[port] <= 1'b0;
                 end
+              end else if (selected_s3 && phase_over_s3 && take_owed_s3 && !abort_request[port]) begin
+                take_pending[port]      <= 1'b1;
+                held_by_round_end[port] <= 1'b0;
+                take_tenant[port]       <= take_owed_tenant_s3;
               end else if (selected_s3 && phase_over_s3) begin
                 state[port]        <= TNS_CLOSE;
                 aborted[port]      <= abort_request[port];

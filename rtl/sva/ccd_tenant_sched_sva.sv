@@ -28,8 +28,14 @@ module ccd_tenant_sched_sva
     input logic         [PORT_W-1:0]                   port_s0,
     input logic         [PORT_W-1:0]                   port_s3,
     input tns_state_e                                  state_s3,
-    input tns_state_e                                  state              [PORTS],
+    input tns_state_e                                  state                 [PORTS],
     input logic         [ PORTS-1:0]                   take_pending,
+    input logic         [ PORTS-1:0]                   aborted,
+    input logic         [ PORTS-1:0][     TENANTS-1:0] tcs_tns_current_valid,
+    input logic         [ PORTS-1:0][     TENANTS-1:0] tcs_tns_next_valid,
+    input logic         [ PORTS-1:0][     TENANTS-1:0] tcs_tns_select_pending,
+    input logic         [ PORTS-1:0][     TENANTS-1:0] settling,
+    input logic         [ PORTS-1:0][     TENANTS-1:0] sit_out,
     input tag_t         [ PORTS-1:0][     TENANTS-1:0] tenant_start,
     input logic         [ PORTS-1:0][     TENANTS-1:0] start_write_s7,
     input tag_t                                        start_read_s7
@@ -175,6 +181,28 @@ module ccd_tenant_sched_sva
     assert property (@(posedge clk) disable iff (!rst_n)
       !(state[port] inside {TNS_SURPLUS, TNS_SURPLUS_START}) |-> !take_pending[port]);
 
+    // A phase that ends without an abort has finished the take of every
+    // round end, so no tenant is left without a current T-CONT while its
+    // take is still open
+    logic [TENANTS-1:0] take_open;
+    logic               surplus_before;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        surplus_before <= 1'b0;
+      end else begin
+        surplus_before <= state[port] == TNS_SURPLUS;
+      end
+    end
+
+    assign take_open = ~tcs_tns_current_valid[port] & ~sit_out[port] &
+                       (settling[port] | tcs_tns_select_pending[port] | tcs_tns_next_valid[port]);
+
+    take_done_at_close_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      state[port] == TNS_CLOSE && surplus_before && !aborted[port] |->
+        take_open == '0);
+
 `endif
 
   end
@@ -280,30 +308,36 @@ module ccd_tenant_sched_sva
 endmodule
 
 bind ccd_tenant_sched ccd_tenant_sched_sva u_ccd_tenant_sched_sva (
-    .clk                (clk),
-    .rst_n              (rst_n),
-    .seq_wheel_port     (seq_wheel_port),
-    .tns_pck_alloc_valid(tns_pck_alloc_valid),
-    .tns_pck_alloc      (tns_pck_alloc),
-    .tns_pck_query_valid(tns_pck_query_valid),
-    .tns_pck_query_port (tns_pck_query_port),
-    .tns_tcs_cmd_valid  (tns_tcs_cmd_valid),
-    .tns_tcs_cmd        (tns_tcs_cmd),
-    .tns_seq_done       (tns_seq_done),
-    .tns_sts_stat_valid (tns_sts_stat_valid),
-    .tns_sts_stat       (tns_sts_stat),
-    .plc_tns_cap_valid  (plc_tns_cap_valid),
-    .tcs_tns_idle       (tcs_tns_idle),
-    .capacity           (capacity),
-    .budget             (budget),
-    .budget_spent       (budget_spent),
-    .charge_overhead_s5 (charge_s5.overhead),
-    .port_s0            (port_s0),
-    .port_s3            (port_s3),
-    .state_s3           (state_s3),
-    .state              (state),
-    .take_pending       (take_pending),
-    .tenant_start       (tenant_start),
-    .start_write_s7     (start_write_s7),
-    .start_read_s7      (start_read_s7)
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .seq_wheel_port        (seq_wheel_port),
+    .tns_pck_alloc_valid   (tns_pck_alloc_valid),
+    .tns_pck_alloc         (tns_pck_alloc),
+    .tns_pck_query_valid   (tns_pck_query_valid),
+    .tns_pck_query_port    (tns_pck_query_port),
+    .tns_tcs_cmd_valid     (tns_tcs_cmd_valid),
+    .tns_tcs_cmd           (tns_tcs_cmd),
+    .tns_seq_done          (tns_seq_done),
+    .tns_sts_stat_valid    (tns_sts_stat_valid),
+    .tns_sts_stat          (tns_sts_stat),
+    .plc_tns_cap_valid     (plc_tns_cap_valid),
+    .tcs_tns_idle          (tcs_tns_idle),
+    .capacity              (capacity),
+    .budget                (budget),
+    .budget_spent          (budget_spent),
+    .charge_overhead_s5    (charge_s5.overhead),
+    .port_s0               (port_s0),
+    .port_s3               (port_s3),
+    .state_s3              (state_s3),
+    .state                 (state),
+    .take_pending          (take_pending),
+    .aborted               (aborted),
+    .tcs_tns_current_valid (tcs_tns_current_valid),
+    .tcs_tns_next_valid    (tcs_tns_next_valid),
+    .tcs_tns_select_pending(tcs_tns_select_pending),
+    .settling              (settling),
+    .sit_out               (sit_out),
+    .tenant_start          (tenant_start),
+    .start_write_s7        (start_write_s7),
+    .start_read_s7         (start_read_s7)
 );
