@@ -171,6 +171,9 @@ row of the table below whose condition holds.
 ====================  ==========================================================
 Decision              Condition
 ====================  ==========================================================
+Finish a take         the phase would close without an abort while a tenant
+                      has no current T-CONT and the take of its round end is
+                      still open
 Close                 no candidate tenant, capacity below the minimum grant plus
                       the largest overhead, or an abort
 Dispatch              the winner has a current T-CONT and the T-CONT
@@ -181,6 +184,16 @@ Take the next T-CONT  the tenant has a known next T-CONT, the command slot is
                       free and the budget is sure to be left or sure to be spent
 Select or sit out     the T-CONT scheduler is idle for the port
 ====================  ==========================================================
+
+The take of a round end belongs to that round end, but a take sent with the
+round end, and the rest of a set-aside chain, run in later turns while the
+port goes on with other tenants. When capacity or candidates run out first,
+the port is held for each tenant whose take is still open, and the phase
+closes only after every such take has made a T-CONT current. Such a take
+runs with the budget spent or already reserved, and nothing of its tenant
+changes in between, so it gives the result it would have given at the round
+end. The checker asserts that no take is open when a phase closes without an
+abort (``take_done_at_close_a``).
 
 A held port is closed only by an abort. A take of the next T-CONT promotes
 it, or sets it aside when the allocation budget is spent and the T-CONT
@@ -207,10 +220,11 @@ A turn sends nothing to the T-CONT scheduler in the following cases:
 Only the last case is left to the tenant scheduler alone. While the T-CONT
 scheduler is idle for the port, a surplus phase has at most ``TENANTS + 1 +
 E`` turns that send nothing, where ``E`` is the number of round ends sent
-without a take in that phase. Each tenant sits out at most once, one turn
-closes the phase, and each such round end whose T-CONT continues costs one
-release turn. The tenant scheduler checker asserts this bound in every
-simulation (``phase_idle_turns_bounded_a``). The other turns wait for the
+without a take in that phase. Each tenant sits out at most once or is held
+once for its open take at the end of the phase, one turn closes the phase,
+and each such round end whose T-CONT continues costs one release turn. The
+tenant scheduler checker asserts this bound in every simulation
+(``phase_idle_turns_bounded_a``). The other turns wait for the
 T-CONT scheduler or the calendar, so their number follows the calendar's
 answer time and the length of the set-aside chains.
 
