@@ -37,10 +37,10 @@ module ccd_tenant_sched_tb;
       cycle++;
       if (verbose && cycle % 20000 == 0) begin
         $display(
-            "%0d: state %0d done %0d valid %0d ready %0d port %0d wheel %0d fifo %0d pend %0d def %0d pe %0d",
+            "%0d: state %0d done %0d valid %0d ready %0d port %0d wheel %0d queue %0d pend %0d pe %0d",
             cycle, u_tns.state[0], done_count[0], sla_tcs_op_valid, tcs_sla_op_ready,
-            sla_tcs_op.port, seq_wheel_port, u_tcs.cal_fifo_count, u_tcs.cmd_pending,
-            u_tcs.deferred_valid, u_tcs.phase_end_state[0]);
+            sla_tcs_op.port, seq_wheel_port, u_tcs.cal_queue_count[0], u_tcs.cmd_pending,
+            u_tcs.phase_end_state[0]);
       end
       if (cycle >= WatchdogCycles) begin
         $display("ERROR: watchdog expired after %0d cycles", cycle);
@@ -94,10 +94,10 @@ module ccd_tenant_sched_tb;
   logic                                                        sla_tcs_op_valid;
   logic                                                        tcs_sla_op_ready;
   pass_op_t                                                    sla_tcs_op;
-  logic                                                        tcs_cal_req_valid;
-  logic                                                        cal_tcs_req_ready;
-  cal_req_t                                                    tcs_cal_req;
-  logic                                                        tcs_cal_req_may_raise;
+  logic          [   PORTS-1:0]                                tcs_cal_req_valid;
+  logic          [   PORTS-1:0]                                cal_tcs_req_ready;
+  cal_req_t      [   PORTS-1:0]                                tcs_cal_req;
+  logic          [   PORTS-1:0]                                tcs_cal_req_may_raise;
   logic                                                        cal_tcs_resp_valid;
   cal_resp_t                                                   cal_tcs_resp;
   logic          [   PORTS-1:0][     TENANTS-1:0]              cal_tcs_occupied;
@@ -177,95 +177,120 @@ module ccd_tenant_sched_tb;
   );
 
   // ==========================================================================
-  // Behavioural calendar: one request at a time, selections take longer
+  // Behavioural calendar: one request per port at a time, selections take
+  // longer, answers in the order taken. A port is not ready again until its
+  // answer is out, so each port has at most one open request.
   // ==========================================================================
 
-  model_tenant_calendar calendar          [PORTS][TENANTS];
-  int                   calendar_busy;
-  cal_resp_t            calendar_answer;
-  int                   calendar_tenant_of[PORTS][ TCONTS];
+  model_tenant_calendar calendar          [PORTS] [TENANTS];
+  int                   calendar_busy     [PORTS];
+  int                   calendar_open     [PORTS];
+  cal_resp_t            calendar_answers  [    $];
+  int                   calendar_due      [    $];
+  int                   calendar_tenant_of[PORTS] [ TCONTS];
 
   task automatic calendar_reset();
     foreach (calendar[p, t]) calendar[p][t] = new();
-    calendar_busy = 0;
+    foreach (calendar_busy[p]) calendar_busy[p] = 0;
+    foreach (calendar_open[p]) calendar_open[p] = 0;
+    calendar_answers.delete();
+    calendar_due.delete();
   endtask
 
+  // Carries out one request at once and returns its answer
+  function automatic cal_resp_t calendar_carry_out(cal_req_t request, logic may_raise);
+    cal_resp_t answer;
+    mtag_t     vtime_value;
+    int        chosen;
+    // A selection may raise v[t] only for a tenant without a current T-CONT
+    if (may_raise && (request.op != CAL_SELECT ||
+                      tcs_tns_current_valid[request.port][request.tenant])) begin
+      $display("ERROR: may-raise flag on op %0d, current %0d", request.op,
+               tcs_tns_current_valid[request.port][request.tenant]);
+      errors++;
+    end
+    if (request.op == CAL_SELECT && !may_raise &&
+        !tcs_tns_current_valid[request.port][request.tenant]) begin
+      $display("ERROR: selection without a current T-CONT may not raise v[t]");
+      errors++;
+    end
+    answer = '0;
+    answer.op = request.op;
+    answer.port = request.port;
+    answer.tenant = request.tenant;
+    answer.tcont = request.tcont;
+    answer.vtime = request.vtime;
+    case (request.op)
+      CAL_INSERT: begin
+        calendar[request.port][request.tenant].insert(int'(request.tcont), request.key_start,
+                                                      request.key_finish, request.vtime);
+      end
+      CAL_REMOVE: begin
+        if (!calendar[request.port][request.tenant].remove(int'(request.tcont))) begin
+          $display("ERROR: remove of T-CONT %0d not in calendar of tenant %0d", request.tcont,
+                   request.tenant);
+          errors++;
+        end
+      end
+      CAL_REINSERT: begin
+        if (!calendar[request.port][request.tenant].remove(int'(request.tcont))) begin
+          $display("ERROR: reinsert of T-CONT %0d not in calendar", request.tcont);
+          errors++;
+        end
+        calendar[request.port][request.tenant].insert(int'(request.tcont), request.key_start,
+                                                      request.key_finish, request.vtime);
+      end
+      default: begin
+        vtime_value = request.vtime;
+        answer.found =
+            calendar[request.port][request.tenant].select_entry(vtime_value, may_raise, chosen);
+        answer.tcont = (chosen >= 0) ? TCONT_W'(chosen) : '0;
+        if (chosen >= 0) begin
+          answer.key_start  = calendar[request.port][request.tenant].start[chosen];
+          answer.key_finish = calendar[request.port][request.tenant].finish[chosen];
+        end
+        answer.vtime = vtime_value;
+      end
+    endcase
+    return answer;
+  endfunction
+
+  // Several ports may be taken in one cycle. Ready of a port is drawn from
+  // its own busy count and never looks at valid.
   always @(posedge clk) begin
     cal_tcs_resp_valid <= 1'b0;
     if (!rst_n) begin
-      cal_tcs_req_ready <= 1'b0;
-      calendar_busy = 0;
+      cal_tcs_req_ready <= '0;
+      foreach (calendar_busy[p]) calendar_busy[p] = 0;
+      foreach (calendar_open[p]) calendar_open[p] = 0;
+      calendar_answers.delete();
+      calendar_due.delete();
     end else begin
-      if (tcs_cal_req_valid && cal_tcs_req_ready) begin
-        cal_req_t request;
-        mtag_t    vtime_value;
-        int       chosen;
-        request = tcs_cal_req;
-        // A selection may raise v[t] only for a tenant without a current T-CONT
-        if (tcs_cal_req_may_raise && (request.op != CAL_SELECT ||
-                                      tcs_tns_current_valid[request.port][request.tenant])) begin
-          $display("ERROR: may-raise flag on op %0d, current %0d", request.op,
-                   tcs_tns_current_valid[request.port][request.tenant]);
-          errors++;
-        end
-        if (request.op == CAL_SELECT && !tcs_cal_req_may_raise &&
-            !tcs_tns_current_valid[request.port][request.tenant]) begin
-          $display("ERROR: selection without a current T-CONT may not raise v[t]");
-          errors++;
-        end
-        calendar_answer = '0;
-        calendar_answer.op = request.op;
-        calendar_answer.port = request.port;
-        calendar_answer.tenant = request.tenant;
-        calendar_answer.tcont = request.tcont;
-        calendar_answer.vtime = request.vtime;
-        case (request.op)
-          CAL_INSERT: begin
-            calendar[request.port][request.tenant].insert(int'(request.tcont), request.key_start,
-                                                          request.key_finish, request.vtime);
-            calendar_busy = 1;
+      for (int p = 0; p < PORTS; p++) begin
+        if (tcs_cal_req_valid[p] && cal_tcs_req_ready[p]) begin
+          if (tcs_cal_req[p].port != PORT_W'(p)) begin
+            $display("ERROR: request of port %0d on the channel of port %0d", tcs_cal_req[p].port,
+                     p);
+            errors++;
           end
-          CAL_REMOVE: begin
-            if (!calendar[request.port][request.tenant].remove(int'(request.tcont))) begin
-              $display("ERROR: remove of T-CONT %0d not in calendar of tenant %0d", request.tcont,
-                       request.tenant);
-              errors++;
-            end
-            calendar_busy = 1;
-          end
-          CAL_REINSERT: begin
-            if (!calendar[request.port][request.tenant].remove(int'(request.tcont))) begin
-              $display("ERROR: reinsert of T-CONT %0d not in calendar", request.tcont);
-              errors++;
-            end
-            calendar[request.port][request.tenant].insert(int'(request.tcont), request.key_start,
-                                                          request.key_finish, request.vtime);
-            calendar_busy = 1;
-          end
-          default: begin
-            vtime_value = request.vtime;
-            calendar_answer.found = calendar[request.port][request.tenant].select_entry(
-                vtime_value, tcs_cal_req_may_raise, chosen);
-            calendar_answer.tcont = (chosen >= 0) ? TCONT_W'(chosen) : '0;
-            if (chosen >= 0) begin
-              calendar_answer.key_start  = calendar[request.port][request.tenant].start[chosen];
-              calendar_answer.key_finish = calendar[request.port][request.tenant].finish[chosen];
-            end
-            calendar_answer.vtime = vtime_value;
-            calendar_busy = $urandom_range(24, 2);
-          end
-        endcase
-      end else if (calendar_busy > 0) begin
-        calendar_busy--;
-        if (calendar_busy == 0) begin
-          cal_tcs_resp_valid <= 1'b1;
-          cal_tcs_resp <= calendar_answer;
+          calendar_answers.push_back(calendar_carry_out(tcs_cal_req[p], tcs_cal_req_may_raise[p]));
+          calendar_busy[p] = (tcs_cal_req[p].op == CAL_SELECT) ? $urandom_range(24, 2) : 1;
+          calendar_due.push_back(cycle + calendar_busy[p]);
+          calendar_open[p]++;
+        end else if (calendar_busy[p] > 0) begin
+          calendar_busy[p]--;
         end
       end
-      cal_tcs_req_ready <= (calendar_busy == 0) && !(tcs_cal_req_valid && cal_tcs_req_ready) &&
-                           ($urandom_range(
-          3, 0
-      ) != 0);
+      if (calendar_answers.size() != 0 && cycle >= calendar_due[0]) begin
+        cal_tcs_resp_valid <= 1'b1;
+        calendar_open[calendar_answers[0].port]--;
+        cal_tcs_resp <= calendar_answers.pop_front();
+        void'(calendar_due.pop_front());
+      end
+      for (int p = 0; p < PORTS; p++) begin
+        cal_tcs_req_ready[p] <= (calendar_busy[p] == 0) && (calendar_open[p] == 0) &&
+                                ($urandom_range(3, 0) != 0);
+      end
       for (int p = 0; p < PORTS; p++) begin
         for (int t = 0; t < TENANTS; t++) begin
           cal_tcs_occupied[p][t] <= calendar[p][t].occupied();
