@@ -356,7 +356,6 @@ package ccd_pkg;
     tag_t                key_start;
     logic [TAG_W-1:0]    key_finish;
     tag_t                vtime;
-    logic                spent;       // select with the budget spent
   } cal_req_t;
 
   typedef struct packed {
@@ -368,7 +367,6 @@ package ccd_pkg;
     tag_t                key_start;
     tag_t                key_finish;
     tag_t                vtime;
-    logic                aside;       // set aside, the select goes on
   } cal_resp_t;
 
 endpackage
