@@ -89,7 +89,9 @@ allocation only in the phase of its source, pass or surplus, and never in the
 abort cycle of the allocation's own port, and drops the rest.
 
 The budgets below are given in cycles from the sync, for eight ports at full
-load with a commit in every frame. The surplus budget is that of section 2.1.
+load with a commit in every frame. They hold at rounds (``max_alloc``) of
+1,024 words and more. The surplus phase at smaller rounds is counted in
+section 2.1 and does not fit them.
 
 ==========  =========================  =========
 Phase       Rate per port              Ends by
@@ -105,58 +107,39 @@ drain       one record per cycle       30,900
 2.1 Surplus phase
 -----------------
 
-The surplus phase of a port runs on that port's turns alone. The tenant
-scheduler decides at most one dispatch per turn, the T-CONT scheduler queues
-the calendar requests of each port in a queue of that port (section 3.7),
-and the calendar takes each port's requests on a channel of its own and
-issues one step of a port in each turn of that port (section 5). No work of
-one port waits on another port.
+The surplus phase of a port runs on that port's turns. The tenant scheduler
+decides at most one dispatch per turn (section 2.2), the T-CONT scheduler
+queues the calendar requests of each port in a queue of that port
+(section 3.7), and the calendar takes each port's requests on a channel of
+its own and issues one step of a port in each turn of that port (section 5).
+In the surplus phase no work of one port waits on another port's. The pass
+updates of all ports still arrive in one queue (section 3.7).
 
-The worst case is a round and grain of 32 words with 1,024 backlogged
-T-CONTs per port, 16 tenants and an allocation budget of 256. Its work per
-build and port is counted below, with ``C`` the capacity at the start of the
-phase (at most 38,880) and ``A`` the allocations that receive surplus words
-(at most 256).
+The work of a build and port is listed below with its cost in port turns,
+with ``C`` the capacity at the start of the phase (at most 38,880 words) and
+``A`` the allocations that receive surplus words (at most 256).
 
-=============================  ======================  =====================
-Work                           Count                   Turns
-=============================  ======================  =====================
-dispatches                     ``D <= C / 32 + A``     one each
-round ends, insert and select  at most ``D``           none of their own
-set-asides                     ``S <= 1,024 - A``      one each
-moves and overflow filings     see section 5.4         carried by the selects
-close                          ``32 + S`` inserts      none (runs in packing)
-=============================  ======================  =====================
+=================================  ======================  ===================================
+Work                               Count                   Port turns
+=================================  ======================  ===================================
+dispatches                         ``D <= C / 32 + A``     one each
+round end that does not continue   at most ``D``           two calendar steps (insert, select)
+set-asides once the budget is      ``S <= 1,024 - A``      one select each, answered before
+spent                                                      the take goes on
+moves and overflow filings         section 5.4             one step each
+close                              ``32 + S`` inserts      one step each, before surplus done
+=================================  ======================  ===================================
 
-Four mechanisms keep these counts within the budget:
-
-* A round end that does not continue hands its insert and the select of the
-  take that follows to the port's queue together, and the calendar carries
-  out both within the port's next turn, so that the tenant's next T-CONT is
-  chosen before the tenant can win again.
-* Once the budget is spent, a take runs its chain of set-asides inside the
-  calendar. The calendar keeps one bit per T-CONT and port that is set when
-  the T-CONT receives an allocation in the build (a guaranteed allocation of
-  the pass or a surplus dispatch) and cleared at the port's boundary. A
-  select made with the budget spent unlinks each first ready entry whose bit
-  is clear, answers it as set aside and selects again in the next turn, so
-  each link costs one turn and no round trip through the schedulers.
-* The tenant scheduler holds the port for a take only until that take is
-  answered, never for the answers of other tenants.
-* The close of the phase (ending the open rounds and filing the next and the
-  set-aside T-CONTs again) runs after the tenant scheduler has given its
-  surplus done, while the packer works. The tenant scheduler does not give
-  its boundary done for the next build until the close of the previous one
-  has ended, which delays the next pass by at most the part of the close
-  that is still running at the next sync.
-
-With ``C = 38,880`` and ``A = 256``, ``D`` is at most 1,471 and ``S`` at most
-768, so the phase takes at most 2,239 turns, or 17,912 cycles, and ends by
-26,412 cycles. The packing phase and the drain then end by 30,812 cycles,
-3,188 cycles inside the deadline. The close takes at most 800 steps, one per
-turn, so it ends by 32,900 cycles, before the earliest next sync. A port
-turn spent on anything other than a dispatch, a take or a set-aside is
-counted by the tenant scheduler's checker against the bound of section 2.2.
+At a round of 1,024 words or more a round spans several dispatches, so its
+two calendar steps run in turns in which the tenant dispatches, and the
+phase needs about one turn per dispatch plus the set-aside chains and the
+close. At a round and grain of 32 words every dispatch ends a round. The
+calendar then needs two of the port's turns per round end, a take holds its
+tenant until its select is answered, and a set-aside chain costs one select
+round trip per T-CONT. With ``C = 38,880`` and ``A = 256`` the phase needs
+up to 2,942 steps of the calendar for the round ends alone, and the chains
+and the close add up to 1,568 more, so such builds overrun the deadline. The
+known issues of the README give the measured figures.
 
 2.2 Surplus port turn
 ---------------------
