@@ -293,3 +293,129 @@ worked through the RTL. No case was found in the snapshot copy.
      - The plan now states that the read comes one cycle before the port's
        turn, four cycles after the last write of its previous turn.
      - ``make test``: ``packer``, ``top_merge_frame_end``
+
+5. Review of the per-port surplus plan
+======================================
+
+The plan of the per-port surplus phase (Microarchitecture, sections 2.1,
+2.2, 3.7 and 5) and a proposed change of the T-CONT start rule (Interface
+Specification, sections 13.3, 13.4 and 20) were reviewed against the
+requirements and the specification before the RTL of the set-aside chain
+and the background close was written. Those two parts of the plan are not in
+this revision. The reviewer worked full-load cases at
+a round and grain of 32 words, a spent budget, whole tenants set aside,
+calendar wrap and overflow, cuts by an early sync, commits that change
+weights or tenants, and ports in different phases, partly by hand and partly
+with a small executable model of sections 13.1 to 13.5. The table lists the
+cases found.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 9 35 30 20
+
+   * - ID
+     - Severity
+     - Failing case
+     - Fix
+     - Test or run
+   * - DR-26
+     - critical
+     - The plan counted no turns for the insert and the select of a round
+       end, but the calendar issues one step per port turn and a tenant
+       cannot end a round while its own select is in flight. With one
+       tenant of 1,024 equal T-CONTs at a round and grain of 32 words each
+       dispatch takes three turns, about 4,600 turns in a build, and with
+       16 tenants about 2,637 turns, of which 1,580 dispatch nothing.
+     - Not fixed in this revision. Requests are queued per port and a take
+       of a known next T-CONT no longer waits for the rest of the port, but
+       the loop from a round end to the next select answer still takes two
+       to three turns of the port. A calendar that carries the insert and
+       the select in one turn, or a choice of the next T-CONT two rounds
+       ahead, would remove it. The plan's budget now counts these steps
+       (Microarchitecture, section 2.1), and the miss is a known issue.
+     - ``make test``: ``top_sweep_r32_g32``, ``top_all_granted``,
+       ``top_worst_case``
+   * - DR-27
+     - critical
+     - Every base move of a calendar whose overflow list is not empty walks
+       the whole list, one step per entry, including the entries it leaves
+       in place. With two weight-64 T-CONTs and 1,000 weight-1 T-CONTs
+       whose start tags are 2^23 ahead of ``v[t]``, a frame takes about
+       17,000 walk steps.
+     - Not fixed in this revision. The overflow needs a second level (for
+       example one list per horizon-wide span, filed when the base enters
+       the span) so that each entry is handled at most twice, with the
+       resulting order in the specification. Listed as a known issue.
+     - None yet
+   * - DR-28
+     - critical
+     - A commit that moves every backlogged T-CONT of one port to another
+       tenant pushes a removal and an insertion per visit. The port's
+       request queue fills, and because pass updates of all ports arrive in
+       one queue, every port's pass slows to one visit per two turns.
+     - Open in this revision (see the known issues). An insertion already
+       unlinks a linked node, so a move needs one request, and the pass
+       updates need a queue per port.
+     - None yet
+   * - DR-29
+     - major
+     - The plan's allocation bit had no write path for a T-CONT that gets a
+       guaranteed allocation and stays in its calendar, and bits written
+       from a cut build's late work could land after the boundary clear.
+     - The chain is to read the grant table's own per-T-CONT allocation
+       flags, which take an allocation only in its source's phase and never
+       in an abort cycle, and which the packer's query also answers from.
+       The set-aside chain inside the calendar is not in this revision.
+     - None in this revision
+   * - DR-30
+     - major
+     - "Inside the horizon" in the overflow filing of the Interface
+       Specification, section 13.3, can be read as a signed distance below
+       ``64 * 2^16`` or as the range from the base upward, and the two
+       readings give different ``v[t]`` after a raise.
+     - Open. The specification is to state the signed reading, with entries
+       behind the base filed at the head of the base bucket and the front
+       flag set by such a filing.
+     - None yet
+   * - DR-31
+     - major
+     - The close files set-aside T-CONTs again in set-aside order, and their
+       keys fall behind the ready base, so each goes to the head of the base
+       bucket and the close builds a stack. With one tenant of 1,024
+       weight-1 T-CONTs at a 32-word round, about half the T-CONTs get no
+       service for over 100 frames.
+     - Not fixed in this revision, because it changes the specified order.
+       Filing the last set-aside first, or a first-in first-out list for
+       keys behind the base, kept the worst lag at 104.5 words in the
+       reviewer's model. Listed as a known issue.
+     - None yet
+   * - DR-32
+     - minor
+     - A close still running at the next sync would meet the boundary clamp,
+       the statistics snapshot and an abort of the new build.
+     - A close that runs during the packing phase must end before the
+       boundary work of the next build, and an abort must not cut it. In
+       this revision the close still ends before the surplus done.
+     - None in this revision
+   * - DR-33
+     - minor
+     - The plan ran the set-aside chain on any select made with the budget
+       spent, which would set aside a next T-CONT chosen one round ahead.
+     - Only the select of a take (the tenant has no current T-CONT) is to
+       run the chain. The chain is not in this revision.
+     - None in this revision
+   * - DR-34
+     - critical
+     - Found while the full-load sweep was compared with the model at a round
+       of 128 words. When capacity ran out while a tenant's round-end take
+       was still open (a take sent with the round end, or the rest of a
+       set-aside chain waiting for the tenant's next win), the surplus phase
+       closed at once. The next T-CONT went back ahead of the set-aside
+       ones and the chain stopped part way, so later maps differed from the
+       specification's (88 of 112 maps in ``top_sweep_r128_g4096``). The
+       release RTL has the same close, where deadline misses hid it.
+     - Before it closes a phase without an abort, the tenant scheduler holds
+       the port for each tenant whose take is open until the take has made
+       a T-CONT current. ``take_done_at_close_a`` checks that no take is
+       open at such a close.
+     - ``make test``: ``top_sweep_r128_g4096``
