@@ -109,15 +109,15 @@ LONG_TEST.top_sweep_r1024_g64_mix_long := ccd_tb_top dv/tb/ccd_tb.f +test=sweep 
 
 KNOWN_FAILURE.top_worst_case      := at a round and grain of 32 words the surplus phase is too slow and maps end past the deadline
 KNOWN_FAILURE.top_worst_case_long := $(KNOWN_FAILURE.top_worst_case)
-KNOWN_FAILURE.top_review_chain_budget := with 48 allocation-less T-CONTs set aside one select at a time in each tenant's take, builds miss the deadline and the run stops at the first late map
+KNOWN_FAILURE.top_review_chain_budget := with 48 allocation-less T-CONTs set aside one select round trip at a time in each tenant's take, builds miss the deadline and the run stops at the first late map
 KNOWN_FAILURE.top_review_chain_budget_aligned := $(KNOWN_FAILURE.top_review_chain_budget)
 KNOWN_FAILURE.top_full_load_soak  := heavy T-CONTs of heavy tenants fall further behind their two-level fluid share than the T-CONT lag bound allows
 
-# Known failures of the sweep, from their runs on this revision
+# Known failures of the sweep. The entries of make test are from runs on this
+# revision. The full-length entries were not run on it and keep the first late
+# map that their settings showed on the previous revision.
 KNOWN_FAILURE.top_sweep_r128_g32_long     := build past the deadline at a round of 128 words and a grain of 32 words: build_within_deadline_a fails at cycle 336,065 on the port 0 map of frame 4, the first after the queues are primed, and the run stops there, before its measured frames
 KNOWN_FAILURE.top_sweep_r128_g32_mix_long := build past the deadline at a round of 128 words and a grain of 32 words with heavy and light T-CONTs: build_within_deadline_a fails at cycle 355,515 on the port 4 map of frame 4, the first after the queues are primed, and the run stops there, before its measured frames
-KNOWN_FAILURE.top_sweep_r128_g4096        := build past the deadline at a round of 128 words and a grain of 4,096 words: build_within_deadline_a fails at cycle 340,928 on the port 1 map of frame 4, the first after the queues are primed, and the run stops there, before its measured frames
-KNOWN_FAILURE.top_sweep_r128_g4096_long   := $(KNOWN_FAILURE.top_sweep_r128_g4096)
 KNOWN_FAILURE.top_sweep_r128_g64_long     := build past the deadline at a round of 128 words and a grain of 64 words: build_within_deadline_a fails at cycle 345,790 on the port 2 map of frame 4, the first after the queues are primed, and the run stops there, before its measured frames
 KNOWN_FAILURE.top_sweep_r128_g64_mix_long := build past the deadline at a round of 128 words and a grain of 64 words with heavy and light T-CONTs: build_within_deadline_a fails at cycle 350,653 on the port 3 map of frame 4, the first after the queues are primed, and the run stops there, before its measured frames
 KNOWN_FAILURE.top_sweep_r32_g32           := build past the deadline at a round of 32 words and a grain of 32 words: build_within_deadline_a fails at cycle 336,065 on the port 0 map of frame 4, the first after the queues are primed, and the run stops there, before its measured frames
