@@ -356,34 +356,47 @@ Point                            Meeting                                        
 
 The points below are bound into the unit that decides the event.
 
-=====================================  ==============================================  ===========================
-Point                                  Event                                           Planned test
-=====================================  ==============================================  ===========================
-``cover_head_weight_change``           weight of the enabled tenant with the first     ``top_weight_raise``
-                                       start tag changes at a flip
-``cover_calendar_wrap``                a calendar base moves past bucket 63 to a       ``top_calendar_wrap``
-                                       lower bucket
-``cover_calendar_overflow_return``     overflow entries filed back into buckets        ``top_calendar_wrap``
-``cover_set_aside``                    T-CONT set aside under a spent allocation       ``top_cover_set_aside``
-                                       budget
-``cover_pack_split``                   allocation split at a reserved region           ``top_fronthaul``
-``cover_pack_frame_end``               allocation placed whole up to word 38,879,      ``top_full_load``
-                                       the last of the frame
-``cover_quiet_placed``                 quiet window placed                             ``top_quiet_window``
-``cover_quiet_deferred``               quiet window deferred                           ``top_quiet_window``
-``cover_calendar_raise_refuses_skip``  a select that may raise the virtual time on an  ``top_cover_set_aside``
-                                       empty ready calendar keeps the wait MOVE check
-``cover_calendar_raise_to_wait``       that MOVE check raises the virtual time to the  ``top_cover_set_aside``
-                                       first wait entry
-``cover_calendar_front_refuses_skip``  an entry filed ahead of the wait base keeps     ``top_full_load``
-                                       the MOVE check
-``cover_calendar_front_entry_due``     the entry filed ahead of the wait base is due   ``top_full_load``
-                                       and moves
-``cover_close_take_queued``            a surplus phase ends while a take of the last   ``top_full_load``
-                                       dispatch is queued
-``cover_close_after_take``             the close ends the round that such a take       ``top_full_load``
-                                       began, with nothing served
-=====================================  ==============================================  ===========================
+=========================================  ==============================================  ===========================
+Point                                      Event                                           Planned test
+=========================================  ==============================================  ===========================
+``cover_head_weight_change``               weight of the enabled tenant with the first     ``top_weight_raise``
+                                           start tag changes at a flip
+``cover_calendar_wrap``                    a calendar base moves past bucket 63 to a       ``top_calendar_wrap``
+                                           lower bucket
+``cover_calendar_overflow_return``         overflow entries filed back into buckets        ``top_calendar_wrap``
+``cover_set_aside``                        T-CONT set aside under a spent allocation       ``top_cover_set_aside``
+                                           budget
+``cover_pack_split``                       allocation split at a reserved region           ``top_fronthaul``
+``cover_pack_frame_end``                   allocation placed whole up to word 38,879,      ``top_full_load``
+                                           the last of the frame
+``cover_quiet_placed``                     quiet window placed                             ``top_quiet_window``
+``cover_quiet_deferred``                   quiet window deferred                           ``top_quiet_window``
+``cover_calendar_raise_refuses_skip``      a select that may raise the virtual time on an  ``top_cover_set_aside``
+                                           empty ready calendar keeps the wait MOVE check
+``cover_calendar_raise_to_wait``           that MOVE check raises the virtual time to the  ``top_cover_set_aside``
+                                           first wait entry
+``cover_calendar_front_refuses_skip``      an entry filed ahead of the wait base keeps     ``top_full_load``
+                                           the MOVE check
+``cover_calendar_front_entry_due``         the entry filed ahead of the wait base is due   ``top_full_load``
+                                           and moves
+``cover_calendar_several_ports_queued``    requests of two or more ports held in their     ``top_review_close_take``
+                                           calendar queues at once
+``cover_calendar_every_port_queued``       requests of all eight ports held at once        ``top_review_close_take``
+``cover_calendar_queue_full``              a port's calendar queue full                    ``top_full_load``
+``cover_calendar_several_ports_taken``     requests of two or more ports taken in one      ``top_full_load``
+                                           cycle
+``cover_calendar_move_with_base``          a wait MOVE that carries a base move            ``top_full_load``
+``cover_calendar_pop_with_base``           a POP that carries a base move                  ``top_full_load``
+``cover_calendar_check_and_pop``           a POP that carries the check of the first wait  ``top_full_load``
+                                           entry, which is not due
+``cover_calendar_check_and_empty``         an EMPTY answer that carries that check         ``top_review_close_take``
+``cover_calendar_check_cancels_pop``       a checked POP that stands back for a due wait   ``top_full_load``
+                                           entry
+``cover_close_take_queued``                a surplus phase ends while a take of the last   ``top_full_load``
+                                           dispatch is queued
+``cover_close_after_take``                 the close ends the round that such a take       ``top_full_load``
+                                           began, with nothing served
+=========================================  ==============================================  ===========================
 
 An allocation whose placement from the cursor would pass word 38,879 cannot
 occur in a correct build. The capacity keeps the largest overhead plus 31
