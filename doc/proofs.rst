@@ -168,7 +168,18 @@ checked in every cycle up to the depth.
      - no response, stage 3 operation, link or neighbour write names an
        idle port
    * - outstanding requests
-     - at most one request is held and one is in flight per port
+     - at most two requests are queued and one is in flight per port
+   * - port turn used
+     - a turn of the request port with a request queued or under way issues
+       a step of that port
+   * - update in one turn
+     - the oldest insert, reinsert or remove of the port is answered in the
+       turn in which it became the oldest
+   * - select bound
+     - the oldest select is answered within ``5 + 2m + w + x`` turns of the
+       port, with ``m`` moves, ``w`` overflow entries walked and ``x`` stood
+       back closing steps, and ``x`` is at most one and zero when ``m`` is
+       zero
    * - update finds member
      - an insert, reinsert or remove finds the node exactly when it is in a
        list
