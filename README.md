@@ -9,7 +9,10 @@ queuing. Configuration is held in two generations and a commit takes effect
 at a frame boundary. One clock of 311.04 MHz drives the block, so one cycle is
 one upstream word.
 
-This revision is release 1.0. Section 6 states what that covers.
+This revision builds on release 1.0. Its calendar requests are queued per
+port, the close of a surplus phase finishes every open take, and a T-CONT
+that stays backlogged keeps its finish tag as its next start tag. Section 6
+states what release 1.0 covers and which of its figures were measured again.
 
 ## 1. Block diagram
 
@@ -77,13 +80,16 @@ reference model and checks the map rules, and the others are unit tests.
   each tenant, T-CONTs have start-time eligibility and finish-time order,
   with their own virtual time, a wait and a ready calendar, a one-round
   look-ahead and a pipelined reciprocal-weight multiply in place of a divide.
+  A backlogged T-CONT starts each round at its finish tag, and the pass
+  holds every start tag within a frame's words of its tenant's virtual time.
   An allocation budget with set-aside keeps every map within 256 records
   (`top_full_load`, `top_weight_raise`, `top_review_select_wait`,
   `top_review_close_take`, `calendar`, `tcont_sched`, `tenant_sched`).
 - Calendar queue. Each tenant's calendars have 64 buckets with find-first
   occupancy maps and linked lists in a shared 8,192-node memory, an overflow
-  list past the horizon, and wrap-safe comparisons (`top_calendar_wrap`,
-  `calendar`).
+  list past the horizon, and wrap-safe comparisons. Each port has its own
+  request channel and queues, so no port's calendar work waits on another
+  port's (`top_calendar_wrap`, `calendar`, `tcont_sched`).
 - Fixed placements every frame or every Nth frame at programmed start words,
   and cooperative placements granted from hints that arrive by their
   deadline, with late hints counted (`top_fronthaul`). Quiet windows placed
@@ -152,76 +158,84 @@ units is not laid out.
 
 ## 5. Measured results
 
-Each figure below was measured on this revision by the make target named
-beside it. The tests print their figures on lines that start with `FIGURE`.
+Each figure below names the make target that measured it. Figures of
+`make test`, `make coverage`, `make mutants`, `make formal`, the unit
+synthesis and CI were measured on this revision. Figures of `make
+test-long`, of `make synth` of the whole block, of `make pnr` and of the
+netlist runs are those of release 1.0 and are marked so, because this
+revision changed the scheduling path that they exercise and they were not
+repeated. The tests print their figures on lines that start with `FIGURE`.
 The first table gives the figures of the use cases of the requirements.
 
 | Use case | Figure | Target | Measured | Make target (test) |
 | --- | --- | --- | --- | --- |
-| One, full load | last record of every map after its sync, round of 1,024 words | at most 34,000 cycles | 15,396 cycles, latest of 600 maps | `make test-long` (`top_full_load_long`, 64 frames) |
-| One, full load | granted words plus overhead | at least 99% of the frame | 99.856% (lowest map) | `make test-long` (`top_full_load_long`) |
-| One, full load | non-assured words against the weighted share, weights 1 to 64, 64 frames | within 1% | 0.724% (largest over every port and tenant) | `make test-long` (`top_full_load_long`) |
-| One, full load | tenant lag behind its fluid share | at most one allocation plus one overhead (1,072 words) | 74.4 words | `make test-long` (`top_full_load_long`) |
-| One, full load | last record with a commit in every frame, rounds of 1,024 and 38,880 words, grains of 32 and 4,096 words, and a heavy and light mix at 1,024 words | at most 34,000 cycles | 18,722 cycles, latest of 112 maps in each of 3 settings (round 1,024, grain 32) | `make test` (`top_sweep_r1024_g32`, `top_sweep_r1024_g64_mix`, `top_sweep_r38880_g4096`, 3 measured frames each) |
-| One, full load | last record at rounds of 32, 80 and 128 words, at the specification's smallest round and grain, and with long set-aside chains | at most 34,000 cycles | not met, see section 7 | `make test` (`top_sweep_r32_g32`, `top_sweep_r80_g64`, `top_sweep_r128_g4096`, `top_all_granted`, `top_worst_case`, `top_review_chain_budget`) |
-| Two, reconfiguration | each commit governs exactly the second frame after it | every commit | 1,536 of 1,536 accepted commits | `make test-long` (`top_reconfig_long`, 200 frames, a commit in every frame) |
-| Two, reconfiguration | no untouched T-CONT misses an assured word | every map | 104,482 T-CONT maps checked | `make test-long` (`top_reconfig_long`) |
-| Two, reconfiguration | no grant names a disabled T-CONT | every map | 3,584 maps of T-CONTs under a deleted tenant | `make test-long` (`top_reconfig_long`) |
-| Two, reconfiguration | an oversubscribing commit is rejected with the old generation intact | every one | 64 rejected, old generation kept | `make test-long` (`top_reconfig_long`) |
-| Three, fronthaul | fixed grants on their programmed start words | every frame | 300 placements checked | `make test-long` (`top_fronthaul_long`, 40 frames) |
-| Three, fronthaul | timely hints granted in full, late hints counted | every hint | 223 timely in full, 56 late counted | `make test-long` (`top_fronthaul_long`) |
-| Four, occupancy | no grant beyond the report less grants since it plus fixed | every grant | 79,248 grants checked, 16,216 at the bound, 2,720 polls | `make test-long` (`top_occupancy_bound_long`, 100 frames) |
-| Five, quiet windows | window placed, or deferred and flagged | every request | 1 placed at the largest gap, 2 deferred and flagged | `make test-long` (`top_quiet_window_long`, 24 frames) |
-| Corner | calendar wrap, tags on both sides of the horizon | reached and checked | 4 overflow insertions, 45 bucket wraps, 4 tag wraps | `make test-long` (`top_calendar_wrap_long`, 120 frames) |
-| Corner | tenant deleted with T-CONTs in the calendar | reached and checked | 64 queued at the deletion, no word while deleted, 18,880 after its return | `make test-long` (`top_tenant_delete_long`, 30 frames) |
-| Corner | report in the frame its T-CONT moves | reached and checked | 564 words before, none after, 4 stale | `make test-long` (`top_move_report_long`) |
-| Corner | merged burst that would cross the frame end | reached and checked | 84 words least room, 8 splits | `make test-long` (`top_merge_frame_end_long`) |
-| Corner | weight raised from 1 to 64 on the tenant holding the head tag | reached and checked | the tenant took 93.5% of the next three maps | `make test-long` (`top_weight_raise_long`, 30 frames) |
-| Guaranteed service | every map equal to the model, round trips of one to three frames | every map | 1,600 maps and 167,040 records equal over 200 frames | `make test-long` (`top_guaranteed_long`) |
-| Statistics | snapshot rows equal to the model, commit every frame | every word | 0 of 34,816 words differ over 64 frames, and 0 of 8,704 with the stream stalled over 16 frames | `make test-long` (`top_stats_snapshot_long`, `top_stats_snapshot_stall_long`) |
+| One, full load | last record of every map after its sync, round of 1,024 words | at most 34,000 cycles | 15,396 cycles, latest of 600 maps (release 1.0) | `make test-long` (`top_full_load_long`, 64 frames) |
+| One, full load | granted words plus overhead | at least 99% of the frame | 99.856% (lowest map, release 1.0) | `make test-long` (`top_full_load_long`) |
+| One, full load | non-assured words against the weighted share, weights 1 to 64, 64 frames | within 1% | 0.724% (largest over every port and tenant, release 1.0) | `make test-long` (`top_full_load_long`) |
+| One, full load | tenant lag behind its fluid share | at most one allocation plus one overhead (1,072 words) | 67.9 words, and 1,149.1 words of T-CONT lag against a bound of 6,062.7 | `make test` (`top_full_load`, 4 frames) |
+| One, full load | last record with a commit in every frame, rounds of 128, 1,024 and 38,880 words, grains of 32, 64 and 4,096 words, and a heavy and light mix at 1,024 words | at most 34,000 cycles | 18,130 cycles, latest of 112 maps in each of 4 settings (round 1,024, grain 32). At a round of 128 words and a grain of 4,096 words, 15,722 cycles with 293 set-asides on port 0 | `make test` (`top_sweep_r1024_g32`, `top_sweep_r1024_g64_mix`, `top_sweep_r38880_g4096`, `top_sweep_r128_g4096`, 3 measured frames each) |
+| One, full load | last record at rounds of 32 and 80 words, at the specification's smallest round and grain, and with long set-aside chains | at most 34,000 cycles | not met, see section 7 | `make test` (`top_sweep_r32_g32`, `top_sweep_r80_g64`, `top_all_granted`, `top_worst_case`, `top_review_chain_budget`) |
+| Two, reconfiguration | each commit governs exactly the second frame after it | every commit | 1,536 of 1,536 accepted commits (release 1.0) | `make test-long` (`top_reconfig_long`, 200 frames, a commit in every frame) |
+| Two, reconfiguration | no untouched T-CONT misses an assured word | every map | 104,482 T-CONT maps checked (release 1.0) | `make test-long` (`top_reconfig_long`) |
+| Two, reconfiguration | no grant names a disabled T-CONT | every map | 3,584 maps of T-CONTs under a deleted tenant (release 1.0) | `make test-long` (`top_reconfig_long`) |
+| Two, reconfiguration | an oversubscribing commit is rejected with the old generation intact | every one | 64 rejected, old generation kept (release 1.0) | `make test-long` (`top_reconfig_long`) |
+| Three, fronthaul | fixed grants on their programmed start words | every frame | 300 placements checked (release 1.0) | `make test-long` (`top_fronthaul_long`, 40 frames) |
+| Three, fronthaul | timely hints granted in full, late hints counted | every hint | 223 timely in full, 56 late counted (release 1.0) | `make test-long` (`top_fronthaul_long`) |
+| Four, occupancy | no grant beyond the report less grants since it plus fixed | every grant | 79,248 grants checked, 16,216 at the bound, 2,720 polls (release 1.0) | `make test-long` (`top_occupancy_bound_long`, 100 frames) |
+| Five, quiet windows | window placed, or deferred and flagged | every request | 1 placed at the largest gap, 2 deferred and flagged (release 1.0) | `make test-long` (`top_quiet_window_long`, 24 frames) |
+| Corner | calendar wrap, tags on both sides of the horizon | reached and checked | 4 overflow insertions, 45 bucket wraps, 4 tag wraps (release 1.0) | `make test-long` (`top_calendar_wrap_long`, 120 frames) |
+| Corner | tenant deleted with T-CONTs in the calendar | reached and checked | 64 queued at the deletion, no word while deleted, 18,880 after its return (release 1.0) | `make test-long` (`top_tenant_delete_long`, 30 frames) |
+| Corner | report in the frame its T-CONT moves | reached and checked | 564 words before, none after, 4 stale (release 1.0) | `make test-long` (`top_move_report_long`) |
+| Corner | merged burst that would cross the frame end | reached and checked | 84 words least room, 8 splits (release 1.0) | `make test-long` (`top_merge_frame_end_long`) |
+| Corner | weight raised from 1 to 64 on the tenant holding the head tag | reached and checked | the tenant took 93.5% of the next three maps (release 1.0) | `make test-long` (`top_weight_raise_long`, 30 frames) |
+| Guaranteed service | every map equal to the model, round trips of one to three frames | every map | 1,600 maps and 167,040 records equal over 200 frames (release 1.0) | `make test-long` (`top_guaranteed_long`) |
+| Statistics | snapshot rows equal to the model, commit every frame | every word | 0 of 34,816 words differ over 64 frames, and 0 of 8,704 with the stream stalled over 16 frames (release 1.0) | `make test-long` (`top_stats_snapshot_long`, `top_stats_snapshot_stall_long`) |
 
-The 22 full-length runs of `make test-long` other than the sweep were run
-once on this RTL, each with every checker bound. 19 of 22 passed with every
-map equal to the model, `top_reconfig_long` with 1,697 maps and 174,913
-records. The other three, `top_all_granted_long`, `top_worst_case_long` and
-`top_full_load_soak`, failed as listed in section 7. The 22 runs took
-54 min 12 s on five processors. The 19 full-length sweep runs
-(`top_sweep_*_long`, 32 measured frames each) were not run. The twelve of
-them at rounds of 32, 80 and 128 words are listed as known failures, because
-they run the same steps as their CI-length runs up to the same first late
-map.
+On release 1.0, the 22 full-length runs of `make test-long` other than the
+sweep and the model-only lag runs were run once, each with every checker
+bound. 19 of 22 passed with every map equal to the model, `top_reconfig_long`
+with 1,697 maps and 174,913 records. The other three,
+`top_all_granted_long`, `top_worst_case_long` and `top_full_load_soak`,
+failed as listed in section 7. The 22 runs took 54 min 12 s on five
+processors. None of them was run on this revision. The 19 full-length sweep
+runs (`top_sweep_*_long`, 32 measured frames each) were not run. Eleven of
+them, at rounds of 32 and 80 words and at 128 words with grains of 32 and 64
+words, are listed as known failures from the first late map that their
+settings showed at CI length on release 1.0.
 
 The second table gives the checks of the whole design.
 
 | Check | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Line coverage of the shipped RTL | at least 90% | 99.09% (4,785 of 4,829 lines) | `make coverage` |
-| Branch coverage of the shipped RTL | at least 90% | 97.99% (1,901 of 1,940 arms) | `make coverage` |
-| Cover points of the Test Plan | every one | 50 of 50 | `make coverage` |
-| Tests | every one passes | 58 of 74 pass, and `top_all_granted`, `top_worst_case`, `top_review_chain_budget`, `top_review_chain_budget_aligned` and the twelve sweep settings at rounds of 32, 80 and 128 words fail as listed in section 7. These counts are from the run with all nineteen sweep settings in `make test`; it now holds six of them, three of which fail as listed | `make test` |
+| Line coverage of the shipped RTL | at least 90% | 98.98% (4,951 of 5,002 lines) | `make coverage` |
+| Branch coverage of the shipped RTL | at least 90% | 98.04% (1,950 of 1,989 arms) | `make coverage` |
+| Cover points of the Test Plan | every one | 59 of 59 | `make coverage` |
+| Tests | every one passes | 57 of 63 pass, and `top_all_granted`, `top_worst_case`, `top_review_chain_budget`, `top_review_chain_budget_aligned`, `top_sweep_r32_g32` and `top_sweep_r80_g64` fail as listed in section 7 | `make test` |
 | Mutants (deliberate test bugs) killed | every one, at most two waived | 29 of 31, M07 and M25 waived | `make mutants` |
-| Proof jobs | every job passes | 6 of 6. FIFO, stream slice and tenant selection are proved unbounded. The calendar lists and the packer record order have no failure within depth 30, and the allocation budget and dispatch size none within depth 46. | `make formal` |
+| Proof jobs | every job passes | 6 of 6. FIFO, stream slice and tenant selection are proved unbounded. The calendar lists, its per-port queue and progress bound, and the packer record order have no failure within depth 30, and the allocation budget and dispatch size none within depth 46. | `make formal` |
 | Second simulator, `top_guaranteed` with every checker | pass | passed, 64 maps equal to the model | `make formal` (runs `make test-sim2`) |
-| Worst setup slack of the whole block, 3.215 ns, slow corner | 0 ps or more | +143.9 ps (1,104,590 cells, 242,000 registers) | `make synth SYNTH_BUILD=top` |
-| Layout of the units | every unit | 12 of 12 pass, each with every net routed, no router violation, no negative setup or hold slack at the slow and the fast corner, and its routed netlist proved equal to its RTL | `make pnr.<build>` |
-| Netlist from an unknown state leaves reset with every control output known | pass | passed, 20,014 cycles | `make gate-reset` |
-| Top-level test on the synthesized block netlist | pass | passed, `top_merge_frame_end` on port 0 over six frames, 41 maps equal to the model | `make gate-sim` |
-| CI, `bash .ci/run` on eight cores | at most 30 minutes | 34 min 53 s and 253 CPU-minutes, exit 0, with all nineteen sweep settings in `make test` (44 CPU-minutes of them), so not met. `make test` now holds six settings, about 28 CPU-minutes less, and was not timed again | `.ci/run` |
-| CI, `bash .ci/run` on two cores | at most 30 minutes | not measured on this revision. The last measurement, 59 min 48 s and 118 CPU-minutes, was on an earlier revision before the tests of the review cases and the sweep were added, so not met | `.ci/run` |
+| Worst setup slack of the whole block, 3.215 ns, slow corner | 0 ps or more | +143.9 ps (1,104,590 cells, 242,000 registers) on release 1.0, not repeated on this revision | `make synth SYNTH_BUILD=top` |
+| Layout of the units | every unit | 12 of 12 passed on release 1.0, each with every net routed, no router violation, no negative setup or hold slack at the slow and the fast corner, and its routed netlist proved equal to its RTL. The calendar and the two schedulers changed since and were not laid out again | `make pnr.<build>` |
+| Netlist from an unknown state leaves reset with every control output known | pass | passed, 20,014 cycles, on the release 1.0 netlist | `make gate-reset` |
+| Top-level test on the synthesized block netlist | pass | passed on the release 1.0 netlist, `top_merge_frame_end` on port 0 over six frames, 41 maps equal to the model | `make gate-sim` |
+| CI, `bash .ci/run` on eight cores | at most 30 minutes | 29 min 54 s and 226 CPU-minutes, exit 0, with one full-length simulation running beside it | `.ci/run` |
+| CI, `bash .ci/run` on two cores | at most 30 minutes | not measured on this revision. Its CPU time puts it near 115 minutes, so not met. The last measurement, 59 min 48 s and 118 CPU-minutes, was on an earlier revision with fewer tests | `.ci/run` |
 
 The eight-core CI time was measured in a clean clone with an empty home
-folder with GNU time (`/usr/bin/time -v bash .ci/run`), while one
-full-length simulation of another revision ran beside it for about seven
-minutes. The two-core figure was measured the same way with
-`JOBS=2 taskset -c 0,1` on the earlier revision named in the table.
+folder with GNU time (`/usr/bin/time -v bash .ci/run`), while a full-length
+simulation of this revision ran beside it for its last 19 minutes. The
+two-core figure of the earlier revision was measured the same way with
+`JOBS=2 taskset -c 0,1`.
 
 The slack of each unit synthesized on its own is given below, each from
-`make synth SYNTH_BUILD=name` on this revision. Layout figures of each unit
-are in Tools, section 6.
+`make synth SYNTH_BUILD=name`. The calendar and the two schedulers were
+synthesized on this revision, and the other units, which did not change, on
+release 1.0. Layout figures of each unit are in Tools, section 6, from
+release 1.0.
 
 | Unit | Build | Worst setup slack (ps) |
 | --- | --- | --- |
-| `ccd_calendar` | `calendar` | +276.1 |
+| `ccd_calendar` | `calendar` | +67.4 |
 | `ccd_cfg_bank` | `host_cfg_bank` | +252.4 |
 | `ccd_frame_seq` | `frame_seq` | +1,891.4 |
 | `ccd_map_writer` | `map_writer` | +600.8 |
@@ -231,30 +245,41 @@ are in Tools, section 6.
 | `ccd_report_ingest` | `report_ingest` | +381.6 |
 | `ccd_sla_engine` | `sla_engine` | +550.8 |
 | `ccd_stats` | `host_stats` | +509.4 |
-| `ccd_tcont_sched` | `tcont_sched` | +279.6 |
-| `ccd_tenant_sched` | `tenant_sched` | +9.7 |
+| `ccd_tcont_sched` | `tcont_sched` | +335.1 |
+| `ccd_tenant_sched` | `tenant_sched` | +153.8 |
 
 The synthesis figures come from netlists with wire loads from area. The
-worst path of the block runs through the calendar's select plan
-(`u_calendar.u_plan.look_l2`), and that of `ccd_tenant_sched` alone through
-its tag multiply (`u_tags.u_total_inc`). After layout, `ccd_tenant_sched` has
-+692.97 ps of setup slack at the slow corner.
+worst path of the calendar alone runs through its select plan
+(`look_l2`), as did the worst path of the whole block on release 1.0.
 
 ## 6. Release 1.0
 
 Release 1.0 has every feature of section 2, and no known issue below is a
-data corruption or a hang. On this revision `make synth` of the whole block
-meets 3.215 ns at the slow corner, every one of the twelve units passes
-`make pnr.<build>` (every net routed, no router violation, no negative setup
-or hold slack at the slow and the fast corner, and its routed netlist proved
-equal to its RTL), and the synthesized block netlist passes `make gate-sim`
-and `make gate-reset`. The wiring between the units is not laid out.
+data corruption or a hang. On the release 1.0 revision `make synth` of the
+whole block met 3.215 ns at the slow corner, every one of the twelve units
+passed `make pnr.<build>` (every net routed, no router violation, no
+negative setup or hold slack at the slow and the fast corner, and its
+routed netlist proved equal to its RTL), and the synthesized block netlist
+passed `make gate-sim` and `make gate-reset`. The wiring between the units
+is not laid out.
 
-The release misses the deadline in two kinds of configuration, small rounds
-and takes that set aside long chains of T-CONTs, and builds there can
-overrun. Over long runs heavy T-CONTs fall behind their share inside a
-tenant further than the Test Plan's bound, while every tenant stays within
-1% of its share. Both are listed below with their figures.
+This revision changes the calendar, the T-CONT scheduler, the tenant
+scheduler, the reference model and the Interface Specification, sections
+13.3, 13.4 and 20. `make synth` of each changed unit meets 3.215 ns on it
+(section 5). The synthesis of the whole block, the layout of the changed
+units and the netlist runs were not repeated, so their figures are those of
+release 1.0.
+
+This revision also removes a fault of release 1.0. A surplus phase that ran
+out of capacity while a tenant's round-end take was still open closed at
+once, so the take's chain of set-asides stopped part way and later maps
+differed from the specification's (Design Review, DR-34). No test of the
+release reached it, because every build that could reach it overran first.
+
+The deadline is still missed at rounds of 32 and 80 words and with long
+set-aside chains, and builds there can overrun. At 128 words it is met with
+a grain of 4,096 words and not measured with smaller grains. These and the other known
+issues are listed below with their figures.
 
 ## 7. Known issues
 
@@ -264,9 +289,13 @@ are reported as known failures without failing CI.
 
 | Issue | Reason and best figure |
 | --- | --- |
-| Deadline missed at small rounds (`top_all_granted`, `top_worst_case`, and the `top_sweep_*` settings at rounds of 32, 80 and 128 words, heavy and light mixes included) | A round end carries its next take, and a calendar select can start in the turn it is planned, but a select still takes several port turns from request to answer, and selects of different ports wait behind each other in the scheduler's request queue. Both tests stop at the first map past 34,000 cycles, on `build_within_deadline_a`, so the rest of each run is not checked. The best figure, from a run of `top_all_granted` to its end on an earlier revision, is 85,187 cycles at a round of 80 words. The full-load sweep with a commit in every frame stops at the first map after its queues are primed in every setting at rounds of 32, 80 and 128 words, whatever the grain. The deadline holds at rounds of 1,024 and 38,880 words at every grain of the sweep (section 5). |
-| Deadline missed when takes set aside long chains (`top_review_chain_budget`, `top_review_chain_budget_aligned`) | With 15 assured and 49 allocation-less weight-64 T-CONTs in each tenant, each take sets aside a chain of T-CONTs one calendar select at a time once the allocation budget is spent. The first map with demand misses 34,000 cycles and the test stops there. A trial copy of the test with the assertion off, outside every make target, saw the latest finished map end 37,672 cycles after its sync and maps cut by overruns. The plan's surplus budget leaves these selects out (Design Review, DR-23). A trial mix of heavy and light T-CONTs at a round of 128 words also ended a map at 34,881 cycles. |
-| T-CONT lag over long runs (`top_full_load_soak`) | Inside a tenant, heavy T-CONTs fall steadily behind their two-level fluid share, while every map equals the reference model and every tenant stays within 1% of its share. The behaviour follows from the specification's rules, since the RTL equals the model in every map. Insertion order inside a 2^16-unit calendar bucket serves a heavy T-CONT late, and the end of a round then takes the tenant virtual time as the next start tag when it is the larger, which forgives the service owed. The largest T-CONT lag is 3,141 words in `top_full_load_long` (64 frames, bound 4,269), and 4,711 words at frame 212 in `top_full_load_soak` (200 frames, bound 4,308), where the Test Plan's bound is passed. A trial of the rule `s[i] = f[i]`, outside every make target, kept the largest T-CONT lag at 2,959 words over 200 frames with every map equal to a model of that rule. It is not taken, because a T-CONT set aside under a spent budget could then come back with a debt larger than the tag range allows. |
+| Deadline missed at small rounds (`top_all_granted`, `top_worst_case`, `top_sweep_r32_g32`, `top_sweep_r80_g64`, and the full-length sweep settings at rounds of 32, 80 and 128 words) | Calendar requests are queued per port, so no port waits on another's, but the calendar issues one step per port turn, and a round end that does not continue costs two steps, its insert and the select of its take. A take holds its tenant until its select is answered, a set-aside chain once the budget is spent costs one select round trip per T-CONT, and the close of the phase runs before the packing phase (Microarchitecture, section 2.1, and Design Review, DR-23 and DR-26). The tests stop at the first map past 34,000 cycles, on `build_within_deadline_a`, so the rest of each run is not checked. A run of `top_sweep_r32_g32` outside every make target, with that stop switched off, on a revision before the close fix, saw 96 of 112 maps late or cut and the latest finished map end 68,754 cycles after its sync. At a round of 128 words and a grain of 4,096 words the deadline is met at CI length (section 5). The plan's remedies, a calendar that carries the insert and the select of a round end in one turn, the set-aside chain run inside the calendar from the grant table's allocation flags and the close run during the packing phase, were reviewed and are not in this revision. |
+| Deadline missed when takes set aside long chains (`top_review_chain_budget`, `top_review_chain_budget_aligned`) | With 15 assured and 49 allocation-less weight-64 T-CONTs in each tenant, each take sets aside a chain of T-CONTs one select round trip at a time once the allocation budget is spent, and the first map with demand misses 34,000 cycles. The test stops there (Design Review, DR-23). |
+| Overflow walk without a bound (Design Review, DR-27) | A calendar base move walks the whole overflow list, one step per entry, including entries it leaves in place. In a case worked by hand in the review (two weight-64 T-CONTs and 1,000 weight-1 T-CONTs whose start tags are 2^23 ahead of the tenant virtual time, at the reset round) a frame takes about 17,000 walk steps, far past the deadline. No test reaches it. A second overflow level, filed when the base enters its span, would bound it. |
+| Tenant moves slow the pass of every port (Design Review, DR-28) | A pass update that moves a T-CONT to another tenant queues a removal and an insertion. Pass updates of all ports arrive in one queue, so a commit that moves every backlogged T-CONT of one port slows the pass of all eight ports to one visit per two turns, by the review's count past the deadline. No test reaches it. |
+| Horizon of an overflow filing (Design Review, DR-30) | The Interface Specification, section 13.3, does not say whether an overflow entry behind the new base counts as inside the horizon. The two readings give a different tenant virtual time after a raise. No test is known to tell them apart. |
+| Order of set-asides filed again (Design Review, DR-31) | The close files set-aside T-CONTs back in set-aside order, and their keys fall behind the ready base, so each goes to the head of the base bucket. With one tenant of 1,024 weight-1 T-CONTs at a 32-word round, the review's model left about half the T-CONTs without service for over 100 frames. No test reaches it. |
+| T-CONT lag under the new start rule (`top_full_load_soak`, `model_lag_soak_r32_g32`) | A backlogged T-CONT now keeps its finish tag as its next start tag, and the pass holds start tags within a frame of the tenant virtual time. The model alone keeps the largest T-CONT lag at 2,764.8 words against a bound of 5,937.0 over 200 frames at the reset round (`model_lag_soak`, `make test-long`), where the earlier rule reached 4,710.8. The full-length soak of the RTL, `top_full_load_soak`, was not run on this revision and stays listed. At a round and grain of 32 words, with the budget spent in every frame, the model exceeds the Test Plan's T-CONT bound from frame 131 (2,424.8 against 2,327.5 words) and the tenant lag bound of the requirements, one allocation plus one overhead (80 words at that setting), from frame 114 (132.3 words). The Test Plan's bound also leaves out keys filed behind a calendar's base, which go to the head of the base bucket and are served last filed first. |
 | Token debits of a cut build | A T-CONT that the pass visited in a build cut by an overrun keeps the debits of its buckets, although no map is sent, as the Interface Specification allows (section 4.4). A T-CONT with 16 or more assured words per frame is refilled in full the next frame. One with fewer, which saves across frames to reach a grant, can lose what it saved. |
 | Abort with a queued take not reached | The close of a surplus phase cut by an overrun while a take is queued is not reached by any test, because in a passing top-level test only a stalled grant stream makes an overrun, and that cuts the packing phase. The tenant scheduler's unit test aborts surplus phases 0 to 10 cycles after their start and later, and `take_within_surplus_a` checks that no take carries into the next build. |
 | Mutants M07 and M25 are waived | M07 exchanges the flop and macro builds of one memory, which no test can tell apart by function. M25 changes only the cost that ranks macro tilings, so the behaviour is unchanged. |
@@ -274,4 +303,4 @@ are reported as known failures without failing CI.
 | Wiring between units | The units are laid out one by one, and the wiring between them is not laid out. See Tools, section 6. |
 | Netlist test | The synthesized block simulates at 60 to 150 cycles a second in the second simulator, so the netlist test is one port over six frames (`top_merge_frame_end`), not a full eight-port test. |
 | Memory area | An ingest entry is 350 bits, so each port needs eight 256x256 macros for it. |
-| Module size | `ccd_top` is about 735 lines of wiring, past the guide of about 600 lines, and is left whole. |
+| Module size | `ccd_top` is about 810 lines of wiring, past the guide of about 600 lines, and is left whole. |
