@@ -302,12 +302,13 @@ The plan of the per-port surplus phase (Microarchitecture, sections 2.1,
 Specification, sections 13.3, 13.4 and 20) were reviewed against the
 requirements and the specification before the RTL of the set-aside chain
 and the background close was written. Those two parts of the plan are not in
-this revision. The reviewer worked full-load cases at
-a round and grain of 32 words, a spent budget, whole tenants set aside,
-calendar wrap and overflow, cuts by an early sync, commits that change
-weights or tenants, and ports in different phases, partly by hand and partly
+this revision. Full-load cases at a round and grain of
+32 words, a spent budget, whole tenants set aside, calendar wrap and
+overflow, cuts by an early sync, commits that change weights or tenants, and
+ports in different phases were worked through, partly by hand and partly
 with a small executable model of sections 13.1 to 13.5. The table lists the
-cases found.
+cases found. DR-34 was found later, when the full-load sweep was compared
+with the model.
 
 .. list-table::
    :header-rows: 1
@@ -387,7 +388,7 @@ cases found.
      - Not fixed in this revision, because it changes the specified order.
        Filing the last set-aside first, or a first-in first-out list for
        keys behind the base, kept the worst lag at 104.5 words in the
-       reviewer's model. Listed as a known issue.
+       review's model. Listed as a known issue.
      - None yet
    * - DR-32
      - minor
