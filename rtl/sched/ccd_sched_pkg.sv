@@ -47,6 +47,7 @@ package ccd_sched_pkg;
     logic [WORD_W-1:0]   words;
     logic                end_round;
     sched_take_e         take;
+    logic                spent;       // the select skips T-CONTs without an allocation
   } sched_cmd_t;
 
   // ==========================================================================

@@ -163,6 +163,13 @@ module ccd_tcont_decide
         decision_s2.first_tenant = op_s2.tenant;
       end
 
+      // Set aside by the calendar on the way of a select
+      OP_ASIDE: begin
+        decision_s2.sub_valid  = 1'b1;
+        decision_s2.sub_tenant = op_s2.tenant;
+        decision_s2.sub_weight = weight_recorded_s2;
+      end
+
       OP_SET_ASIDE: begin
         decision_s2.first_valid  = 1'b1;
         decision_s2.first_op     = CAL_SELECT;

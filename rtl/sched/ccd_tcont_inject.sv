@@ -20,6 +20,10 @@ module ccd_tcont_inject
     input  logic                                               tcs_inject_phase_ready_s0,
     input  round_t     [ PORTS-1:0][ TENANTS-1:0]              tcs_inject_round,
     input  logic       [ PORTS-1:0][ TENANTS-1:0][TCONT_W-1:0] tcs_inject_next_tcont,
+    input  logic       [ PORTS-1:0]                            tcs_inject_answer_valid,
+    input  logic       [ PORTS-1:0][TENANT_W-1:0]              tcs_inject_answer_tenant,
+    input  logic       [ PORTS-1:0][ TCONT_W-1:0]              tcs_inject_answer_tcont,
+    output logic                                               inject_tcs_take_answer_s0,
     output logic                                               inject_tcs_valid_s0,
     output op_t                                                inject_tcs_op_s0,
     output logic                                               inject_tcs_take_cmd_s0,
@@ -46,6 +50,7 @@ module ccd_tcont_inject
   logic                      take_pass_s0;
   logic                      take_cmd_s0;
   logic                      take_phase_end_s0;
+  logic                      take_answer_s0;
   op_t                       op_s0;
 
   assign port_s0 = tcs_inject_port_s0;
@@ -64,7 +69,8 @@ module ccd_tcont_inject
   assign round_phase_s0 = tcs_inject_round[port_s0][phase_tenant_s0];
   assign next_cmd_s0 = tcs_inject_next_tcont[port_s0][cmd_s0.tenant];
   assign next_phase_s0 = tcs_inject_next_tcont[port_s0][phase_tenant_s0];
-  assign from_phase_end_s0 = phase_state_s0 != PHASE_END_IDLE;
+  assign from_phase_end_s0 = phase_state_s0 != PHASE_END_IDLE &&
+                             phase_state_s0 != PHASE_END_SETTLE;
 
   // ==========================================================================
   // Arbitration
@@ -72,12 +78,13 @@ module ccd_tcont_inject
 
   always_comb begin
     take_phase_end_s0 = 1'b0;
+    take_answer_s0    = 1'b0;
     take_cmd_s0       = 1'b0;
     take_pass_s0      = 1'b0;
     op_s0             = '0;
     op_s0.port        = port_s0;
     if (!tcs_inject_init_busy) begin
-      if (phase_state_s0 != PHASE_END_IDLE) begin
+      if (from_phase_end_s0) begin
         take_phase_end_s0 = queue_room_s0 && tcs_inject_phase_ready_s0;
         op_s0.tenant      = phase_tenant_s0;
         unique case (phase_state_s0)
@@ -92,6 +99,12 @@ module ccd_tcont_inject
           end
           default: op_s0.op = OP_DRAIN;
         endcase
+      end else if (tcs_inject_answer_valid[port_s0]) begin
+        // Pushes nothing, so it needs no room in the queue
+        take_answer_s0 = 1'b1;
+        op_s0.op       = OP_ASIDE;
+        op_s0.tenant   = tcs_inject_answer_tenant[port_s0];
+        op_s0.tcont    = tcs_inject_answer_tcont[port_s0];
       end else if (tcs_inject_cmd_pending[port_s0]) begin
         take_cmd_s0  = queue_room_s0 || (cmd_s0.op == SCHED_DISPATCH && !cmd_s0.end_round);
         op_s0.tenant = cmd_s0.tenant;
@@ -110,8 +123,12 @@ module ccd_tcont_inject
           SCHED_SET_ASIDE: begin
             op_s0.op    = OP_SET_ASIDE;
             op_s0.tcont = next_cmd_s0;
+            op_s0.spent = 1'b1;
           end
-          default: op_s0.op = OP_SELECT;
+          default: begin
+            op_s0.op    = OP_SELECT;
+            op_s0.spent = cmd_s0.spent;
+          end
         endcase
       end else if (tcs_inject_pass_valid_s0 && tcs_inject_pass_s0.port == port_s0) begin
         take_pass_s0 = queue_room_s0;
@@ -152,7 +169,8 @@ module ccd_tcont_inject
   // Outputs
   // ==========================================================================
 
-  assign inject_tcs_valid_s0 = take_phase_end_s0 || take_cmd_s0 || take_pass_s0;
+  assign inject_tcs_valid_s0 = take_phase_end_s0 || take_answer_s0 || take_cmd_s0 || take_pass_s0;
+  assign inject_tcs_take_answer_s0 = take_answer_s0;
   assign inject_tcs_op_s0 = op_s0;
   assign inject_tcs_take_cmd_s0 = take_cmd_s0;
   assign inject_tcs_take_phase_end_s0 = take_phase_end_s0;

@@ -89,9 +89,14 @@ module ccd_tcont_phase_end
         unique case (phase_tcs_state[port])
           PHASE_END_IDLE: begin
             if (start) begin
-              phase_tcs_state[port]  <= PHASE_END_CURRENT;
+              phase_tcs_state[port]  <= PHASE_END_SETTLE;
               phase_tcs_tenant[port] <= '0;
             end
+          end
+          // The close is handed over before the port's last command and
+          // answers have settled, and starts only once they have
+          PHASE_END_SETTLE: begin
+            if (tcs_phase_port_idle[port]) phase_tcs_state[port] <= PHASE_END_CURRENT;
           end
           PHASE_END_CURRENT, PHASE_END_NEXT: begin
             if (step) begin
@@ -120,6 +125,6 @@ module ccd_tcont_phase_end
 
   logic unused_command;
   assign unused_command = ^{tcs_phase_cmd.tenant, tcs_phase_cmd.words, tcs_phase_cmd.end_round,
-                           tcs_phase_cmd.take};
+                           tcs_phase_cmd.take, tcs_phase_cmd.spent};
 
 endmodule

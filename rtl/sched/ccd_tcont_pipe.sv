@@ -165,7 +165,7 @@ module ccd_tcont_pipe
 
     assign own_s0 = tcs_pipe_valid_s0 && op_s[0].port == PORT_W'(port);
     assign aside_command_s1 = valid_s[1] && op_s[1].port == PORT_W'(port) &&
-                              op_s[1].op == OP_SET_ASIDE;
+                              (op_s[1].op == OP_SET_ASIDE || op_s[1].op == OP_ASIDE);
 
     ccd_tcont_bank u_bank (
         .clk(clk),
@@ -507,6 +507,7 @@ module ccd_tcont_pipe
     first_req_s7.key_finish = write_entry_s7.finish;
     first_req_s7.vtime      = (op_s[7].op == OP_ROUND_END) ? vtime_new_s7 :
                               tcs_pipe_vtime[port_s7][decision_s7.first_tenant];
+    first_req_s7.spent = op_s[7].spent && decision_s7.first_op == CAL_SELECT;
     if (decision_s7.first_op == CAL_REMOVE) begin
       first_req_s7.key_start  = decision_s7.old_start;
       first_req_s7.key_finish = decision_s7.old_finish;
@@ -522,6 +523,7 @@ module ccd_tcont_pipe
       second_req_s7.op     = CAL_SELECT;
       second_req_s7.tenant = tenant_s7;
       second_req_s7.vtime  = vtime_new_s7;
+      second_req_s7.spent  = op_s[7].take != TAKE_PROMOTE;
     end else begin
       second_req_s7.op         = CAL_INSERT;
       second_req_s7.key_start  = write_entry_s7.start;

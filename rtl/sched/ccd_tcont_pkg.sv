@@ -17,12 +17,15 @@ package ccd_tcont_pkg;
   localparam int unsigned TCS_CAL_COUNT_W = $clog2(TCS_CAL_QUEUE_DEPTH + 1);
   localparam int unsigned TCS_OUTSTANDING_W = 6;
   localparam int unsigned TCS_ASIDE_COUNT_W = TCONT_W + 1;
+  localparam int unsigned TCS_ANSWER_DEPTH = 4;
+  localparam int unsigned TCS_ANSWER_W = $clog2(TCS_ANSWER_DEPTH + 1);
 
   typedef logic [TCS_STAGES-1:1] stage_valid_t;
   typedef logic [TCS_CAL_COUNT_W-1:0] cal_count_t;
   typedef logic [TCS_CAL_PUSHES-1:0] cal_push_t;
   typedef logic [TCS_OUTSTANDING_W-1:0] outstanding_t;
   typedef logic [TCS_ASIDE_COUNT_W-1:0] aside_count_t;
+  typedef logic [TCS_ANSWER_W-1:0] answer_count_t;
 
   // ==========================================================================
   // Tag table entry and round state
@@ -75,7 +78,8 @@ package ccd_tcont_pkg;
     OP_SET_ASIDE = 4'd4,
     OP_SELECT    = 4'd5,
     OP_RETURN    = 4'd6,
-    OP_DRAIN     = 4'd7
+    OP_DRAIN     = 4'd7,
+    OP_ASIDE     = 4'd8
   } tcs_op_e;
 
   typedef enum logic [2:0] {
@@ -83,7 +87,8 @@ package ccd_tcont_pkg;
     PHASE_END_CURRENT = 3'd1,
     PHASE_END_NEXT    = 3'd2,
     PHASE_END_ASIDE   = 3'd3,
-    PHASE_END_FINISH  = 3'd4
+    PHASE_END_FINISH  = 3'd4,
+    PHASE_END_SETTLE  = 3'd5
   } phase_end_e;
 
   // Pipeline payload
@@ -96,6 +101,7 @@ package ccd_tcont_pkg;
     logic [WORD_W-1:0]   words;
     logic                closing;
     sched_take_e         take;
+    logic                spent;
     pass_op_t            pass;
     round_t              round;
   } op_t;

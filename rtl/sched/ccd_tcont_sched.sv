@@ -94,6 +94,62 @@ module ccd_tcont_sched
   end
 
   // ==========================================================================
+  // Set-aside answers, one queue per port
+  // ==========================================================================
+
+  // A select made with the budget spent answers each T-CONT that the
+  // calendar sets aside on its way, at most one per port turn. Each is
+  // carried out by an operation of its own in a later slot of the port.
+  logic [PORTS-1:0]                answer_valid;
+  logic [PORTS-1:0][TENANT_W-1:0]  answer_tenant;
+  logic [PORTS-1:0][ TCONT_W-1:0]  answer_tcont;
+  logic                            take_answer_s0;
+
+  for (genvar port = 0; port < PORTS; port++) begin : g_answer
+    logic [TENANT_W-1:0]     tenant_slot[TCS_ANSWER_DEPTH];
+    logic [ TCONT_W-1:0]     tcont_slot [TCS_ANSWER_DEPTH];
+    answer_count_t                         count;
+    logic [$clog2(TCS_ANSWER_DEPTH)-1:0] write_slot;
+    logic                                push;
+    logic                                pop;
+
+    assign push = resp_valid_r && resp_r.port == PORT_W'(port) && resp_r.op == CAL_SELECT &&
+                  resp_r.aside;
+    assign pop  = take_answer_s0 && port_s0 == PORT_W'(port);
+    assign write_slot = ($clog2(TCS_ANSWER_DEPTH))'(pop ? count - 1'b1 : count);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        count <= '0;
+      end else if (push != pop) begin
+        count <= push ? count + 1'b1 : count - 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        tenant_slot <= '{default: '0};
+        tcont_slot  <= '{default: '0};
+      end else begin
+        if (pop) begin
+          for (int slot = 0; slot < TCS_ANSWER_DEPTH - 1; slot++) begin
+            tenant_slot[slot] <= tenant_slot[slot+1];
+            tcont_slot[slot]  <= tcont_slot[slot+1];
+          end
+        end
+        if (push) begin
+          tenant_slot[write_slot] <= resp_r.tenant;
+          tcont_slot[write_slot]  <= resp_r.tcont;
+        end
+      end
+    end
+
+    assign answer_valid[port]  = count != '0;
+    assign answer_tenant[port] = tenant_slot[0];
+    assign answer_tcont[port]  = tcont_slot[0];
+  end
+
+  // ==========================================================================
   // Connections
   // ==========================================================================
 
@@ -117,6 +173,7 @@ module ccd_tcont_sched
   phase_end_e   [       PORTS-1:0]                            phase_end_state;
   logic         [       PORTS-1:0][TENANT_W-1:0]              phase_end_tenant;
   logic         [       PORTS-1:0]                            port_idle;
+  logic         [       PORTS-1:0]                            port_quiet;
   logic         [       PORTS-1:0]                            in_flight;
 
   // Stage 0
@@ -168,6 +225,10 @@ module ccd_tcont_sched
       .tcs_inject_phase_ready_s0   (phase_end_ready_s0),
       .tcs_inject_round            (round_state),
       .tcs_inject_next_tcont       (next_tcont),
+      .tcs_inject_answer_valid     (answer_valid),
+      .tcs_inject_answer_tenant    (answer_tenant),
+      .tcs_inject_answer_tcont     (answer_tcont),
+      .inject_tcs_take_answer_s0   (take_answer_s0),
       .inject_tcs_valid_s0         (valid_s0),
       .inject_tcs_op_s0            (op_s0),
       .inject_tcs_take_cmd_s0      (take_cmd_s0),
@@ -191,7 +252,7 @@ module ccd_tcont_sched
       .tcs_phase_next_valid    (next_valid),
       .tcs_phase_select_pending(select_pending),
       .tcs_phase_aside_count   (aside_count),
-      .tcs_phase_port_idle     (port_idle),
+      .tcs_phase_port_idle     (port_quiet),
       .phase_tcs_state         (phase_end_state),
       .phase_tcs_tenant        (phase_end_tenant),
       .phase_tcs_ready_s0      (phase_end_ready_s0),
@@ -305,7 +366,8 @@ module ccd_tcont_sched
   // ==========================================================================
 
   for (genvar port = 0; port < PORTS; port++) begin : g_export
-    assign tcs_tns_idle[port] = port_idle[port] && phase_end_state[port] == PHASE_END_IDLE;
+    assign port_quiet[port]   = port_idle[port] && !answer_valid[port];
+    assign tcs_tns_idle[port] = port_quiet[port] && phase_end_state[port] == PHASE_END_IDLE;
   end
 
   assign tcs_tns_cmd_ready      = ~cmd_pending;

@@ -94,7 +94,7 @@ module ccd_tcont_state
     assign own_s6       = tcs_state_valid_s6 && op_s6.port == PORT_W'(port);
     assign own_s7       = tcs_state_valid_s7 && op_s7.port == PORT_W'(port);
     assign pushed       = own_s7 ? 2'(tcs_state_push_s7[0]) + 2'(tcs_state_push_s7[1]) : '0;
-    assign responded    = tcs_state_resp_valid && resp_r.port == PORT_W'(port);
+    assign responded    = tcs_state_resp_valid && resp_r.port == PORT_W'(port) && !resp_r.aside;
     assign command_here = tcs_state_cmd_valid && tcs_state_cmd.port == PORT_W'(port);
 
     // A promotion reads its own port's bank, which keeps the bank select
@@ -118,7 +118,7 @@ module ccd_tcont_state
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         state_tcs_cmd_held[port] <= '0;
-      end else if (command_here) begin
+      end else if (command_here && tcs_state_cmd.op != SCHED_END_PHASE) begin
         state_tcs_cmd_held[port] <= tcs_state_cmd;
       end
     end
@@ -130,7 +130,7 @@ module ccd_tcont_state
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         state_tcs_cmd_round[port] <= '0;
-      end else if (command_here) begin
+      end else if (command_here && tcs_state_cmd.op != SCHED_END_PHASE) begin
         state_tcs_cmd_round[port] <= state_tcs_round[port][tcs_state_cmd.tenant];
       end
     end

@@ -103,9 +103,18 @@ module ccd_tcont_sched_tb;
   int                   checks;
   int                   request_index;
 
+  // Marks the model's requests made since the last call, a select among
+  // them being the spent one of a take
+  function automatic void sync_spent(bit spent_select);
+    for (int n = spent_expected.size(); n < model.requests.size(); n++) begin
+      spent_expected.push_back(spent_select && model.requests[n].op == MODEL_SELECT);
+    end
+  endfunction
+
   function automatic void compare_request(cal_req_t request, bit may_raise);
     model_cal_req_t expected;
     bit keyed;
+    sync_spent(1'b0);
     if (model.requests.size() == 0) begin
       $display("ERROR: calendar request %0d op %0d tenant %0d tcont %0d not in the model",
                request_index, request.op, request.tenant, request.tcont);
@@ -114,6 +123,12 @@ module ccd_tcont_sched_tb;
     end
     expected = model.requests.pop_front();
     keyed = (expected.op == MODEL_INSERT || expected.op == MODEL_REINSERT);
+    checks++;
+    if (request.spent != spent_expected.pop_front()) begin
+      $display("ERROR: request %0d op %0d tenant %0d: spent %0d, expected the other", request_index,
+               request.op, request.tenant, request.spent);
+      errors++;
+    end
     checks++;
     if (int'(request.op) != int'(expected.op) || int'(request.tenant) != expected.tenant ||
         int'(request.port) != Port ||
@@ -132,15 +147,22 @@ module ccd_tcont_sched_tb;
   endfunction
 
   // Requests are carried out when taken, in the order of their port, and
-  // answered later in that order, one answer per cycle
+  // answered later in that order, one answer per cycle. A select with the
+  // budget spent answers each T-CONT without an allocation as set aside and
+  // goes on, one answer per link.
   cal_resp_t answers     [$];
   int        answer_due  [$];
   int        ready_stall;
+  bit        tcont_has   [Tconts];
+  int        aside_answers;
+  bit        spent_expected[$];
 
-  function automatic cal_resp_t carry_out(cal_req_t request, bit may_raise);
+  function automatic void carry_out(cal_req_t request, bit may_raise);
     cal_resp_t answer;
     mtag_t     vtime_value;
     int        chosen;
+    int        due;
+    due = cycle;
     answer        = '0;
     answer.op     = request.op;
     answer.port   = request.port;
@@ -158,17 +180,27 @@ module ccd_tcont_sched_tb;
                                         request.vtime);
       end
       default: begin
-        vtime_value  = request.vtime;
-        answer.found = calendar[request.tenant].select_entry(vtime_value, may_raise, chosen);
-        answer.tcont = (chosen >= 0) ? TCONT_W'(chosen) : '0;
-        if (chosen >= 0) begin
-          answer.key_start  = calendar[request.tenant].start[chosen];
-          answer.key_finish = calendar[request.tenant].finish[chosen];
+        vtime_value = request.vtime;
+        forever begin
+          answer.found = calendar[request.tenant].select_entry(vtime_value, may_raise, chosen);
+          answer.tcont = (chosen >= 0) ? TCONT_W'(chosen) : '0;
+          if (chosen >= 0) begin
+            answer.key_start  = calendar[request.tenant].start[chosen];
+            answer.key_finish = calendar[request.tenant].finish[chosen];
+          end
+          answer.vtime = vtime_value;
+          answer.aside = request.spent && chosen >= 0 && !tcont_has[chosen];
+          if (!answer.aside) break;
+          aside_answers++;
+          due += $urandom_range(12, 8);
+          answers.push_back(answer);
+          answer_due.push_back(due);
         end
-        answer.vtime = vtime_value;
       end
     endcase
-    return answer;
+    due += (request.op == CAL_SELECT) ? $urandom_range(30, 2) : $urandom_range(4, 1);
+    answers.push_back(answer);
+    answer_due.push_back(due);
   endfunction
 
   always @(posedge clk) begin
@@ -186,9 +218,7 @@ module ccd_tcont_sched_tb;
             errors++;
           end
           compare_request(tcs_cal_req[port], tcs_cal_req_may_raise[port]);
-          answers.push_back(carry_out(tcs_cal_req[port], tcs_cal_req_may_raise[port]));
-          answer_due.push_back(cycle + ((tcs_cal_req[port].op == CAL_SELECT) ? $urandom_range(30, 2
-                               ) : $urandom_range(4, 1)));
+          carry_out(tcs_cal_req[port], tcs_cal_req_may_raise[port]);
         end
       end
       if (answers.size() != 0 && cycle >= answer_due[0]) begin
@@ -260,9 +290,10 @@ module ccd_tcont_sched_tb;
 
   // A command is sent when the T-CONT scheduler has finished the last one
   task automatic send_command(sched_op_e op, int tenant, int words, bit end_round,
-                              sched_take_e take = TAKE_NONE);
+                              sched_take_e take = TAKE_NONE, bit spent = 1'b0,
+                              bit wait_idle = 1'b1);
     @(negedge clk);
-    while (!tcs_tns_idle[Port]) @(negedge clk);
+    while (wait_idle && !tcs_tns_idle[Port]) @(negedge clk);
     tns_tcs_cmd_valid = 1'b1;
     tns_tcs_cmd = '{
         op: op,
@@ -270,7 +301,8 @@ module ccd_tcont_sched_tb;
         tenant: TENANT_W'(tenant),
         words: WORD_W'(words),
         end_round: end_round,
-        take: take
+        take: take,
+        spent: spent
     };
     @(negedge clk);
     tns_tcs_cmd_valid = 1'b0;
@@ -351,6 +383,7 @@ module ccd_tcont_sched_tb;
 
   function automatic void plan_pass(int pass_index);
     for (int i = 0; i < Tconts; i++) begin
+      tcont_has[i] = $urandom_range(2, 0) != 0;
       if (pass_index == 0) begin
         plan[i] = '{
             tenant: $urandom_range(3, 0),
@@ -402,6 +435,19 @@ module ccd_tcont_sched_tb;
     endcase
   endfunction
 
+  // One select with the budget spent: each T-CONT without an allocation on
+  // its way is set aside, and the first with one is the answer
+  function automatic int model_spent_select(int t);
+    int i;
+    i = model.select_next(t);
+    while (i >= 0 && !tcont_has[i]) begin
+      model.aside[t].push_back(i);
+      model.total_weight[t] -= model.wc(i);
+      if (!model.cal[t].select_entry(model.v[t], 1'b1, i)) i = -1;
+    end
+    return i;
+  endfunction
+
   function automatic void model_follow(int t, sched_take_e take);
     if (model.current[t] >= 0) return;
     unique case (take)
@@ -410,9 +456,9 @@ module ccd_tcont_sched_tb;
         model.aside[t].push_back(model.next[t]);
         model.total_weight[t] -= model.wc(model.next[t]);
         model.next[t] = -1;
-        model.next[t] = model.select_next(t);
+        model.next[t] = model_spent_select(t);
       end
-      TAKE_SELECT: model.next[t] = model.select_next(t);
+      TAKE_SELECT: model.next[t] = model_spent_select(t);
       default: ;
     endcase
   endfunction
@@ -422,13 +468,16 @@ module ccd_tcont_sched_tb;
   task automatic run_rounds(int t, int rounds);
     int q;
     bit finish;
+    bit spent;
     sched_take_e take;
     for (int r = 0; r < rounds; r++) begin
       if (model.current[t] < 0) begin
         if (model.next[t] < 0) begin
           if (!model.cal[t].occupied()) return;
-          model.next[t] = model.select_next(t);
-          send_command(SCHED_SELECT, t, 0, 0);
+          spent = 1'($urandom_range(1, 0));
+          model.next[t] = spent ? model_spent_select(t) : model.select_next(t);
+          sync_spent(spent);
+          send_command(SCHED_SELECT, t, 0, 0, TAKE_NONE, spent);
           wait_quiet();
           if (model.next[t] < 0) return;
         end
@@ -436,7 +485,8 @@ module ccd_tcont_sched_tb;
           model.aside[t].push_back(model.next[t]);
           model.total_weight[t] -= model.wc(model.next[t]);
           model.next[t] = -1;
-          model.next[t] = model.select_next(t);
+          model.next[t] = model_spent_select(t);
+          sync_spent(1'b1);
           send_command(SCHED_SET_ASIDE, t, 0, 0);
           wait_quiet();
           continue;
@@ -452,7 +502,9 @@ module ccd_tcont_sched_tb;
         finish = (model.round_left[t] == q) || ($urandom_range(7, 0) == 0);
         take   = finish ? pick_take(t) : TAKE_NONE;
         model_dispatch(t, q, finish);
+        sync_spent(1'b0);
         model_follow(t, take);
+        sync_spent(take == TAKE_SET_ASIDE || take == TAKE_SELECT);
         send_command(SCHED_DISPATCH, t, q, finish, take);
         if (finish) wait_quiet();
       end
@@ -469,6 +521,7 @@ module ccd_tcont_sched_tb;
     errors = 0;
     checks = 0;
     request_index = 0;
+    aside_answers = 0;
     void'($urandom(32'd5150));
     rst_n = 1'b0;
     sla_tcs_op_valid = 1'b0;
@@ -541,6 +594,14 @@ module ccd_tcont_sched_tb;
       errors++;
     end
     $display("pass slots refused for queue room %0d", queue_full_slots);
+
+    // Selects with the budget spent that set T-CONTs aside on their way
+    checks++;
+    if (aside_answers == 0) begin
+      $display("ERROR: no select answered a T-CONT as set aside");
+      errors++;
+    end
+    $display("set-aside answers %0d", aside_answers);
 
     $display("%0d checks, %0d errors, %0d calendar requests", checks, errors, request_index);
     if (errors == 0 && checks > 0 && request_index > 100) begin
