@@ -71,13 +71,13 @@ module ccd_tenant_sched
   logic       [TENANT_W-1:0]                               step_index        [PORTS];
   logic       [   PORTS-1:0]                               take_pending;
   logic       [   PORTS-1:0]                               held_by_round_end;
+  logic       [   PORTS-1:0]                               take_asked;
+  logic       [   PORTS-1:0]                               close_running;
   logic       [TENANT_W-1:0]                               take_tenant       [PORTS];
   logic       [   PORTS-1:0]                               boundary_request;
   logic       [   PORTS-1:0]                               surplus_request;
   logic       [   PORTS-1:0]                               abort_request;
   logic       [   PORTS-1:0]                               aborted;
-  logic       [   PORTS-1:0]                               end_sent;
-  logic       [   PORTS-1:0]                               end_done;
   logic       [   PORTS-1:0]                               boundary_first;
   logic       [   PORTS-1:0]                               surplus_first;
 
@@ -179,6 +179,7 @@ module ccd_tenant_sched
   logic                            capacity_low_s3;
   logic                            take_pending_s3;
   logic                            held_by_round_end_s3;
+  logic                            take_asked_s3;
   logic [TENANT_W-1:0]             take_tenant_s3;
   logic [ TENANTS-1:0][WORD_W-1:0] port_tokens_s3;
 
@@ -190,6 +191,7 @@ module ccd_tenant_sched
       capacity_low_s3             <= 1'b1;
       take_pending_s3             <= 1'b0;
       held_by_round_end_s3        <= 1'b0;
+      take_asked_s3               <= 1'b0;
       take_tenant_s3              <= '0;
       port_tokens_s3              <= '0;
     end else begin
@@ -202,6 +204,7 @@ module ccd_tenant_sched
       capacity_low_s3      <= capacity[port_s2] < CAP_W'(MIN_GRANT) + CAP_W'(cfg_all_hmax[port_s2]);
       take_pending_s3      <= take_pending[port_s2];
       held_by_round_end_s3 <= held_by_round_end[port_s2];
+      take_asked_s3        <= take_asked[port_s2];
       take_tenant_s3       <= take_tenant[port_s2];
       port_tokens_s3       <= tokens[port_s2];
     end
@@ -226,7 +229,7 @@ module ccd_tenant_sched
   logic                         take_s3;
   logic                         settling_s3;
   logic                         budget_unsure_s3;
-  logic                         take_early_s3;
+  logic                         round_end_open_s3;
 
   assign state_s3 = state[port_s3];
   assign take_s3 = take_pending_s3 || (selected_s3 && !phase_over_s3 &&
@@ -242,13 +245,10 @@ module ccd_tenant_sched
   assign round_s3 = current_s3.round_left;
   assign phase_over_s3 = !winner_valid_s3 || capacity_low_s3 || abort_request[port_s3];
 
-  // A tenant whose own take has settled takes its next T-CONT without waiting
-  // for the other tenants' work in the T-CONT scheduler. A port held by a
-  // round end that may still continue waits until the whole port is idle,
-  // because nothing else shows when that round end has been decided.
-  assign take_early_s3 = !(take_pending_s3 && held_by_round_end_s3) && !settling_s3 &&
-                         tcs_tns_cmd_ready[port_s3] && tcs_tns_next_valid[port_s3][tenant_s3] &&
-                         !budget_unsure_s3;
+  // A port held by a round end that may still continue waits until the
+  // whole port is idle, because nothing else shows when that round end has
+  // been decided
+  assign round_end_open_s3 = take_pending_s3 && held_by_round_end_s3 && !tcs_tns_idle[port_s3];
 
   always_comb begin
     turn_s3 = '0;
@@ -281,9 +281,7 @@ module ccd_tenant_sched
         turn_s3.tenant = step_index[port_s3];
         turn_s3.weight = WEIGHT_VAL_W'(cfg_all_tenant[port_s3][step_index[port_s3]].weight) + 1'b1;
       end
-      TNS_CLOSE: begin
-        if (!end_sent[port_s3] && tcs_tns_idle[port_s3]) turn_s3.turn = TURN_END_PHASE;
-      end
+      TNS_CLOSE: turn_s3.turn = TURN_END_PHASE;
       TNS_STATS: begin
         turn_s3.turn   = TURN_STATS;
         turn_s3.tenant = step_index[port_s3];
@@ -298,14 +296,16 @@ module ccd_tenant_sched
             turn_s3.turn = TURN_NONE;
           end else if (tcs_tns_current_valid[port_s3][tenant_s3]) begin
             continued_s3 = 1'b1;
-          end else if (!tcs_tns_idle[port_s3]) begin
-            if (take_early_s3) turn_s3.turn = TURN_TAKE_NEXT;
+          end else if (round_end_open_s3 || settling_s3) begin
+            turn_s3.turn = TURN_NONE;
           end else if (tcs_tns_next_valid[port_s3][tenant_s3]) begin
-            if (!budget_unsure_s3) turn_s3.turn = TURN_TAKE_NEXT;
-          end else if (tcs_tns_backlogged[port_s3][tenant_s3]) begin
-            turn_s3.turn = TURN_SELECT;
-          end else begin
+            if (tcs_tns_cmd_ready[port_s3] && !budget_unsure_s3) turn_s3.turn = TURN_TAKE_NEXT;
+          end else if (take_asked_s3 || !tcs_tns_backlogged[port_s3][tenant_s3]) begin
+            // The take's select is answered in order behind every earlier
+            // request of the port, so finding nothing is final
             sit_out_s3 = 1'b1;
+          end else if (tcs_tns_cmd_ready[port_s3]) begin
+            turn_s3.turn = TURN_SELECT;
           end
           turn_s3.write_vtime = selected_s3 && !take_pending_s3;
         end else if (selected_s3 && !phase_over_s3) begin
@@ -469,7 +469,8 @@ module ccd_tenant_sched
         tenant: charge_s5.tenant,
         words: charge_s5.words,
         end_round: charge_s5.end_round,
-        take: charge_s5.end_round ? charge_s5.follow : TAKE_NONE
+        take: charge_s5.end_round ? charge_s5.follow : TAKE_NONE,
+        spent: budget_empty[charge_s5.port]
     };
     if (valid_s5) begin
       unique case (charge_s5.turn)
@@ -525,7 +526,8 @@ module ccd_tenant_sched
       end else begin
         if (seq_all_phase_start[port] && seq_all_phase[port] == PHASE_BOUNDARY) begin
           boundary_request[port] <= 1'b1;
-        end else if (own_s3 && (state[port] == TNS_IDLE || state[port] == TNS_WAIT)) begin
+        end else if (own_s3 && (state[port] == TNS_IDLE || state[port] == TNS_WAIT) &&
+                     !close_running[port]) begin
           boundary_request[port] <= 1'b0;
         end
         // A surplus phase cut before its first turn is never started
@@ -550,17 +552,19 @@ module ccd_tenant_sched
         state[port]             <= TNS_IDLE;
         step_index[port]        <= '0;
         aborted[port]           <= 1'b0;
-        end_sent[port]          <= 1'b0;
-        end_done[port]          <= 1'b0;
+        close_running[port]     <= 1'b0;
         take_pending[port]      <= 1'b0;
         held_by_round_end[port] <= 1'b0;
+        take_asked[port]        <= 1'b0;
         take_tenant[port]       <= '0;
       end else begin
-        if (tcs_tns_phase_done[port]) end_done[port] <= 1'b1;
+        if (tcs_tns_phase_done[port]) close_running[port] <= 1'b0;
         if (own_s3) begin
           unique case (state[port])
             TNS_IDLE, TNS_WAIT: begin
-              if (boundary_request[port]) begin
+              // The pass of the next build must not meet a close still
+              // filing T-CONTs in the calendar
+              if (boundary_request[port] && !close_running[port]) begin
                 state[port]      <= TNS_BOUNDARY;
                 step_index[port] <= '0;
               end else if (state[port] == TNS_WAIT && surplus_request[port]) begin
@@ -581,27 +585,26 @@ module ccd_tenant_sched
                   take_pending[port] <= !sit_out_s3 && !continued_s3;
                   take_tenant[port]  <= tenant_s3;
                   if (!take_pending[port] || continued_s3) held_by_round_end[port] <= 1'b0;
+                  if (!take_pending[port] || continued_s3 || sit_out_s3) take_asked[port] <= 1'b0;
                 end
               end else if (selected_s3 && phase_over_s3) begin
                 state[port]        <= TNS_CLOSE;
                 aborted[port]      <= abort_request[port];
                 take_pending[port] <= 1'b0;
-                end_sent[port]     <= 1'b0;
-                end_done[port]     <= 1'b0;
+                take_asked[port]   <= 1'b0;
               end else if (abort_request[port]) begin
                 state[port]        <= TNS_CLOSE;
                 aborted[port]      <= 1'b1;
                 take_pending[port] <= 1'b0;
-                end_sent[port]     <= 1'b0;
-                end_done[port]     <= 1'b0;
+                take_asked[port]   <= 1'b0;
               end
             end
+            // The close runs in the T-CONT scheduler and the calendar while
+            // the statistics beats go out and the packer works
             TNS_CLOSE: begin
-              if (turn_s3.turn == TURN_END_PHASE) end_sent[port] <= 1'b1;
-              if (end_done[port]) begin
-                state[port]      <= TNS_STATS;
-                step_index[port] <= '0;
-              end
+              state[port]         <= TNS_STATS;
+              step_index[port]    <= '0;
+              close_running[port] <= 1'b1;
             end
             TNS_STATS: begin
               step_index[port] <= step_index[port] + 1'b1;
@@ -621,11 +624,13 @@ module ccd_tenant_sched
             take_pending[port] <= !(charge_s5.turn == TURN_TAKE_NEXT &&
                                     charge_s5.take_op == SCHED_PROMOTE);
             held_by_round_end[port] <= 1'b0;
+            take_asked[port] <= 1'b1;
             take_tenant[port] <= charge_s5.tenant;
           end else if (charge_s5.dispatch && charge_s5.end_round &&
                        charge_s5.follow == TAKE_NONE) begin
             take_pending[port] <= 1'b1;
             held_by_round_end[port] <= 1'b1;
+            take_asked[port] <= 1'b0;
             take_tenant[port] <= charge_s5.tenant;
           end
         end
