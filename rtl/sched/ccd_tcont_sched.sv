@@ -100,6 +100,7 @@ module ccd_tcont_sched
   // A select made with the budget spent answers each T-CONT that the
   // calendar sets aside on its way, at most one per port turn. Each is
   // carried out by an operation of its own in a later slot of the port.
+  answer_count_t [PORTS-1:0]        answer_count;
   logic [PORTS-1:0]                answer_valid;
   logic [PORTS-1:0][TENANT_W-1:0]  answer_tenant;
   logic [PORTS-1:0][ TCONT_W-1:0]  answer_tcont;
@@ -108,7 +109,6 @@ module ccd_tcont_sched
   for (genvar port = 0; port < PORTS; port++) begin : g_answer
     logic [TENANT_W-1:0]     tenant_slot[TCS_ANSWER_DEPTH];
     logic [ TCONT_W-1:0]     tcont_slot [TCS_ANSWER_DEPTH];
-    answer_count_t                         count;
     logic [$clog2(TCS_ANSWER_DEPTH)-1:0] write_slot;
     logic                                push;
     logic                                pop;
@@ -116,13 +116,14 @@ module ccd_tcont_sched
     assign push = resp_valid_r && resp_r.port == PORT_W'(port) && resp_r.op == CAL_SELECT &&
                   resp_r.aside;
     assign pop  = take_answer_s0 && port_s0 == PORT_W'(port);
-    assign write_slot = ($clog2(TCS_ANSWER_DEPTH))'(pop ? count - 1'b1 : count);
+    assign write_slot = ($clog2(TCS_ANSWER_DEPTH))'(pop ? answer_count[port] - 1'b1 :
+                                                         answer_count[port]);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        count <= '0;
+        answer_count[port] <= '0;
       end else if (push != pop) begin
-        count <= push ? count + 1'b1 : count - 1'b1;
+        answer_count[port] <= push ? answer_count[port] + 1'b1 : answer_count[port] - 1'b1;
       end
     end
 
@@ -144,7 +145,7 @@ module ccd_tcont_sched
       end
     end
 
-    assign answer_valid[port]  = count != '0;
+    assign answer_valid[port]  = answer_count[port] != '0;
     assign answer_tenant[port] = tenant_slot[0];
     assign answer_tcont[port]  = tcont_slot[0];
   end

@@ -33,7 +33,9 @@ module ccd_tcont_sched_sva
     input logic         [  PORT_W-1:0]              port_s7,
     input outstanding_t [   PORTS-1:0]              outstanding,
     input logic         [  PORT_W-1:0]              port_s0,
-    input logic         [   PORTS-1:0][TENANTS-1:0] select_raise
+    input logic         [   PORTS-1:0][TENANTS-1:0] select_raise,
+    input logic         [   PORTS-1:0]              tcs_tns_idle,
+    input answer_count_t [  PORTS-1:0]              answer_count
 );
 
   // ==========================================================================
@@ -126,6 +128,31 @@ module ccd_tcont_sched_sva
       select_raise[cal_tcs_resp.port][cal_tcs_resp.tenant] |->
       !tcs_tns_current_valid[cal_tcs_resp.port][cal_tcs_resp.tenant]);
 
+  // ==========================================================================
+  // Selects with the budget spent
+  // ==========================================================================
+
+  for (genvar port = 0; port < PORTS; port++) begin : g_spent
+    spent_only_on_select_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      tcs_cal_req_valid[port] && tcs_cal_req[port].spent |-> tcs_cal_req[port].op == CAL_SELECT);
+
+    idle_port_quiet_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      tcs_tns_idle[port] |-> tcs_tns_cmd_ready[port] && select_pending[port] == '0 &&
+        answer_count[port] == '0);
+
+    answer_queue_room_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      answer_count[port] <= answer_count_t'(TCS_ANSWER_DEPTH));
+  end
+
+  // A set-aside answer belongs to a select of a tenant without a current T-CONT
+  aside_answer_in_select_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cal_tcs_resp_valid && cal_tcs_resp.aside |-> cal_tcs_resp.op == CAL_SELECT &&
+      cal_tcs_resp.found && !tcs_tns_current_valid[cal_tcs_resp.port][cal_tcs_resp.tenant]);
+
   local_wheel_a :
   assert property (@(posedge clk) disable iff (!rst_n) port_s0 == seq_wheel_port);
 
@@ -166,5 +193,7 @@ bind ccd_tcont_sched ccd_tcont_sched_sva u_ccd_tcont_sched_sva (
     .port_s7               (op_s7.port),
     .outstanding           (outstanding),
     .port_s0               (port_s0),
-    .select_raise          (select_raise)
+    .select_raise          (select_raise),
+    .tcs_tns_idle          (tcs_tns_idle),
+    .answer_count          (answer_count)
 );
