@@ -230,6 +230,7 @@ module ccd_tenant_sched
   logic                         settling_s3;
   logic                         budget_unsure_s3;
   logic                         round_end_open_s3;
+  logic                         take_queued_s3;
 
   assign state_s3 = state[port_s3];
   assign take_s3 = take_pending_s3 || (selected_s3 && !phase_over_s3 &&
@@ -249,6 +250,10 @@ module ccd_tenant_sched
   // whole port is idle, because nothing else shows when that round end has
   // been decided
   assign round_end_open_s3 = take_pending_s3 && held_by_round_end_s3 && !tcs_tns_idle[port_s3];
+
+  // A take already sent may still sit in the command slot, before its
+  // select shows as pending
+  assign take_queued_s3 = take_pending_s3 && take_asked_s3 && !tcs_tns_cmd_ready[port_s3];
 
   always_comb begin
     turn_s3 = '0;
@@ -296,11 +301,12 @@ module ccd_tenant_sched
             turn_s3.turn = TURN_NONE;
           end else if (tcs_tns_current_valid[port_s3][tenant_s3]) begin
             continued_s3 = 1'b1;
-          end else if (round_end_open_s3 || settling_s3) begin
+          end else if (round_end_open_s3 || take_queued_s3 || settling_s3) begin
             turn_s3.turn = TURN_NONE;
           end else if (tcs_tns_next_valid[port_s3][tenant_s3]) begin
             if (tcs_tns_cmd_ready[port_s3] && !budget_unsure_s3) turn_s3.turn = TURN_TAKE_NEXT;
-          end else if (take_asked_s3 || !tcs_tns_backlogged[port_s3][tenant_s3]) begin
+          end else if ((take_pending_s3 && take_asked_s3) ||
+                       !tcs_tns_backlogged[port_s3][tenant_s3]) begin
             // The take's select is answered in order behind every earlier
             // request of the port, so finding nothing is final
             sit_out_s3 = 1'b1;

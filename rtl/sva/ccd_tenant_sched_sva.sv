@@ -30,6 +30,7 @@ module ccd_tenant_sched_sva
     input tns_state_e                                  state_s3,
     input tns_state_e                                  state              [PORTS],
     input logic         [ PORTS-1:0]                   take_pending,
+    input logic         [ PORTS-1:0]                   close_running,
     input tag_t         [ PORTS-1:0][     TENANTS-1:0] tenant_start,
     input logic         [ PORTS-1:0][     TENANTS-1:0] start_write_s7,
     input tag_t                                        start_read_s7
@@ -160,6 +161,12 @@ module ccd_tenant_sched_sva
     // ========================================================================
     // Allocation budget
     // ========================================================================
+
+    // The pass of the next build never meets a close still running
+    boundary_after_close_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      state[port] inside {TNS_BOUNDARY, TNS_WAIT, TNS_SURPLUS_START, TNS_SURPLUS} |->
+        !close_running[port]);
 
     budget_range_a :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -303,6 +310,7 @@ bind ccd_tenant_sched ccd_tenant_sched_sva u_ccd_tenant_sched_sva (
     .state_s3           (state_s3),
     .state              (state),
     .take_pending       (take_pending),
+    .close_running      (close_running),
     .tenant_start       (tenant_start),
     .start_write_s7     (start_write_s7),
     .start_read_s7      (start_read_s7)
