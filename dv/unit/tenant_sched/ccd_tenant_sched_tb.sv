@@ -37,10 +37,9 @@ module ccd_tenant_sched_tb;
       cycle++;
       if (verbose && cycle % 20000 == 0) begin
         $display(
-            "%0d: state %0d done %0d valid %0d ready %0d port %0d wheel %0d fifo %0d pend %0d def %0d pe %0d",
+            "%0d: state %0d done %0d valid %0d ready %0d port %0d wheel %0d pend %0d pe %0d",
             cycle, u_tns.state[0], done_count[0], sla_tcs_op_valid, tcs_sla_op_ready,
-            sla_tcs_op.port, seq_wheel_port, u_tcs.cal_fifo_count, u_tcs.cmd_pending,
-            u_tcs.deferred_valid, u_tcs.phase_end_state[0]);
+            sla_tcs_op.port, seq_wheel_port, u_tcs.cmd_pending, u_tcs.phase_end_state[0]);
       end
       if (cycle >= WatchdogCycles) begin
         $display("ERROR: watchdog expired after %0d cycles", cycle);
@@ -94,10 +93,10 @@ module ccd_tenant_sched_tb;
   logic                                                        sla_tcs_op_valid;
   logic                                                        tcs_sla_op_ready;
   pass_op_t                                                    sla_tcs_op;
-  logic                                                        tcs_cal_req_valid;
-  logic                                                        cal_tcs_req_ready;
-  cal_req_t                                                    tcs_cal_req;
-  logic                                                        tcs_cal_req_may_raise;
+  logic          [   PORTS-1:0]                                tcs_cal_req_valid;
+  logic          [   PORTS-1:0]                                cal_tcs_req_ready;
+  cal_req_t      [   PORTS-1:0]                                tcs_cal_req;
+  logic          [   PORTS-1:0]                                tcs_cal_req_may_raise;
   logic                                                        cal_tcs_resp_valid;
   cal_resp_t                                                   cal_tcs_resp;
   logic          [   PORTS-1:0][     TENANTS-1:0]              cal_tcs_occupied;
@@ -176,96 +175,149 @@ module ccd_tenant_sched_tb;
       .tns_seq_init_done      (tns_seq_init_done)
   );
 
+  bit              packer_tcont_has[PORTS][TCONTS];
+  bit              packer_onu_has  [PORTS][  ONUS];
+  model_dispatch_t seen            [PORTS][     $];
+
   // ==========================================================================
-  // Behavioural calendar: one request at a time, selections take longer
+  // Behavioural calendar
   // ==========================================================================
 
+  // Each port takes at most two requests and carries them out in order, one
+  // at a time, and the answers of all ports share one channel. A select with
+  // the budget spent answers each T-CONT without an allocation as set aside
+  // and goes on, one link per wheel turn.
   model_tenant_calendar calendar          [PORTS][TENANTS];
-  int                   calendar_busy;
-  cal_resp_t            calendar_answer;
   int                   calendar_tenant_of[PORTS][ TCONTS];
+  cal_req_t             port_queue        [PORTS][$];
+  bit                   port_raise        [PORTS][$];
+  int                   port_busy         [PORTS];
+  bit                   port_chain        [PORTS];
+  mtag_t                chain_vtime       [PORTS];
+  cal_resp_t            answers           [$];
+  int                   aside_answers;
 
   task automatic calendar_reset();
     foreach (calendar[p, t]) calendar[p][t] = new();
-    calendar_busy = 0;
+    foreach (port_queue[p]) begin
+      port_queue[p].delete();
+      port_raise[p].delete();
+      port_busy[p]  = 0;
+      port_chain[p] = 0;
+    end
+    answers.delete();
   endtask
+
+  // One link of a select, or the whole of any other request. Returns 1 when
+  // the request has been answered for good.
+  function automatic bit calendar_step(int port);
+    cal_req_t  request;
+    bit        may_raise;
+    cal_resp_t answer;
+    int        chosen;
+    request   = port_queue[port][0];
+    may_raise = port_raise[port][0];
+    answer = '0;
+    answer.op = request.op;
+    answer.port = request.port;
+    answer.tenant = request.tenant;
+    answer.tcont = request.tcont;
+    answer.vtime = request.vtime;
+    case (request.op)
+      CAL_INSERT: begin
+        calendar[port][request.tenant].insert(int'(request.tcont), request.key_start,
+                                              request.key_finish, request.vtime);
+      end
+      CAL_REMOVE: begin
+        if (!calendar[port][request.tenant].remove(int'(request.tcont))) begin
+          $display("ERROR: remove of T-CONT %0d not in calendar of tenant %0d", request.tcont,
+                   request.tenant);
+          errors++;
+        end
+      end
+      CAL_REINSERT: begin
+        if (!calendar[port][request.tenant].remove(int'(request.tcont))) begin
+          $display("ERROR: reinsert of T-CONT %0d not in calendar", request.tcont);
+          errors++;
+        end
+        calendar[port][request.tenant].insert(int'(request.tcont), request.key_start,
+                                              request.key_finish, request.vtime);
+      end
+      default: begin
+        if (!port_chain[port]) chain_vtime[port] = request.vtime;
+        answer.found = calendar[port][request.tenant].select_entry(chain_vtime[port], may_raise,
+                                                                   chosen);
+        answer.tcont = (chosen >= 0) ? TCONT_W'(chosen) : '0;
+        if (chosen >= 0) begin
+          answer.key_start  = calendar[port][request.tenant].start[chosen];
+          answer.key_finish = calendar[port][request.tenant].finish[chosen];
+        end
+        answer.vtime = chain_vtime[port];
+        answer.aside = request.spent && chosen >= 0 && !packer_tcont_has[port][chosen];
+        port_chain[port] = answer.aside;
+      end
+    endcase
+    if (answer.aside) aside_answers++;
+    answers.push_back(answer);
+    return !answer.aside;
+  endfunction
 
   always @(posedge clk) begin
     cal_tcs_resp_valid <= 1'b0;
     if (!rst_n) begin
-      cal_tcs_req_ready <= 1'b0;
-      calendar_busy = 0;
+      cal_tcs_req_ready <= '0;
     end else begin
-      if (tcs_cal_req_valid && cal_tcs_req_ready) begin
-        cal_req_t request;
-        mtag_t    vtime_value;
-        int       chosen;
-        request = tcs_cal_req;
-        // A selection may raise v[t] only for a tenant without a current T-CONT
-        if (tcs_cal_req_may_raise && (request.op != CAL_SELECT ||
-                                      tcs_tns_current_valid[request.port][request.tenant])) begin
-          $display("ERROR: may-raise flag on op %0d, current %0d", request.op,
-                   tcs_tns_current_valid[request.port][request.tenant]);
-          errors++;
-        end
-        if (request.op == CAL_SELECT && !tcs_cal_req_may_raise &&
-            !tcs_tns_current_valid[request.port][request.tenant]) begin
-          $display("ERROR: selection without a current T-CONT may not raise v[t]");
-          errors++;
-        end
-        calendar_answer = '0;
-        calendar_answer.op = request.op;
-        calendar_answer.port = request.port;
-        calendar_answer.tenant = request.tenant;
-        calendar_answer.tcont = request.tcont;
-        calendar_answer.vtime = request.vtime;
-        case (request.op)
-          CAL_INSERT: begin
-            calendar[request.port][request.tenant].insert(int'(request.tcont), request.key_start,
-                                                          request.key_finish, request.vtime);
-            calendar_busy = 1;
+      for (int p = 0; p < PORTS; p++) begin
+        if (tcs_cal_req_valid[p] && cal_tcs_req_ready[p]) begin
+          cal_req_t request;
+          request = tcs_cal_req[p];
+          if (int'(request.port) != p) begin
+            $display("ERROR: request on channel %0d names port %0d", p, request.port);
+            errors++;
           end
-          CAL_REMOVE: begin
-            if (!calendar[request.port][request.tenant].remove(int'(request.tcont))) begin
-              $display("ERROR: remove of T-CONT %0d not in calendar of tenant %0d", request.tcont,
-                       request.tenant);
-              errors++;
+          if (request.spent && request.op != CAL_SELECT) begin
+            $display("ERROR: spent flag on op %0d", request.op);
+            errors++;
+          end
+          // A selection may raise v[t] only for a tenant without a current T-CONT
+          if (tcs_cal_req_may_raise[p] && (request.op != CAL_SELECT ||
+                                           tcs_tns_current_valid[p][request.tenant])) begin
+            $display("ERROR: may-raise flag on op %0d, current %0d", request.op,
+                     tcs_tns_current_valid[p][request.tenant]);
+            errors++;
+          end
+          if (request.op == CAL_SELECT && !tcs_cal_req_may_raise[p] &&
+              !tcs_tns_current_valid[p][request.tenant]) begin
+            $display("ERROR: selection without a current T-CONT may not raise v[t]");
+            errors++;
+          end
+          if (port_queue[p].size() == 0) begin
+            port_busy[p] = (request.op == CAL_SELECT) ? $urandom_range(24, 2) : 1;
+          end
+          port_queue[p].push_back(request);
+          port_raise[p].push_back(tcs_cal_req_may_raise[p]);
+        end else if (port_queue[p].size() != 0 && port_busy[p] > 0) begin
+          port_busy[p]--;
+          if (port_busy[p] == 0) begin
+            if (calendar_step(p)) begin
+              void'(port_queue[p].pop_front());
+              void'(port_raise[p].pop_front());
+              if (port_queue[p].size() != 0) begin
+                port_busy[p] = (port_queue[p][0].op == CAL_SELECT) ? $urandom_range(24, 2) : 1;
+              end
+            end else begin
+              port_busy[p] = 8;
             end
-            calendar_busy = 1;
           end
-          CAL_REINSERT: begin
-            if (!calendar[request.port][request.tenant].remove(int'(request.tcont))) begin
-              $display("ERROR: reinsert of T-CONT %0d not in calendar", request.tcont);
-              errors++;
-            end
-            calendar[request.port][request.tenant].insert(int'(request.tcont), request.key_start,
-                                                          request.key_finish, request.vtime);
-            calendar_busy = 1;
-          end
-          default: begin
-            vtime_value = request.vtime;
-            calendar_answer.found = calendar[request.port][request.tenant].select_entry(
-                vtime_value, tcs_cal_req_may_raise, chosen);
-            calendar_answer.tcont = (chosen >= 0) ? TCONT_W'(chosen) : '0;
-            if (chosen >= 0) begin
-              calendar_answer.key_start  = calendar[request.port][request.tenant].start[chosen];
-              calendar_answer.key_finish = calendar[request.port][request.tenant].finish[chosen];
-            end
-            calendar_answer.vtime = vtime_value;
-            calendar_busy = $urandom_range(24, 2);
-          end
-        endcase
-      end else if (calendar_busy > 0) begin
-        calendar_busy--;
-        if (calendar_busy == 0) begin
-          cal_tcs_resp_valid <= 1'b1;
-          cal_tcs_resp <= calendar_answer;
         end
       end
-      cal_tcs_req_ready <= (calendar_busy == 0) && !(tcs_cal_req_valid && cal_tcs_req_ready) &&
-                           ($urandom_range(
-          3, 0
-      ) != 0);
+      if (answers.size() != 0) begin
+        cal_tcs_resp_valid <= 1'b1;
+        cal_tcs_resp <= answers.pop_front();
+      end
+      for (int p = 0; p < PORTS; p++) begin
+        cal_tcs_req_ready[p] <= (port_queue[p].size() < 2) && ($urandom_range(3, 0) != 0);
+      end
       for (int p = 0; p < PORTS; p++) begin
         for (int t = 0; t < TENANTS; t++) begin
           cal_tcs_occupied[p][t] <= calendar[p][t].occupied();
@@ -278,9 +330,6 @@ module ccd_tenant_sched_tb;
   // Behavioural packer: allocation flags answered one cycle later
   // ==========================================================================
 
-  bit              packer_tcont_has[PORTS][TCONTS];
-  bit              packer_onu_has  [PORTS][  ONUS];
-  model_dispatch_t seen            [PORTS][     $];
 
   always @(posedge clk) begin
     if (tns_pck_alloc_valid) begin
@@ -522,6 +571,10 @@ module ccd_tenant_sched_tb;
       end
     end
 
+    // The close runs on after the surplus done
+    if (u_tns.close_running[port]) reach_background_close++;
+    while (u_tns.close_running[port]) @(negedge clk);
+
     // Virtual times and weights after the phase
     checks++;
     if (u_tns.vtime[port] != model[port].vtime) begin
@@ -632,6 +685,7 @@ module ccd_tenant_sched_tb;
 
   // Scenario reach, summed over the ports of the model
   int     reach_aside;
+  int     reach_background_close;
   int     reach_sit_out;
   int     reach_min_win;
   int     reach_clamp;
@@ -1188,6 +1242,8 @@ module ccd_tenant_sched_tb;
     errors = 0;
     checks = 0;
     wrapped = 0;
+    aside_answers = 0;
+    reach_background_close = 0;
     pass_lock = new(1);
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "all";
     $display("seed %0d scenario %s", $urandom(32'd20260), scenario);
@@ -1225,7 +1281,15 @@ module ccd_tenant_sched_tb;
              reach_end[EndNoCandidate], reach_end_open[EndNoCandidate]);
     $display("reach: phase end by abort %0d, %0d with a reservation open", reach_end[EndAbort],
              reach_end_open[EndAbort]);
-    if (scenario == "all" || scenario == "budget") require(reach_aside > 0, "a set-aside");
+    $display("reach: set-aside answers of spent selects %0d", aside_answers);
+    $display("reach: surplus done with the close still running %0d", reach_background_close);
+    if (scenario == "all" || scenario == "random") begin
+      require(reach_background_close > 0, "a surplus done given while the close ran");
+    end
+    if (scenario == "all" || scenario == "budget") begin
+      require(reach_aside > 0, "a set-aside");
+      require(aside_answers > 0, "a set-aside answered on the way of a spent select");
+    end
     if (scenario == "all" || scenario == "abort") begin
       require(reach_abort_before_turn > 0, "an abort before the first surplus turn");
       require(reach_abort_after_dispatch > 0, "an abort after surplus dispatches");
