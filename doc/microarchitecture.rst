@@ -163,45 +163,80 @@ counted by the tenant scheduler's checker against the bound of section 2.2.
 
 In the surplus phase the tenant scheduler makes one decision for a port in
 each wheel turn, at stage 3 of its pipeline, from the winner of the tenant
-selection of stages 0 to 2. A set-aside, a select and a round end sent
-without a take hold the port for their tenant until the take is answered,
-and the held tenant then stands in for the winner. The decision is the first
-row of the table below whose condition holds.
+selection of stages 0 to 2. A winner without a current T-CONT holds the port
+for its take, and the held tenant then stands in for the winner until the
+take is done. A round end sent without a take holds the port in the same way.
+The decision is the first row of the table below whose condition holds.
 
-====================  ==========================================================
-Decision              Condition
-====================  ==========================================================
-Close                 no candidate tenant, capacity below the minimum grant plus
-                      the largest overhead, or an abort
-Dispatch              the winner has a current T-CONT and the T-CONT
-                      scheduler's command slot is free
-Wait                  the tenant's own round end or take is not yet answered
-Release               the held tenant has a current T-CONT again
-Take the next T-CONT  the tenant has a known next T-CONT, the command slot is
-                      free and the budget is sure to be left or sure to be spent
-Select or sit out     the T-CONT scheduler is idle for the port
-====================  ==========================================================
+=====================  =========================================================
+Decision               Condition
+=====================  =========================================================
+Close                  no candidate tenant, capacity below the minimum grant
+                       plus the largest overhead, or an abort
+Dispatch               the winner has a current T-CONT and the T-CONT
+                       scheduler's command slot is free
+Release                the held tenant has a current T-CONT again
+Wait                   the tenant's round end or select is not yet answered,
+                       its take still sits in the command slot, or a round end
+                       sent without a take holds the port and the T-CONT
+                       scheduler is not yet idle for the port
+Take the next T-CONT   the tenant has a known next T-CONT, the command slot is
+                       free and the budget is sure to be left or sure to be
+                       spent
+Sit out                the tenant's select has answered that no T-CONT was
+                       found, or the tenant has no T-CONT left
+Select                 the command slot is free
+=====================  =========================================================
 
-A held port is closed only by an abort. A take of the next T-CONT promotes
-it, or sets it aside when the allocation budget is spent and the T-CONT
-holds no allocation. It does not wait for the port's other work in the
-T-CONT scheduler, because that work belongs to other tenants and cannot
-change the tenant's next T-CONT. The budget it reads already counts every
-open reservation, which the tenant scheduler tracks itself. A select, a
-sit-out and a port held by a round end sent without a take still wait until
-the T-CONT scheduler is idle for the port. The first two are chosen from the
-tenant's calendar occupancy, which is final only when every insertion of the
-port has been answered, and the T-CONT scheduler gives no signal of its own
-when it has decided such a round end.
+A take of the next T-CONT promotes it. When the allocation budget is sure to
+be spent and the T-CONT holds no allocation, the take sets it aside instead
+and asks one select with ``spent`` set in ``cal_req_t``. The calendar sets
+aside each T-CONT without an allocation that the select meets (section 2.1),
+and the T-CONT scheduler carries out each such answer as a set-aside of its
+own. The tenant waits only for the final answer. A select made for a take
+while the budget is sure to be spent carries ``spent`` as well, and so does
+the select of a take that a round end carries when it sets aside or selects.
+
+A select is queued behind the port's earlier calendar requests, which the
+calendar carries out in order, so its answer is final. A T-CONT found is
+taken in the next turn, and with ``spent`` set it always holds an allocation
+and takes no budget. No T-CONT found makes the tenant sit out. A select
+therefore does not wait for the T-CONT scheduler to be idle for the port. A
+sit-out without a select is decided only for a tenant with no T-CONT left in
+the scheduler or the calendar and no request in flight, which is exact for
+the same reason.
+
+A round end sent without a take still holds the port until the T-CONT
+scheduler is idle for it, because nothing else shows whether that round has
+continued. The tenant is then released, takes its next T-CONT, selects, or
+sits out with the calendar occupancy final.
+
+The turns for which a take holds the port are given below, counted from the
+turn of the take's decision to the turn that completes it, with ``k`` the
+cost of the select in calendar steps (section 5.4), one step for each T-CONT
+set aside on its way, and ``A`` the steps of the port's earlier requests
+still to issue. The figures follow from the pipeline offsets of the two
+schedulers and the calendar and were not measured.
+
+============================================  ===============================
+Take                                          Turns holding the port
+============================================  ===============================
+promotion                                     1
+set-aside or select, T-CONT found             ``A + k + 3``, the last one
+                                              being the promotion
+set-aside or select, no T-CONT found          ``A + k + 3``, the last one
+                                              being the sit-out
+round end sent without a take                 until the port is idle, and one
+                                              more
+============================================  ===============================
 
 A turn sends nothing to the T-CONT scheduler in the following cases:
 
 * the winner's round end waits for its look-ahead select, because the take
   sent with a round end depends on the next T-CONT;
 * the command slot still holds the port's previous command;
-* the tenant's own round end or take is not yet answered by the T-CONT
-  scheduler or the calendar;
-* a select, a sit-out or a held round end waits for the port to be idle;
+* the tenant's own round end, take or select is not yet answered;
+* a round end sent without a take waits for the port to be idle;
 * a tenant sits out, the held tenant is released, or the phase closes.
 
 Only the last case is left to the tenant scheduler alone. While the T-CONT
@@ -210,9 +245,28 @@ E`` turns that send nothing, where ``E`` is the number of round ends sent
 without a take in that phase. Each tenant sits out at most once, one turn
 closes the phase, and each such round end whose T-CONT continues costs one
 release turn. The tenant scheduler checker asserts this bound in every
-simulation (``phase_idle_turns_bounded_a``). The other turns wait for the
-T-CONT scheduler or the calendar, so their number follows the calendar's
-answer time and the length of the set-aside chains.
+simulation (``phase_idle_turns_bounded_a``), and asserts that no more than
+``TENANTS + 1`` such turns come in a row (``idle_turns_bounded_a``). The other
+turns wait for the T-CONT scheduler or the calendar, so their number follows
+the calendar's answer time and the length of the set-aside chains.
+
+The close turn hands the close of the phase to the T-CONT scheduler
+(``SCHED_END_PHASE``) without waiting for the port to be idle. The T-CONT
+scheduler starts the close once the port's command slot, pipeline, request
+queue and set-aside answers have settled, so a take queued by the last
+dispatch is still carried out before the close ends the rounds. The tenant
+scheduler sends its 16 statistics beats in the next 16 turns of the port and
+then gives its surplus done, so the packing phase runs while the close goes
+on. The statistics beats, the grant table, the packer and the map writer take
+nothing from the T-CONT scheduler or the calendar, so the close cannot change
+them. The tenant scheduler starts its boundary work for the next build only
+after the T-CONT scheduler's phase done for the close, and gives its boundary
+done after that work, so the pass never meets a calendar still being closed.
+
+An abort that arrives while the close runs leaves the close to run to its
+end, and drops the done pulse of the statistics beats when they are still
+being sent. The boundary work of the new build waits for the close as above,
+so the next pass reads the same scheduler state as after an uncut close.
 
 3. Channels between units
 =========================
@@ -435,7 +489,8 @@ Signal                            From  Meaning
 ================================  ====  ==============================================
 
 Every request is pushed at stage 7 of an operation of its port, at most two
-per operation, in the order below. The two requests of one operation are
+per operation, in the order below. The select of a take made with the budget
+spent carries ``spent`` (section 2.2), which the table marks. The two requests of one operation are
 written in the same cycle, so both are queued by the next issue cycle of the
 port and neither waits for another operation.
 
@@ -448,8 +503,12 @@ pass update, otherwise            one insert, reinsert or remove, or none
 round end that continues          the look-ahead select, when the tenant has
                                   no next T-CONT
 round end that does not continue  the insert when 16 words or more remain,
-                                  then the select of the take it carries
-promote, set aside or select      the select
+                                  then the select of the take it carries,
+                                  spent for a set-aside or select take
+promote                           the look-ahead select
+set aside                         the select, spent
+select                            the select, spent when the command says so
+set-aside answer                  none
 close of a surplus phase          one insert per next or set-aside T-CONT,
                                   and per current one with 16 words or more
 ================================  ===========================================
@@ -462,6 +521,7 @@ Item                               Value
 entries per port                   4
 requests pushed per operation      0 to 2
 free entries needed at stage 0     2
+set-aside answers held per port    4
 =================================  =====
 
 An operation of port ``p`` enters stage 0 only in the issue cycle of ``p``,
@@ -471,6 +531,21 @@ two free entries. When it fails, the slot of ``p`` goes unused for one wheel
 turn and no other port's slot is touched. A dispatch that does not end its
 round pushes nothing and is never held.
 
+A select with ``spent`` set may be answered several times. Each answer with
+``aside`` set is held in a queue of the port and carried out by a set-aside
+answer operation in a later slot of the port, ahead of a held command. The
+operation reads the T-CONT's tag entry at stage 1, puts the T-CONT on the
+set-aside list of the port in answer order, and takes its weight out of
+``W[t]`` at stage 7, exactly as a set-aside command does. It pushes no
+request, so it needs no room in the request queue. The calendar answers at
+most one link per turn of the port and each operation takes one slot of the
+port, so the queue does not grow. Such an answer is not counted
+as the answer of a request, and only the final answer clears the tenant's
+select in flight and sets its next T-CONT. Because a select waits for the
+final answer, the tenant has no current T-CONT while the chain runs and no
+charge can read ``W[t]`` before the last set-aside answer operation has
+written it.
+
 A round-end dispatch that does not continue carries out its take in its
 own operation. It reads the tag entry of the next T-CONT at stage 3, between
 its own read at stage 1 and its write at stage 7, and at stage 7 makes that
@@ -479,8 +554,17 @@ select behind its insert. The tenant scheduler ends a round with a take only
 when no select of that tenant is in flight, so the next T-CONT cannot change
 between stage 0 and stage 7.
 
-The commands, set-aside lists, phase-end sequences and request counts are
-all held per port, so no state of one port waits on another. Two shared
+The close of a surplus phase is handed over before the port has settled.
+The phase-end sequence of the port first waits until the port holds no
+command, no operation between stages 0 and 7, no request unanswered and no
+set-aside answer, and only then ends the rounds, files the next T-CONTs and
+drains the set-aside list. A held command is not replaced by the close
+command. The T-CONT scheduler reports the port idle to the tenant scheduler
+only when all of these are clear and no close is running.
+
+The commands, set-aside answers, set-aside lists, phase-end sequences and
+request counts are all held per port, so no state of one port waits on
+another. Two shared
 paths remain. The pass updates arrive from the pass in one queue in wheel
 order, and a pass update that finds its port's request queue full holds
 that queue head, which delays the pass updates of every port by one wheel
