@@ -420,6 +420,7 @@ module ccd_top
   logic                                                cal_tcs_resp_valid;
   cal_resp_t                                           cal_tcs_resp;
   logic          [PORTS-1:0][TENANTS-1:0]              cal_tcs_occupied;
+  logic          [PORTS-1:0][ TCONTS-1:0]              pck_cal_tcont_has;
   logic                                                tns_tcs_cmd_valid;
   sched_cmd_t                                          tns_tcs_cmd;
   logic          [PORTS-1:0]                           tcs_tns_cmd_ready;
@@ -443,7 +444,8 @@ module ccd_top
       .cal_tcs_req_ready    (cal_tcs_req_ready),
       .cal_tcs_resp_valid   (cal_tcs_resp_valid),
       .cal_tcs_resp         (cal_tcs_resp),
-      .cal_tcs_occupied     (cal_tcs_occupied)
+      .cal_tcs_occupied     (cal_tcs_occupied),
+      .pck_cal_tcont_has    (pck_cal_tcont_has)
   );
 
   ccd_tcont_sched u_tcont_sched (
@@ -638,6 +640,7 @@ module ccd_top
       .tns_pck_query_onu      (tns_pck_query_onu),
       .pck_tns_query_tcont_has(pck_tns_query_tcont_has),
       .pck_tns_query_onu_has  (pck_tns_query_onu_has),
+      .pck_cal_tcont_has      (pck_cal_tcont_has),
       .pck_plc_alloc_count    (pck_plc_alloc_count),
       .pck_plc_alloc_words    (pck_plc_alloc_words),
       .pck_plc_overhead_words (pck_plc_overhead_words),

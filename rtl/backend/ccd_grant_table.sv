@@ -49,6 +49,9 @@ module ccd_grant_table
     output logic               pck_tns_query_tcont_has,
     output logic               pck_tns_query_onu_has,
 
+    // Allocation flags for the calendar
+    output logic [PORTS-1:0][TCONTS-1:0] pck_cal_tcont_has,
+
     // Sums after the pass
     output logic [PORTS-1:0][TCONT_W:0] pck_plc_alloc_count,
     output logic [PORTS-1:0][CAP_W-1:0] pck_plc_alloc_words,
@@ -139,6 +142,7 @@ module ccd_grant_table
   table_op_t [PORTS-1:0]             intake_op;
 
   assign table_engine_onu_map = onu_has;
+  assign pck_cal_tcont_has    = tcont_has;
 
   for (genvar port = 0; port < PORTS; port++) begin : g_intake
     alloc_req_t request;

@@ -55,6 +55,9 @@ module ccd_packer
     output logic               pck_tns_query_tcont_has,
     output logic               pck_tns_query_onu_has,
 
+    // Calendar
+    output logic [PORTS-1:0][TCONTS-1:0] pck_cal_tcont_has,
+
     // Placer
     output logic    [PORTS-1:0][           TCONT_W:0] pck_plc_alloc_count,
     output logic    [PORTS-1:0][           CAP_W-1:0] pck_plc_alloc_words,
@@ -148,6 +151,7 @@ module ccd_packer
       .tns_pck_query_onu            (tns_pck_query_onu),
       .pck_tns_query_tcont_has      (pck_tns_query_tcont_has),
       .pck_tns_query_onu_has        (pck_tns_query_onu_has),
+      .pck_cal_tcont_has            (pck_cal_tcont_has),
       .pck_plc_alloc_count          (pck_plc_alloc_count),
       .pck_plc_alloc_words          (pck_plc_alloc_words),
       .pck_plc_overhead_words       (pck_plc_overhead_words),
