@@ -17,7 +17,8 @@ module ccd_calendar
     output logic      [ PORTS-1:0]              cal_tcs_req_ready,
     output logic                                cal_tcs_resp_valid,
     output cal_resp_t                           cal_tcs_resp,
-    output logic      [ PORTS-1:0][TENANTS-1:0] cal_tcs_occupied
+    output logic      [ PORTS-1:0][TENANTS-1:0] cal_tcs_occupied,
+    input  logic      [ PORTS-1:0][ TCONTS-1:0] pck_cal_tcont_has
 );
 
   // ===========================================================================
@@ -111,6 +112,7 @@ module ccd_calendar
     uop_t       uop;
     cal_sel_e   target_calendar;
     cal_state_t target;
+    logic       allocated;
   } stage2_t;
 
   tenant_state_t state_pipe_tenant_s1;
@@ -164,6 +166,7 @@ module ccd_calendar
       stage_s2.uop             <= uop_s1;
       stage_s2.target_calendar <= target_calendar_s1;
       stage_s2.target          <= state_pipe_tenant_s1[target_calendar_s1];
+      stage_s2.allocated       <= pck_cal_tcont_has[uop_s1.port][uop_s1.node];
     end
   end
 
@@ -182,6 +185,7 @@ module ccd_calendar
     logic       behind;
     logic       beyond;
     logic       due;
+    logic       allocated;
   } stage3_t;
 
   node_info_t              info_s2;
@@ -230,6 +234,7 @@ module ccd_calendar
       stage_s3.behind          <= distance_s2[BASE_W-1];
       stage_s3.beyond          <= !distance_s2[BASE_W-1] && (|distance_s2[BASE_W-2:BUCKET_IDX_W]);
       stage_s3.due             <= tag_le(info_s2.key_start, stage_s2.uop.vtime);
+      stage_s3.allocated       <= stage_s2.allocated;
     end
   end
 
@@ -266,6 +271,7 @@ module ccd_calendar
   logic                             ready_empty_s3;
   logic                             move_taken_s3;
   logic                             front_s3;
+  logic                             aside_s3;
   select_update_t                   pipe_plan_select_s3;
 
   assign uop_s3 = stage_s3.uop;
@@ -293,6 +299,11 @@ module ccd_calendar
   logic unused_check_s3;
   assign unused_check_s3 = ^{uop_s3.wait_bucket, check_info_s3.linked, check_info_s3.tenant,
                             check_info_s3.calendar, check_info_s3.list, check_info_s3.key_finish};
+
+  // A pop of a select made with the budget spent sets aside an entry that
+  // holds no allocation, and the select starts again in the next turn.
+  assign aside_s3 = valid_s3 && (uop_s3.kind == UOP_POP) && uop_s3.spent && !check_due_s3 &&
+      !stage_s3.allocated;
 
   assign unlink_s3 = valid_s3 && (
       (((uop_s3.kind == UOP_INSERT) || (uop_s3.kind == UOP_REMOVE)) && stage_s3.info.linked) ||
@@ -373,7 +384,13 @@ module ccd_calendar
         pipe_plan_select_s3.vtime_write = move_taken_s3 && !stage_s3.due;
         pipe_plan_select_s3.wait_done   = !move_taken_s3;
       end
-      UOP_POP, UOP_EMPTY: begin
+      UOP_POP: begin
+        pipe_plan_select_s3.check_due = check_due_s3;
+        pipe_plan_select_s3.finish    = (uop_s3.wait_check || uop_s3.spent) && !check_due_s3 &&
+            !aside_s3;
+        pipe_plan_select_s3.restart = aside_s3;
+      end
+      UOP_EMPTY: begin
         pipe_plan_select_s3.check_due = check_due_s3;
         pipe_plan_select_s3.finish    = uop_s3.wait_check && !check_due_s3;
       end
@@ -445,6 +462,7 @@ module ccd_calendar
         stage_s4_next.response.found      = 1'b1;
         stage_s4_next.response.key_start  = stage_s3.info.key_start;
         stage_s4_next.response.key_finish = stage_s3.info.key_finish;
+        stage_s4_next.response.aside      = aside_s3;
       end
       default: begin
         stage_s4_next.response.found      = 1'b0;
@@ -644,11 +662,13 @@ module ccd_calendar
       .seq_wheel_port(seq_wheel_port),
       .issue_plan_start_s0(request_issue_s0 && (request_s0.request.op == CAL_SELECT)),
       .issue_plan_finish_s0  (step_issue_s0 && !plan_issue_uop_s0.wait_check &&
-                              ((plan_issue_uop_s0.kind == UOP_POP) ||
+                              (((plan_issue_uop_s0.kind == UOP_POP) &&
+                                !plan_issue_uop_s0.spent) ||
                                (plan_issue_uop_s0.kind == UOP_EMPTY))),
       .issue_plan_tenant_s0(request_s0.request.tenant),
       .issue_plan_vtime_s0(request_s0.request.vtime),
       .issue_plan_may_raise_s0(request_s0.may_raise),
+      .issue_plan_spent_s0(request_s0.request.spent),
       .issue_plan_held_valid(issue_plan_held_valid),
       .issue_plan_held(issue_plan_held),
       .pipe_plan_select_s3(pipe_plan_select_s3),

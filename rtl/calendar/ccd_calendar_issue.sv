@@ -124,6 +124,7 @@ module ccd_calendar_issue
     request_uop_s0.key_finish = request_s0.request.key_finish;
     request_uop_s0.vtime      = request_s0.request.vtime;
     request_uop_s0.may_raise  = request_s0.may_raise;
+    request_uop_s0.spent      = request_s0.request.spent;
     unique case (request_s0.request.op)
       CAL_SELECT: request_uop_s0.kind = UOP_START;
       CAL_REMOVE: request_uop_s0.kind = UOP_REMOVE;

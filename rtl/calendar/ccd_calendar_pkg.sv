@@ -139,7 +139,8 @@ package ccd_calendar_pkg;
 
   // One operation of one port turn. A pop or empty answer with wait_check
   // set first checks the head of the wait base bucket, and stands back when
-  // that entry is due.
+  // that entry is due. A pop with spent set answers an entry without an
+  // allocation as set aside, and the select goes on.
   typedef struct packed {
     uop_e                    kind;
     cal_op_e                 op;
@@ -153,6 +154,7 @@ package ccd_calendar_pkg;
     logic [BUCKET_IDX_W-1:0] wait_bucket;
     logic [BASE_W-1:0]       base;
     logic                    may_raise;
+    logic                    spent;
     tag_t                    key_start;
     tag_t                    key_finish;
     tag_t                    vtime;
@@ -229,6 +231,7 @@ package ccd_calendar_pkg;
     logic               wait_done;
     logic               check_due;
     logic               finish;
+    logic               restart;
   } select_update_t;
 
 endpackage

@@ -15,6 +15,7 @@ module ccd_calendar_plan
     input  logic           [   TENANT_W-1:0] issue_plan_tenant_s0,
     input  tag_t                             issue_plan_vtime_s0,
     input  logic                             issue_plan_may_raise_s0,
+    input  logic                             issue_plan_spent_s0,
     input  logic           [      PORTS-1:0] issue_plan_held_valid,
     input  held_t          [      PORTS-1:0] issue_plan_held,
     input  select_update_t                   pipe_plan_select_s3,
@@ -38,6 +39,7 @@ module ccd_calendar_plan
   logic     [TENANT_W-1:0] context_tenant       [PORTS];
   tag_t                    context_vtime        [PORTS];
   logic                    context_may_raise    [PORTS];
+  logic                    context_spent        [PORTS];
   logic                    context_wait_done    [PORTS];
   logic                    context_checked      [PORTS];
   logic                    context_walk_active  [PORTS];
@@ -64,11 +66,12 @@ module ccd_calendar_plan
     end
 
     // After a wait check found its entry due, the select goes on with plain
-    // wait moves, so it stands back at most once.
+    // wait moves, so it stands back at most once in each pass over the wait
+    // calendar. A set-aside starts a new pass.
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         context_checked[port] <= 1'b0;
-      end else if (start_hit_s0) begin
+      end else if (start_hit_s0 || (update_hit_s3 && pipe_plan_select_s3.restart)) begin
         context_checked[port] <= 1'b0;
       end else if (update_hit_s3 && pipe_plan_select_s3.check_due) begin
         context_checked[port] <= 1'b1;
@@ -79,9 +82,11 @@ module ccd_calendar_plan
       if (!rst_n) begin
         context_tenant[port]    <= '0;
         context_may_raise[port] <= 1'b0;
+        context_spent[port]     <= 1'b0;
       end else if (start_hit_s0) begin
         context_tenant[port]    <= issue_plan_tenant_s0;
         context_may_raise[port] <= issue_plan_may_raise_s0;
+        context_spent[port]     <= issue_plan_spent_s0;
       end
     end
 
@@ -98,7 +103,7 @@ module ccd_calendar_plan
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         context_wait_done[port] <= 1'b0;
-      end else if (start_hit_s0) begin
+      end else if (start_hit_s0 || (update_hit_s3 && pipe_plan_select_s3.restart)) begin
         context_wait_done[port] <= 1'b0;
       end else if (update_hit_s3 && pipe_plan_select_s3.wait_done) begin
         context_wait_done[port] <= 1'b1;
@@ -146,6 +151,7 @@ module ccd_calendar_plan
     cal_sel_e            walk_calendar;
     logic [TCONT_W-1:0]  cursor;
     logic                may_raise;
+    logic                spent;
     logic                wait_done;
     logic                checked;
     cal_view_t           ready;
@@ -209,6 +215,7 @@ module ccd_calendar_plan
     look_l1.walk_calendar = context_walk_calendar[plan_state_port_l1];
     look_l1.cursor = context_cursor[plan_state_port_l1];
     look_l1.may_raise = context_may_raise[plan_state_port_l1];
+    look_l1.spent = context_spent[plan_state_port_l1];
     look_l1.wait_done = context_wait_done[plan_state_port_l1];
     look_l1.checked = context_checked[plan_state_port_l1];
     look_l1.ready = view_l1[CAL_SEL_READY];
@@ -216,6 +223,7 @@ module ccd_calendar_plan
     if (early_l1) begin
       look_l1.walk_active = 1'b0;
       look_l1.may_raise   = held_l1.may_raise;
+      look_l1.spent       = held_l1.request.spent;
       look_l1.wait_done   = 1'b0;
       look_l1.checked     = 1'b0;
     end
@@ -241,6 +249,7 @@ module ccd_calendar_plan
       look_l2.walk_calendar <= look_l1.walk_calendar;
       look_l2.cursor        <= look_l1.cursor;
       look_l2.may_raise     <= look_l1.may_raise;
+      look_l2.spent         <= look_l1.spent;
       look_l2.wait_done     <= look_l1.wait_done;
       look_l2.checked       <= look_l1.checked;
       look_l2.ready         <= look_l1.ready;
@@ -267,6 +276,7 @@ module ccd_calendar_plan
     logic [BUCKET_IDX_W-1:0] wait_bucket;
     logic [BASE_W-1:0]       base;
     logic                    may_raise;
+    logic                    spent;
     logic [BUCKET_IDX_W-1:0] offset;
   } look_l3_t;
 
@@ -348,6 +358,7 @@ module ccd_calendar_plan
     step_l2.tenant    = look_l2.tenant;
     step_l2.vtime     = look_l2.vtime;
     step_l2.may_raise = look_l2.may_raise;
+    step_l2.spent     = look_l2.spent;
     step_l2.cursor    = look_l2.cursor;
     step_l2.kind      = UOP_EMPTY;
     step_l2.calendar  = CAL_SEL_READY;
@@ -454,6 +465,7 @@ module ccd_calendar_plan
       look_l3.base        <= step_l2.base;
       look_l3.offset      <= step_l2.offset;
       look_l3.may_raise   <= step_l2.may_raise;
+      look_l3.spent       <= step_l2.spent;
     end
   end
 
@@ -483,6 +495,7 @@ module ccd_calendar_plan
     step_l3.base        = look_l3.base + BASE_W'(look_l3.offset);
     step_l3.vtime       = look_l3.vtime;
     step_l3.may_raise   = look_l3.may_raise;
+    step_l3.spent       = look_l3.spent;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -111,8 +111,12 @@ module ccd_calendar_sva
       cal_tcs_resp
   ));
 
-  // One response per request, with a full queue and one in flight per port
-  int outstanding[PORTS];
+  // One final response per request, with a full queue and one in flight per
+  // port. Set-aside answers of a select come before its final answer.
+  logic final_response;
+  int   outstanding   [PORTS];
+
+  assign final_response = cal_tcs_resp_valid && !cal_tcs_resp.aside;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -120,7 +124,7 @@ module ccd_calendar_sva
     end else begin
       for (int port = 0; port < PORTS; port++) begin
         outstanding[port] <= outstanding[port] + int'(request_accept_s0[port]) -
-            int'(cal_tcs_resp_valid && (cal_tcs_resp.port == PORT_W'(port)));
+            int'(final_response && (cal_tcs_resp.port == PORT_W'(port)));
       end
     end
   end
@@ -141,26 +145,29 @@ module ccd_calendar_sva
         (step_issue_s0 || request_issue_s0));
 
   // The oldest request of a port is answered within 1 turn of the port for
-  // an update, and within 5 + 2m + w + x turns for a select with m wait
-  // moves, w overflow entries walked and x pops cancelled by a due wait
-  // entry. Turns are counted from the first turn of the port at or after
-  // the cycle in which the request became the oldest, so a request with
-  // others ahead of it waits for their bounds too.
+  // an update, and within 5 + 4a + 2m + w + x turns for a select with a
+  // set-aside answers, m wait moves, w overflow entries walked and x pops
+  // cancelled by a due wait entry. Turns are counted from the first turn of
+  // the port at or after the cycle in which the request became the oldest,
+  // so a request with others ahead of it waits for their bounds too.
   int head_turns  [PORTS];
   int head_moves  [PORTS];
   int head_walks  [PORTS];
   int head_cancels[PORTS];
+  int head_asides [PORTS];
 
   for (genvar port = 0; port < PORTS; port++) begin : g_progress
     logic turn;
     logic answer;
+    logic aside;
     logic move;
     logic walk;
     logic cancel;
     int   outstanding_after;
 
     assign turn = (seq_wheel_port == PORT_W'(port));
-    assign answer = cal_tcs_resp_valid && (cal_tcs_resp.port == PORT_W'(port));
+    assign answer = final_response && (cal_tcs_resp.port == PORT_W'(port));
+    assign aside = cal_tcs_resp_valid && cal_tcs_resp.aside && (cal_tcs_resp.port == PORT_W'(port));
     assign move = valid_s3 && (uop_s3.port == PORT_W'(port)) && move_taken_s3;
     assign walk = valid_s3 && (uop_s3.port == PORT_W'(port)) && (uop_s3.kind == UOP_WALK);
     assign cancel = (uop_s3.port == PORT_W'(port)) && check_due_s3;
@@ -172,16 +179,19 @@ module ccd_calendar_sva
         head_moves[port]   <= 0;
         head_walks[port]   <= 0;
         head_cancels[port] <= 0;
+        head_asides[port]  <= 0;
       end else if (answer || (outstanding_after == 0)) begin
         head_turns[port]   <= 0;
         head_moves[port]   <= 0;
         head_walks[port]   <= 0;
         head_cancels[port] <= 0;
+        head_asides[port]  <= 0;
       end else begin
         head_turns[port]   <= head_turns[port] + int'(turn);
         head_moves[port]   <= head_moves[port] + int'(move);
         head_walks[port]   <= head_walks[port] + int'(walk);
         head_cancels[port] <= head_cancels[port] + int'(cancel);
+        head_asides[port]  <= head_asides[port] + int'(aside);
       end
     end
 
@@ -198,13 +208,21 @@ module ccd_calendar_sva
     select_answered_within_bound_a :
     assert property (@(posedge clk) disable iff (!rst_n)
       (answer && (cal_tcs_resp.op == CAL_SELECT)) |->
-          (head_turns[port] <= 5 + 2 * head_moves[port] + head_walks[port] + head_cancels[port]));
+          (head_turns[port] <= 5 + 4 * head_asides[port] + 2 * head_moves[port] +
+                               head_walks[port] + head_cancels[port]));
 
-    // A cancelled pop is followed by a move of the entry that was due
+    // A cancelled pop is followed by a move of the entry that was due, once
+    // in each pass over the wait calendar
     select_cancels_once_a :
     assert property (@(posedge clk) disable iff (!rst_n)
       (answer && (cal_tcs_resp.op == CAL_SELECT)) |->
-          ((head_cancels[port] <= 1) && ((head_cancels[port] == 0) || (head_moves[port] >= 1))));
+          ((head_cancels[port] <= head_asides[port] + 1) &&
+           ((head_cancels[port] == 0) || (head_moves[port] >= 1))));
+
+    // The next pass of a select after a set-aside is planned in the turn of
+    // the set-aside, so no start step comes between them.
+    aside_planned_ahead_a :
+    assert property (@(posedge clk) disable iff (!rst_n) aside |-> plan_issue_busy[port]);
   end
 
   // ===========================================================================
@@ -213,6 +231,8 @@ module ccd_calendar_sva
 
   // The same rules are proved at reduced sizes by the calendar proof harness.
   bit                  raise_queue     [PORTS][     $];
+  bit                  spent_queue     [PORTS][     $];
+  logic [   PORTS-1:0] spent_head;
   logic                response_linked [PORTS][TCONTS];
   logic [TENANT_W-1:0] response_owner  [PORTS][TCONTS];
   logic                update_response;
@@ -237,19 +257,24 @@ module ccd_calendar_sva
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       foreach (raise_queue[port]) raise_queue[port].delete();
+      foreach (spent_queue[port]) spent_queue[port].delete();
       raise_head <= '0;
+      spent_head <= '0;
       foreach (response_linked[port, node]) response_linked[port][node] <= 1'b0;
     end else begin
-      if (cal_tcs_resp_valid && (raise_queue[cal_tcs_resp.port].size() != 0)) begin
+      if (final_response && (raise_queue[cal_tcs_resp.port].size() != 0)) begin
         void'(raise_queue[cal_tcs_resp.port].pop_front());
+        void'(spent_queue[cal_tcs_resp.port].pop_front());
       end
       for (int port = 0; port < PORTS; port++) begin
         if (request_accept_s0[port]) begin
           raise_queue[port].push_back(tcs_cal_req_may_raise[port]);
+          spent_queue[port].push_back(tcs_cal_req[port].spent);
         end
       end
       foreach (raise_head[port]) begin
         raise_head[port] <= (raise_queue[port].size() != 0) && raise_queue[port][0];
+        spent_head[port] <= (spent_queue[port].size() != 0) && spent_queue[port][0];
       end
       if (cal_tcs_resp_valid && (cal_tcs_resp.op inside {CAL_INSERT, CAL_REINSERT})) begin
         response_linked[cal_tcs_resp.port][cal_tcs_resp.tcont] <= 1'b1;
@@ -279,6 +304,12 @@ module ccd_calendar_sva
   raising_select_finds_node_a :
   assert property (@(posedge clk) disable iff (!rst_n)
     (select_response && response_raise) |-> (cal_tcs_resp.found == tenant_has_node));
+
+  // Only a select made with the budget spent sets a T-CONT aside
+  aside_from_spent_select_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (cal_tcs_resp_valid && cal_tcs_resp.aside) |->
+        (select_response && cal_tcs_resp.found && spent_head[cal_tcs_resp.port]));
 
   // ===========================================================================
   // One client per bank and cycle
