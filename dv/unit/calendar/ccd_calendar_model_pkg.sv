@@ -18,6 +18,7 @@ package ccd_calendar_model_pkg;
     tag_t key_start;
     tag_t key_finish;
     tag_t vtime;
+    bit   aside;
   } model_result_t;
 
   class ccd_calendar_model;
@@ -34,6 +35,7 @@ package ccd_calendar_model_pkg;
     tag_t base           [PORTS][TENANTS] [2];
     int   bucket_list    [PORTS][TENANTS] [2] [BUCKETS] [$];
     int   overflow_list  [PORTS][TENANTS] [2] [      $];
+    bit   allocated      [PORTS][ TCONTS];
 
     // Statistics of what the stream reached
     int   overflow_filed;
@@ -41,6 +43,7 @@ package ccd_calendar_model_pkg;
     int   walk_returns;
     int   wait_moves;
     int   vtime_raises;
+    int   set_asides;
 
     // =========================================================================
     // Tag order
@@ -252,6 +255,18 @@ package ccd_calendar_model_pkg;
         result.key_finish = node_finish[port][head];
       end
       result.vtime = vtime;
+      result.aside = 0;
+      return result;
+    endfunction
+
+    // One pass of a select made with the budget spent. A found entry without
+    // an allocation is set aside, and the caller selects again with the
+    // virtual time of this answer.
+    function model_result_t select_spent(int port, int tenant, tag_t vtime, bit may_raise);
+      model_result_t result;
+      result = select(port, tenant, vtime, may_raise);
+      result.aside = result.found && !allocated[port][result.tcont];
+      set_asides += int'(result.aside);
       return result;
     endfunction
 

@@ -26,6 +26,7 @@ module ccd_calendar_tb #(
   logic                                cal_tcs_resp_valid;
   cal_resp_t                           cal_tcs_resp;
   logic      [ PORTS-1:0][TENANTS-1:0] cal_tcs_occupied;
+  logic      [ PORTS-1:0][ TCONTS-1:0] pck_cal_tcont_has;
 
   ccd_calendar u_dut (
       .clk                  (clk),
@@ -38,7 +39,8 @@ module ccd_calendar_tb #(
       .cal_tcs_req_ready    (cal_tcs_req_ready),
       .cal_tcs_resp_valid   (cal_tcs_resp_valid),
       .cal_tcs_resp         (cal_tcs_resp),
-      .cal_tcs_occupied     (cal_tcs_occupied)
+      .cal_tcs_occupied     (cal_tcs_occupied),
+      .pck_cal_tcont_has    (pck_cal_tcont_has)
   );
 
   // ===========================================================================
@@ -87,7 +89,13 @@ module ccd_calendar_tb #(
     logic [TENANTS-1:0] occupied;
   } expected_t;
 
+  typedef struct {
+    cal_resp_t response;
+    longint    cycle;
+  } answer_t;
+
   ccd_calendar_model model;
+  answer_t           answers        [PORTS] [$];
   expected_t         expected       [PORTS] [$];
   request_t          pending        [PORTS] [$];
   cal_resp_t         last_response  [PORTS];
@@ -98,6 +106,11 @@ module ccd_calendar_tb #(
   int                responses_by_op[    4];
   int                found_selects;
   int                empty_selects;
+  int                aside_answers;
+  int                chains_aside;
+  int                chains_empty;
+  int                chain_length   [PORTS];
+  int                longest_chain;
   int                random_left;
   int                refused_offers;
 
@@ -115,12 +128,40 @@ module ccd_calendar_tb #(
     end
   endfunction
 
-  // Apply an accepted request to the model and queue what the unit must answer
+  function automatic void expect_answer(cal_req_t request, model_result_t result);
+    expected_t entry;
+    int        port = int'(request.port);
+    entry.response.op         = request.op;
+    entry.response.port       = request.port;
+    entry.response.tenant     = TENANT_W'(result.tenant);
+    entry.response.found      = result.found;
+    entry.response.tcont      = TCONT_W'(result.tcont);
+    entry.response.key_start  = result.key_start;
+    entry.response.key_finish = result.key_finish;
+    entry.response.vtime      = result.vtime;
+    entry.response.aside      = result.aside;
+    for (int tenant = 0; tenant < TENANTS; tenant++) begin
+      entry.occupied[tenant] = model.occupied(port, tenant);
+    end
+    expected[port].push_back(entry);
+  endfunction
+
+  // Apply an accepted request to the model and queue what the unit must
+  // answer. A select made with the budget spent gives one answer per entry
+  // set aside before its final answer.
   function automatic void predict(request_t item);
     model_result_t result;
-    expected_t     entry;
     cal_req_t      request = item.request;
     int            port = int'(request.port);
+    tag_t          vtime = request.vtime;
+    if (request.op == CAL_SELECT && request.spent) begin
+      do begin
+        result = model.select_spent(port, int'(request.tenant), vtime, item.may_raise);
+        vtime  = result.vtime;
+        expect_answer(request, result);
+      end while (result.aside);
+      return;
+    end
     unique case (request.op)
       CAL_INSERT, CAL_REINSERT: begin
         result = model.insert(
@@ -146,18 +187,7 @@ module ccd_calendar_tb #(
         result = model.select(port, int'(request.tenant), request.vtime, item.may_raise);
       end
     endcase
-    entry.response.op         = request.op;
-    entry.response.port       = request.port;
-    entry.response.tenant     = TENANT_W'(result.tenant);
-    entry.response.found      = result.found;
-    entry.response.tcont      = TCONT_W'(result.tcont);
-    entry.response.key_start  = result.key_start;
-    entry.response.key_finish = result.key_finish;
-    entry.response.vtime      = result.vtime;
-    for (int tenant = 0; tenant < TENANTS; tenant++) begin
-      entry.occupied[tenant] = model.occupied(port, tenant);
-    end
-    expected[port].push_back(entry);
+    expect_answer(request, result);
   endfunction
 
   function automatic void check_response();
@@ -177,11 +207,22 @@ module ccd_calendar_tb #(
     check_field("key_finish", port, longint'(cal_tcs_resp.key_finish),
                 longint'(entry.response.key_finish));
     check_field("vtime", port, longint'(cal_tcs_resp.vtime), longint'(entry.response.vtime));
+    check_field("aside", port, longint'(cal_tcs_resp.aside), longint'(entry.response.aside));
     check_field("occupied", port, longint'(cal_tcs_occupied[port]), longint'(entry.occupied));
+    answers[port].push_back('{cal_tcs_resp, cycle});
+    if (cal_tcs_resp.aside) begin
+      aside_answers++;
+      chain_length[port]++;
+      return;
+    end
     responses_by_op[cal_tcs_resp.op]++;
     if (cal_tcs_resp.op == CAL_SELECT) begin
       found_selects += int'(cal_tcs_resp.found);
       empty_selects += int'(!cal_tcs_resp.found);
+      chains_aside += int'(chain_length[port] != 0);
+      chains_empty += int'((chain_length[port] != 0) && !cal_tcs_resp.found);
+      if (chain_length[port] > longest_chain) longest_chain = chain_length[port];
+      chain_length[port] = 0;
     end
     last_response[port] = cal_tcs_resp;
     completed[port]++;
@@ -259,6 +300,7 @@ module ccd_calendar_tb #(
     end else begin
       request.op    = CAL_SELECT;
       request.tcont = '0;
+      request.spent = ($urandom_range(2, 0) == 0);
     end
     item.request   = request;
     item.may_raise = ($urandom_range(1, 0) == 1);
@@ -268,6 +310,31 @@ module ccd_calendar_tb #(
   // ===========================================================================
   // Driver and monitor
   // ===========================================================================
+
+  // Allocation flags of the pool. They change only while the port has no
+  // request taken or offered, because the unit reads a flag in the pop step
+  // and the model at the take, so a port pauses its offers at times to let
+  // them change. A port clears them all at times, as at its boundary.
+  int       allocated_percent [PORTS];
+  bit       flags_random = 1'b0;
+  bit       flags_pause       [PORTS];
+
+  function automatic void set_allocated(int port, int tcont, bit value);
+    model.allocated[port][tcont]   = value;
+    pck_cal_tcont_has[port][tcont] = value;
+  endfunction
+
+  function automatic void shuffle_allocations(int port);
+    if ($urandom_range(1023, 0) == 0) begin
+      for (int tcont = 0; tcont < TCONTS; tcont++) set_allocated(port, tcont, 1'b0);
+      allocated_percent[port] = $urandom_range(2, 0) * 40;
+    end else begin
+      repeat (4) begin
+        set_allocated(port, pool[port][$urandom_range(PoolSize-1, 0)],
+                      ($urandom_range(99, 0) < allocated_percent[port]));
+      end
+    end
+  endfunction
 
   // Each port offers its own requests, in any cycle, and holds each until taken
   request_t offer             [PORTS];
@@ -285,11 +352,18 @@ module ccd_calendar_tb #(
         error("ready during the initialization sweep");
       end
       for (int port = 0; port < PORTS; port++) begin
+        if (flags_random && !offer_valid[port] && (expected[port].size() == 0)) begin
+          shuffle_allocations(port);
+          flags_pause[port] = 1'b0;
+        end else if (flags_random && !offer_valid[port] && ($urandom_range(63, 0) == 0)) begin
+          flags_pause[port] = 1'b1;
+        end
         if (pending[port].size() == 0 && random_left > 0) begin
           pending[port].push_back(random_request(port));
           random_left--;
         end
-        if (!offer_valid[port] && (pending[port].size() != 0) && (!offer_gaps || ($urandom_range(
+        if (!offer_valid[port] && !flags_pause[port] && (pending[port].size() != 0) &&
+            (!offer_gaps || ($urandom_range(
                 7, 0
             ) != 0))) begin
           offer[port]       = pending[port].pop_front();
@@ -350,9 +424,11 @@ module ccd_calendar_tb #(
   endtask
 
   function automatic request_t make(cal_op_e op, int port, int tenant, int tcont, tag_t key_start,
-                                    tag_t key_finish, tag_t vtime, bit may_raise = 1'b1);
+                                    tag_t key_finish, tag_t vtime, bit may_raise = 1'b1,
+                                    bit spent = 1'b0);
     request_t item;
     cal_req_t request;
+    request            = '0;
     request.op         = op;
     request.port       = PORT_W'(port);
     request.tenant     = TENANT_W'(tenant);
@@ -360,6 +436,7 @@ module ccd_calendar_tb #(
     request.key_start  = key_start;
     request.key_finish = key_finish;
     request.vtime      = vtime;
+    request.spent      = spent;
     item.request       = request;
     item.may_raise     = may_raise;
     return item;
@@ -406,6 +483,51 @@ module ccd_calendar_tb #(
             want_vtime
             ));
     end
+  endtask
+
+  // Answers of port since index first, against a hand-computed chain: the
+  // T-CONTs in answer order, every one but a found last one set aside, and
+  // the virtual time of each answer. With one_turn set, each answer must
+  // come exactly one turn after the one before.
+  task automatic check_chain(int port, int first, int want_tcont[$], bit want_found,
+                             tag_t want_vtime[$], bit one_turn, string label);
+    int answered = answers[port].size() - first;
+    int links = want_tcont.size() + int'(!want_found);
+    checks++;
+    if (answered != links) begin
+      error($sformatf("%s: %0d answers, wanted %0d", label, answered, links));
+      return;
+    end
+    for (int link = 0; link < links; link++) begin
+      cal_resp_t response = answers[port][first+link].response;
+      bit        last = (link == links - 1);
+      checks++;
+      if (response.op != CAL_SELECT || response.aside != !last ||
+          response.found != (!last || want_found) ||
+          (response.found && int'(response.tcont) != want_tcont[link]) ||
+          response.vtime != want_vtime[link]) begin
+        error($sformatf(
+              "%s: answer %0d is found %0d aside %0d tcont %0d vtime %h, wanted tcont %0d vtime %h",
+              label, link, response.found, response.aside, response.tcont, response.vtime,
+              (link < want_tcont.size()) ? want_tcont[link] : -1, want_vtime[link]));
+      end
+      if (one_turn && link > 0) begin
+        checks++;
+        if (answers[port][first+link].cycle - answers[port][first+link-1].cycle !=
+            longint'(TurnCycles)) begin
+          error($sformatf("%s: answer %0d came %0d cycles after the one before", label, link,
+                          answers[port][first+link].cycle - answers[port][first+link-1].cycle));
+        end
+      end
+    end
+  endtask
+
+  task automatic spent_select(int port, int tenant, tag_t vtime, bit may_raise, int want_tcont[$],
+                              bit want_found, tag_t want_vtime[$], bit one_turn, string label);
+    cal_resp_t response;
+    int        first = answers[port].size();
+    run(make(CAL_SELECT, port, tenant, 0, '0, '0, vtime, may_raise, 1'b1), response);
+    check_chain(port, first, want_tcont, want_found, want_vtime, one_turn, label);
   endtask
 
   task automatic drain();
@@ -722,6 +844,84 @@ module ccd_calendar_tb #(
     offer_gaps = 1'b1;
   endtask
 
+  // Several set-asides in a row, then an entry that holds an allocation, and
+  // a chain that ends empty. Each link needs only its pop, so each answer
+  // comes one turn after the one before.
+  task automatic test_chain_asides();
+    tag_t vtime = 32'h7000_0000;
+    for (int node = 0; node < 5; node++) begin
+      insert(7, 10, 740 + node, vtime - 32'h20, vtime + 32'h10 * node, vtime);
+      set_allocated(7, 740 + node, node == 3);
+    end
+    spent_select(7, 10, vtime, 1'b0, '{740, 741, 742, 743}, 1'b1, '{vtime, vtime, vtime, vtime},
+                 1'b1, "asides in a row");
+    spent_select(7, 10, vtime, 1'b0, '{744}, 1'b0, '{vtime, vtime}, 1'b1, "chain to empty");
+    for (int node = 0; node < 3; node++) begin
+      insert(7, 10, 745 + node, vtime - 32'h20, vtime + 2 * Bucket + 32'h10 * node, vtime);
+    end
+    spent_select(7, 10, vtime, 1'b1, '{745, 746, 747}, 1'b0, '{vtime, vtime, vtime, vtime}, 1'b1,
+                 "longer chain to empty");
+    // A select without the spent flag takes an entry whatever its flag
+    insert(7, 10, 748, vtime - 32'h20, vtime + 32'h10, vtime);
+    expect_select(7, 10, vtime, 1'b0, 1'b1, 748, vtime);
+  endtask
+
+  // Ready calendar empty, so each link raises the virtual time to the next
+  // wait entry
+  task automatic test_chain_raise();
+    tag_t vtime = 32'h7400_0000;
+    tag_t start[3];
+    foreach (start[node]) begin
+      start[node] = vtime + (10 + 10 * node) * Bucket + 5;
+      insert(7, 15, 750 + node, start[node], start[node] + Bucket, vtime);
+      set_allocated(7, 750 + node, node == 2);
+    end
+    spent_select(7, 15, vtime, 1'b1, '{750, 751, 752}, 1'b1, '{start[0], start[1], start[2]},
+                 1'b0, "chain with raises");
+    // Without a raise the entry that is due is set aside and the rest wait
+    insert(7, 15, 753, vtime + 32'h100, vtime + Bucket, vtime);
+    insert(7, 15, 754, vtime + 5 * Bucket, vtime + 6 * Bucket, vtime);
+    set_allocated(7, 754, 1'b1);
+    spent_select(7, 15, vtime + 32'h200, 1'b0, '{753}, 1'b0, '{vtime + 32'h200, vtime + 32'h200},
+                 1'b0, "chain ends before a wait entry");
+    expect_select(7, 15, vtime + 5 * Bucket, 1'b0, 1'b1, 754, vtime + 5 * Bucket);
+  endtask
+
+  // An insert of the tenant and a spent select queued together. The select
+  // is planned in the turn of the insert, and the inserted entry, filed
+  // behind the base, is the first one set aside.
+  task automatic test_chain_behind_insert();
+    tag_t     vtime = 32'h7800_0000;
+    int       first;
+    request_t request;
+    insert(7, 6, 760, vtime - 32'h20, vtime + Bucket + 32'h40, vtime);
+    insert(7, 6, 761, vtime - 32'h20, vtime + Bucket + 32'h50, vtime);
+    set_allocated(7, 760, 1'b0);
+    set_allocated(7, 761, 1'b1);
+    set_allocated(7, 762, 1'b0);
+    drain();
+    offer_gaps = 1'b0;
+    first = answers[7].size();
+    request = make(CAL_INSERT, 7, 6, 762, vtime - 32'h20, vtime + 32'h10, vtime);
+    pending[7].push_back(request);
+    request = make(CAL_SELECT, 7, 6, 0, '0, '0, vtime, 1'b0, 1'b1);
+    pending[7].push_back(request);
+    drain();
+    offer_gaps = 1'b1;
+    checks++;
+    if (answers[7].size() - first != 4 || answers[7][first].response.op != CAL_INSERT) begin
+      error("insert and chain gave the wrong answers");
+    end else begin
+      check_chain(7, first + 1, '{762, 760, 761}, 1'b1, '{vtime, vtime, vtime}, 1'b1,
+                  "chain behind an insert");
+      checks++;
+      if (answers[7][first+1].cycle - answers[7][first].cycle != longint'(TurnCycles)) begin
+        error($sformatf("first set-aside came %0d cycles after the insert",
+                        answers[7][first+1].cycle - answers[7][first].cycle));
+      end
+    end
+  endtask
+
   // ===========================================================================
   // Sequence
   // ===========================================================================
@@ -742,6 +942,8 @@ module ccd_calendar_tb #(
     tcs_cal_req_valid = '0;
     tcs_cal_req = '0;
     tcs_cal_req_may_raise = '0;
+    pck_cal_tcont_has = '0;
+    foreach (allocated_percent[port]) allocated_percent[port] = 40;
     most_queued_ports = 0;
     for (int port = 0; port < PORTS; port++) begin
       for (int index = 0; index < PoolSize; index++) begin
@@ -776,9 +978,13 @@ module ccd_calendar_tb #(
     test_select_rate(1'b0);
     test_select_rate(1'b1);
     test_independent_ports();
+    test_chain_asides();
+    test_chain_raise();
+    test_chain_behind_insert();
     drain();
     $display("directed cases done, %0d checks, %0d errors", checks, errors);
 
+    flags_random = 1'b1;
     random_left = operations;
     drain();
 
@@ -800,9 +1006,12 @@ module ccd_calendar_tb #(
     $display("model: %0d wait moves, %0d raises", model.wait_moves, model.vtime_raises);
     $display("steps: %0d with a base move, %0d with a wait check, %0d cancelled by a due entry",
              based_steps, checked_steps, cancelled_steps);
+    $display("set-asides: %0d answers, %0d chains with one or more, %0d of them ended empty, longest %0d",
+             aside_answers, chains_aside, chains_empty, longest_chain);
     if (errors == 0 && checks > 8 * operations && model.walk_returns > 0 && refused_offers > 0 &&
         model.behind_filed > 0 && model.vtime_raises > 0 && most_queued_ports > 1 &&
-        based_steps > 0 && checked_steps > 0 && cancelled_steps > 0) begin
+        based_steps > 0 && checked_steps > 0 && cancelled_steps > 0 && chains_aside > 0 &&
+        chains_empty > 0 && chains_aside > chains_empty && longest_chain > 2) begin
       $display("TEST PASSED: %0d checks in %0d cycles", checks, cycle);
     end else begin
       $display("ERROR: %0d errors, %0d checks", errors, checks);
