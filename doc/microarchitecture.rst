@@ -519,6 +519,8 @@ entries, node links and list words sit in per-port RAM banks, and the
 occupancy maps, overflow flags and bases of the calendars are registers. The
 unit carries out each request of the T-CONT scheduler as a series of steps,
 and issues at most one step of port ``p`` in each issue cycle of port ``p``.
+A select made once the allocation budget is spent also runs the chain of
+set-asides of its take, reading the allocation flags of the grant table.
 
 5.1 Requests
 ------------
@@ -536,6 +538,7 @@ Signal                        Type            From  Meaning
 ``cal_tcs_resp_valid``        1 bit           cal   an answer is valid
 ``cal_tcs_resp``              ``cal_resp_t``  cal   the answer, with its port
 ``cal_tcs_occupied[p][t]``    1 bit           cal   tenant ``t`` has calendar entries
+``pck_cal_tcont_has[p][i]``   1 bit           pck   T-CONT ``i`` holds an allocation
 ============================  ==============  ====  ==========================================
 
 A request of port ``p`` is taken in a cycle in which both
@@ -551,6 +554,32 @@ under way. Requests of one port are carried out and answered in the order in
 which they were taken. An answer leaves in cycle 7 after the issue cycle of
 its port, so two answers never meet.
 
+The ``spent`` field of a select is set by the T-CONT scheduler when the
+select is made for a take while the allocation budget is sure to be spent.
+An insert, reinsert, remove or select answers once. A select with ``spent``
+set answers once for each T-CONT that it sets aside, and then once more with
+its final answer. The answers of a select are listed below.
+
+============  =========  ===========  ==========================================
+Answer        ``found``  ``aside``    Meaning
+============  =========  ===========  ==========================================
+set aside     1          1            ``tcont`` left the calendar without an
+                                      allocation, and the select goes on
+final, found  1          0            ``tcont`` is the T-CONT of the take
+final, empty  0          0            the tenant has no T-CONT to take
+============  =========  ===========  ==========================================
+
+Every answer carries the ``v[t]`` of the select, raised when a wait move of
+the select raised it. Requests of the port that were taken after a select
+wait until its final answer.
+
+``pck_cal_tcont_has`` is the grant table's register of the T-CONTs that hold
+an allocation in the build, per port. A bit is set in the cycle after the
+grant table takes an allocation of the T-CONT, from the pass or a surplus
+dispatch, and every bit of a port is cleared at its boundary. It is the
+bit that the packer gives on ``pck_tns_query_tcont_has`` in the cycle in
+which it answers a query of that T-CONT.
+
 5.2 Port turn
 -------------
 
@@ -565,7 +594,8 @@ from the first source below that has one:
    which passes the queue.
 
 An insert, reinsert or remove is one step. A select issues a START, which
-opens the select context with its tenant, ``v[t]`` and raise flag. A select
+opens the select context with its tenant, ``v[t]``, raise flag and spent
+flag, and stays under way until its final answer. A select
 that was already at the head of its queue in cycle 5 of the previous turn,
 while no select of the port was under way, is planned in that turn instead,
 and its first planned step issues in place of the START.
@@ -588,9 +618,10 @@ list word    0 for a wait check, 3, 4, and 7     5, 6
 ===========  ==================================  ===================
 
 The calendar registers are written at the end of cycle 4 and read in cycle 1
-by the step and in cycle 5 by the planner. The planner reads the head of the
-list that the next step starts from in cycle 7, and the word arrives in the
-issue cycle of that step.
+by the step and in cycle 5 by the planner. The allocation flag of the node of
+a step is read from ``pck_cal_tcont_has`` in cycle 1. The planner reads the
+head of the list that the next step starts from in cycle 7, and the word
+arrives in the issue cycle of that step.
 
 One step per turn is issued. An insert with the planner's read can take
 five of the eight cycles of the list word bank, and a second step of the
@@ -618,6 +649,17 @@ Step           Effect                                                Answer
 ``POP``        removes the first ready entry and answers it          found
 ``EMPTY``      answers that no T-CONT was found                      none
 =============  ====================================================  ======
+
+A ``POP`` of a select with ``spent`` set looks at the allocation flag of the
+entry it removes. When the flag is set, or the select is not spent, the
+``POP`` gives the final answer. When the flag is clear, the entry is unlinked
+as by any ``POP`` and answered as set aside, and the select starts again at
+the wait checks, with its raise flag and its ``v[t]``, raised if a ``MOVE``
+raised it. The ``POP`` writes the restart into the select context in cycle 3,
+before the planner reads the context in cycle 5, so the first step of the
+next pass issues in the next turn of the port. A set-aside thus ends one pass
+and begins the next without a ``START``, and a ``POP`` that stands back for a
+due wait entry sets nothing aside.
 
 A ``MOVE`` moves the entry when its start key is due, or when the select may
 raise ``v[t]`` and the ready calendar is empty, in which case ``v[t]`` rises
@@ -710,6 +752,22 @@ ready base moves and whether or not the first wait entry is checked. A wait
 base bucket that is empty costs a ``MOVE`` with the base move, and ``c`` is
 then 1 when that entry is not due.
 
+A select with ``spent`` set that sets ``a`` T-CONTs aside makes ``a + 1``
+passes over the calendars, each a select without its ``START``. Its cost is
+the sum of the costs of its passes and one ``START``,
+
+``k = s + n + w + m + c + x + a + 1``
+
+with ``n``, ``w``, ``m``, ``c`` and ``x`` now summed over the passes. The
+limits above hold for each pass, so ``c`` and ``x`` are at most ``a + 1``
+and a spent select costs at most ``5 + 4a + 2m + w + x`` steps. A pass that
+needs no walk and no ``NORMALIZE``, and whose wait checks are skipped or
+ride on its closing step without standing back, is its ``POP`` or ``EMPTY``
+alone. A chain whose passes are all of this kind costs one turn per
+set-aside and one for the final answer, after the ``START`` or without it
+when the select was planned ahead, and its answers leave the unit exactly
+one turn apart.
+
 Each turn of port ``p`` with a request of port ``p`` under way or queued
 issues a step of port ``p``, and no other port takes part in that choice.
 A request of port ``p`` is therefore answered in cycle 7 of the
@@ -720,11 +778,29 @@ issue for the requests of port ``p`` taken before it, of which there are at
 most two, one under way and one queued.
 
 The calendar checker asserts this bound for the oldest request of each port,
-with turns counted from the cycle in which it became the oldest: one turn
-for an insert, reinsert or remove (``update_answered_in_one_turn_a``) and
-``5 + 2m + w + x`` turns for a select (``select_answered_within_bound_a``),
-with ``m``, ``w`` and ``x`` counted from the steps. It also asserts that
-``x`` is at most 1 and is 0 when ``m`` is 0 (``select_cancels_once_a``),
-and that a port with work never lets its turn pass without a step
-(``turn_never_idle_a``). The calendar proof harness carries the same checks
-for one port.
+with turns counted from the cycle in which it became the oldest, up to its
+final answer. The assertions are listed below, with ``a``, ``m``, ``w`` and
+``x`` counted from the answers and the steps.
+
+==================================  ===========================================
+Assertion                           Rule
+==================================  ===========================================
+``update_answered_in_one_turn_a``   an insert, reinsert or remove is answered
+                                    within one turn
+``select_answered_within_bound_a``  a select is answered within
+                                    ``5 + 4a + 2m + w + x`` turns
+``select_cancels_once_a``           ``x`` is at most ``a + 1``, and is 0 when
+                                    ``m`` is 0
+``aside_planned_ahead_a``           the select is still under way in the cycle
+                                    of a set-aside answer, so its next step is
+                                    planned in that turn
+``aside_from_spent_select_a``       a set-aside answer is a found answer of a
+                                    select with ``spent`` set
+``turn_never_idle_a``               a port with work never lets its turn pass
+                                    without a step
+==================================  ===========================================
+
+The calendar proof harness carries the bound, the planned next step and the
+idle turn check for one port. The calendar unit testbench checks that the
+answers of a chain whose passes need only their ``POP`` or ``EMPTY`` come
+exactly one turn apart, also behind an insert of the same tenant.
