@@ -148,7 +148,9 @@ is searched in eight groups at the shipped size and in four at the proof
 size. Requests are issued on port 4 only, and the other ports stay idle.
 Port 4 is chosen because the initialization sweep ends in its issue cycle.
 The memory banks of the seven idle ports are cut, and the harness asserts
-that no stage of the pipeline and no response ever names an idle port.
+that no stage of the pipeline and no response ever names an idle port. The
+allocation flags from the grant table are free in every cycle, so a select
+made with the budget spent may set aside any entry that it takes.
 
 3.2 Properties
 --------------
@@ -179,6 +181,9 @@ checked in every cycle up to the depth.
    * - raising select finds node
      - a select that may raise the virtual time finds a node exactly when
        the tenant has one
+   * - set-aside answer
+     - a set-aside answer is a found answer of a select, and the select is
+       still under way in its cycle
    * - node entry matches
      - the node entry read at stage 1 is linked exactly when the node is
        listed, and names its list
@@ -214,6 +219,10 @@ remove that finds a node                               20
 select that may raise and finds nothing                20
 reinsert of a listed node                              20
 insert that moves a node to another tenant             20
+wait check that finds its entry due                    16
+pop that carries a wait check of an entry not due      24
+set-aside answer of a spent select                     20
+spent select that sets one aside and ends empty        28
 =====================================================  =======
 
 The three calendar rows of the Mutant table, which are deliberate test bugs,

@@ -14,7 +14,8 @@ module ccd_calendar_formal
     input logic                 rst_n,
     input logic     [PORTS-1:0] tcs_cal_req_valid,
     input cal_req_t [PORTS-1:0] tcs_cal_req,
-    input logic     [PORTS-1:0] tcs_cal_req_may_raise
+    input logic     [PORTS-1:0] tcs_cal_req_may_raise,
+    input logic     [PORTS-1:0][TCONTS-1:0] pck_cal_tcont_has
 );
 
   logic      [PORT_W-1:0]              seq_wheel_port;
@@ -35,7 +36,8 @@ module ccd_calendar_formal
       .cal_tcs_req_ready    (cal_tcs_req_ready),
       .cal_tcs_resp_valid   (cal_tcs_resp_valid),
       .cal_tcs_resp         (cal_tcs_resp),
-      .cal_tcs_occupied     (cal_tcs_occupied)
+      .cal_tcs_occupied     (cal_tcs_occupied),
+      .pck_cal_tcont_has    (pck_cal_tcont_has)
   );
 
   // ===========================================================================
@@ -67,14 +69,17 @@ module ccd_calendar_formal
   // Membership shadow
   // ===========================================================================
 
-  // Responses of one port come back in request order, so the raise flag of
-  // each accepted select is queued beside it.
+  // Final responses of one port come back in request order, so the raise
+  // flag of each accepted select is queued beside it. The allocation flags
+  // are free inputs, so a select made with the budget spent may set aside
+  // any entry it pops.
   localparam int unsigned Outstanding = QUEUE_DEPTH + 1;
   localparam int unsigned CountWidth = $clog2(Outstanding + 1);
 
   logic                                 request_accept;
   logic                                 update_response;
   logic                                 select_response;
+  logic                                 final_response;
   logic [  PORT_W-1:0]                  response_port;
   logic [ TCONT_W-1:0]                  response_node;
   logic [   PORTS-1:0][ CountWidth-1:0] raise_count;
@@ -86,6 +91,7 @@ module ccd_calendar_formal
   assign request_accept  = tcs_cal_req_valid[REQUEST_PORT] && cal_tcs_req_ready[REQUEST_PORT];
   assign update_response = cal_tcs_resp_valid && (cal_tcs_resp.op != CAL_SELECT);
   assign select_response = cal_tcs_resp_valid && (cal_tcs_resp.op == CAL_SELECT);
+  assign final_response  = cal_tcs_resp_valid && !cal_tcs_resp.aside;
   assign response_port   = cal_tcs_resp.port;
   assign response_node   = cal_tcs_resp.tcont;
 
@@ -94,7 +100,7 @@ module ccd_calendar_formal
     logic respond;
 
     assign accept  = tcs_cal_req_valid[port] && cal_tcs_req_ready[port];
-    assign respond = cal_tcs_resp_valid && (response_port == PORT_W'(port));
+    assign respond = final_response && (response_port == PORT_W'(port));
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -170,6 +176,13 @@ module ccd_calendar_formal
       // tenant has one
       if (select_response && raise_queue[response_port][0]) begin
         assert (cal_tcs_resp.found == tenant_linked);
+      end
+
+      // A set-aside answer names a node, and the select goes on in the
+      // next turn without a start step
+      if (cal_tcs_resp_valid && cal_tcs_resp.aside) begin
+        assert (select_response && cal_tcs_resp.found &&
+                u_dut.plan_issue_busy[response_port]);
       end
     end
   end
@@ -338,10 +351,14 @@ module ccd_calendar_formal
   logic [TurnWidth-1:0] head_moves;
   logic [TurnWidth-1:0] head_walks;
   logic [TurnWidth-1:0] head_cancels;
+  logic [TurnWidth-1:0] head_asides;
+  logic                 port_aside;
   logic                 head_open;
 
   assign port_turn = (seq_wheel_port == PORT_W'(REQUEST_PORT));
-  assign port_answer = cal_tcs_resp_valid && (response_port == PORT_W'(REQUEST_PORT));
+  assign port_answer = final_response && (response_port == PORT_W'(REQUEST_PORT));
+  assign port_aside = cal_tcs_resp_valid && cal_tcs_resp.aside &&
+      (response_port == PORT_W'(REQUEST_PORT));
   assign head_open = (raise_count[REQUEST_PORT] + CountWidth'(request_accept) -
       CountWidth'(port_answer)) != '0;
 
@@ -351,12 +368,15 @@ module ccd_calendar_formal
       head_moves   <= '0;
       head_walks   <= '0;
       head_cancels <= '0;
+      head_asides  <= '0;
     end else if (port_answer || !head_open) begin
       head_turns   <= '0;
       head_moves   <= '0;
       head_walks   <= '0;
       head_cancels <= '0;
+      head_asides  <= '0;
     end else begin
+      head_asides  <= head_asides + TurnWidth'(port_aside);
       head_cancels <= head_cancels + TurnWidth'(u_dut.check_due_s3);
       head_turns   <= head_turns + TurnWidth'(port_turn);
       head_moves   <= head_moves + TurnWidth'(valid_s3 && u_dut.move_taken_s3);
@@ -373,13 +393,13 @@ module ccd_calendar_formal
       end
 
       // An update is answered within one turn and a select within
-      // 5 + 2m + w + x turns of its port
+      // 5 + 4a + 2m + w + x turns of its port
       if (port_answer && (cal_tcs_resp.op != CAL_SELECT)) begin
         assert (head_turns <= 1);
       end
       if (port_answer && (cal_tcs_resp.op == CAL_SELECT)) begin
-        assert (head_turns <= 5 + 2 * head_moves + head_walks + head_cancels);
-        assert ((head_cancels <= 1) && ((head_cancels == 0) || (head_moves >= 1)));
+        assert (head_turns <= 5 + 4 * head_asides + 2 * head_moves + head_walks + head_cancels);
+        assert ((head_cancels <= head_asides + 1) && ((head_cancels == 0) || (head_moves >= 1)));
       end
     end
   end
@@ -390,7 +410,16 @@ module ccd_calendar_formal
 
   // A reach run sets REACH to one of the cases below and turns the proof off.
   // Its assertion must fail within the depth, which shows the case reachable.
-  logic [6:0] reach_case;
+  logic [8:0] reach_case;
+  logic       chain_open;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chain_open <= 1'b0;
+    end else if (cal_tcs_resp_valid) begin
+      chain_open <= cal_tcs_resp.aside;
+    end
+  end
 
   assign reach_case[0] = select_response && cal_tcs_resp.found;
   assign reach_case[1] = update_response && (cal_tcs_resp.op == CAL_REMOVE) && cal_tcs_resp.found;
@@ -401,6 +430,8 @@ module ccd_calendar_formal
   assign reach_case[5] = u_dut.check_due_s3;
   assign reach_case[6] = valid_s3 && u_dut.uop_s3.wait_check &&
       (u_dut.uop_s3.kind == UOP_POP) && !u_dut.check_due_s3;
+  assign reach_case[7] = cal_tcs_resp_valid && cal_tcs_resp.aside;
+  assign reach_case[8] = select_response && !cal_tcs_resp.found && chain_open;
 
   always_comb begin
     if (rst_n && started && (REACH != 0)) begin
