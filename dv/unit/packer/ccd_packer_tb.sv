@@ -42,6 +42,7 @@ module ccd_packer_tb;
   logic         [  ONU_W-1:0]                       tns_pck_query_onu;
   logic                                             pck_tns_query_tcont_has;
   logic                                             pck_tns_query_onu_has;
+  logic         [  PORTS-1:0][          TCONTS-1:0] pck_cal_tcont_has;
   logic         [  PORTS-1:0][           TCONT_W:0] pck_plc_alloc_count;
   logic         [  PORTS-1:0][           CAP_W-1:0] pck_plc_alloc_words;
   logic         [  PORTS-1:0][           CAP_W-1:0] pck_plc_overhead_words;
@@ -72,6 +73,7 @@ module ccd_packer_tb;
       .tns_pck_query_onu      (tns_pck_query_onu),
       .pck_tns_query_tcont_has(pck_tns_query_tcont_has),
       .pck_tns_query_onu_has  (pck_tns_query_onu_has),
+      .pck_cal_tcont_has      (pck_cal_tcont_has),
       .pck_plc_alloc_count    (pck_plc_alloc_count),
       .pck_plc_alloc_words    (pck_plc_alloc_words),
       .pck_plc_overhead_words (pck_plc_overhead_words),
@@ -648,6 +650,17 @@ module ccd_packer_tb;
                 pck_tns_query_onu_has,
                 query_expected_tcont,
                 query_expected_onu
+                ));
+        end
+        // The flags exported to the calendar give the same answer
+        if (pck_cal_tcont_has[tns_pck_query_port][tns_pck_query_tcont] !== query_expected_tcont)
+        begin
+          error($sformatf(
+                "calendar flag of port %0d T-CONT %0d is %0b, expected %0b",
+                tns_pck_query_port,
+                tns_pck_query_tcont,
+                pck_cal_tcont_has[tns_pck_query_port][tns_pck_query_tcont],
+                query_expected_tcont
                 ));
         end
       end
