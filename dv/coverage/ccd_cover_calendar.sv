@@ -183,9 +183,11 @@ module ccd_cover_calendar_step
 (
     input logic clk,
     input logic rst_n,
-    input logic valid_s3,
-    input uop_t uop_s3,
-    input logic check_due_s3
+    input logic      valid_s3,
+    input uop_t      uop_s3,
+    input logic      check_due_s3,
+    input logic      resp_valid,
+    input cal_resp_t resp
 );
 
   logic rebase_s3;
@@ -211,6 +213,28 @@ module ccd_cover_calendar_step
   cover_calendar_check_cancels_pop: cover property (@(posedge clk)
       rst_n && valid_s3 && check_due_s3);
 
+  // Chains of set-asides of a select made with the budget spent
+  logic [PORTS-1:0] chain_aside;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chain_aside <= '0;
+    end else if (resp_valid) begin
+      chain_aside[resp.port] <= resp.aside;
+    end
+  end
+
+  cover_calendar_chain_found: cover property (@(posedge clk)
+      rst_n && resp_valid && (resp.op == CAL_SELECT) && !resp.aside && resp.found &&
+      chain_aside[resp.port]);
+
+  cover_calendar_chain_empty: cover property (@(posedge clk)
+      rst_n && resp_valid && (resp.op == CAL_SELECT) && !resp.found && chain_aside[resp.port]);
+
+  // Two set-asides in a row
+  cover_calendar_chain_aside_again: cover property (@(posedge clk)
+      rst_n && resp_valid && resp.aside && chain_aside[resp.port]);
+
 endmodule
 
 bind ccd_calendar ccd_cover_calendar_step u_ccd_cover_calendar_step (
@@ -218,5 +242,7 @@ bind ccd_calendar ccd_cover_calendar_step u_ccd_cover_calendar_step (
     .rst_n       (rst_n),
     .valid_s3    (valid_s3),
     .uop_s3      (uop_s3),
-    .check_due_s3(check_due_s3)
+    .check_due_s3(check_due_s3),
+    .resp_valid  (cal_tcs_resp_valid),
+    .resp        (cal_tcs_resp)
 );
