@@ -183,40 +183,44 @@ module ccd_tenant_sched_tb;
   // Behavioural calendar
   // ==========================================================================
 
-  // Each port takes at most two requests and carries them out in order, one
-  // at a time, and the answers of all ports share one channel. A select with
-  // the budget spent answers each T-CONT without an allocation as set aside
-  // and goes on, one link per wheel turn.
+  // A port takes a request while it has fewer than two unanswered, carries
+  // it out when taken, and answers in the order taken after a random delay.
+  // The answers of all ports share one channel. A select with the budget
+  // spent answers each T-CONT without an allocation as set aside and goes
+  // on, one link per wheel turn.
   model_tenant_calendar calendar          [PORTS][TENANTS];
   int                   calendar_tenant_of[PORTS][ TCONTS];
-  cal_req_t             port_queue        [PORTS][$];
-  bit                   port_raise        [PORTS][$];
-  int                   port_busy         [PORTS];
-  bit                   port_chain        [PORTS];
-  mtag_t                chain_vtime       [PORTS];
+  int                   port_unanswered   [PORTS];
+  int                   port_last_due     [PORTS];
   cal_resp_t            answers           [$];
+  int                   answer_due        [$];
   int                   aside_answers;
 
   task automatic calendar_reset();
     foreach (calendar[p, t]) calendar[p][t] = new();
-    foreach (port_queue[p]) begin
-      port_queue[p].delete();
-      port_raise[p].delete();
-      port_busy[p]  = 0;
-      port_chain[p] = 0;
+    foreach (port_unanswered[p]) begin
+      port_unanswered[p] = 0;
+      port_last_due[p]   = 0;
     end
     answers.delete();
+    answer_due.delete();
   endtask
 
-  // One link of a select, or the whole of any other request. Returns 1 when
-  // the request has been answered for good.
-  function automatic bit calendar_step(int port);
-    cal_req_t  request;
-    bit        may_raise;
+  function automatic void queue_answer(int port, cal_resp_t answer, int delay);
+    int due;
+    int slot;
+    due = ((port_last_due[port] > cycle) ? port_last_due[port] : cycle) + delay;
+    port_last_due[port] = due;
+    slot = answer_due.size();
+    while (slot > 0 && answer_due[slot-1] > due) slot--;
+    answers.insert(slot, answer);
+    answer_due.insert(slot, due);
+  endfunction
+
+  function automatic void carry_out(int port, cal_req_t request, bit may_raise);
     cal_resp_t answer;
+    mtag_t     vtime_value;
     int        chosen;
-    request   = port_queue[port][0];
-    may_raise = port_raise[port][0];
     answer = '0;
     answer.op = request.op;
     answer.port = request.port;
@@ -244,22 +248,25 @@ module ccd_tenant_sched_tb;
                                               request.key_finish, request.vtime);
       end
       default: begin
-        if (!port_chain[port]) chain_vtime[port] = request.vtime;
-        answer.found = calendar[port][request.tenant].select_entry(chain_vtime[port], may_raise,
-                                                                   chosen);
-        answer.tcont = (chosen >= 0) ? TCONT_W'(chosen) : '0;
-        if (chosen >= 0) begin
-          answer.key_start  = calendar[port][request.tenant].start[chosen];
-          answer.key_finish = calendar[port][request.tenant].finish[chosen];
+        vtime_value = request.vtime;
+        forever begin
+          answer.found = calendar[port][request.tenant].select_entry(vtime_value, may_raise,
+                                                                     chosen);
+          answer.tcont = (chosen >= 0) ? TCONT_W'(chosen) : '0;
+          if (chosen >= 0) begin
+            answer.key_start  = calendar[port][request.tenant].start[chosen];
+            answer.key_finish = calendar[port][request.tenant].finish[chosen];
+          end
+          answer.vtime = vtime_value;
+          answer.aside = request.spent && chosen >= 0 && !packer_tcont_has[port][chosen];
+          if (!answer.aside) break;
+          aside_answers++;
+          queue_answer(port, answer, 8);
         end
-        answer.vtime = chain_vtime[port];
-        answer.aside = request.spent && chosen >= 0 && !packer_tcont_has[port][chosen];
-        port_chain[port] = answer.aside;
       end
     endcase
-    if (answer.aside) aside_answers++;
-    answers.push_back(answer);
-    return !answer.aside;
+    port_unanswered[port]++;
+    queue_answer(port, answer, (request.op == CAL_SELECT) ? $urandom_range(24, 2) : 1);
   endfunction
 
   always @(posedge clk) begin
@@ -291,32 +298,18 @@ module ccd_tenant_sched_tb;
             $display("ERROR: selection without a current T-CONT may not raise v[t]");
             errors++;
           end
-          if (port_queue[p].size() == 0) begin
-            port_busy[p] = (request.op == CAL_SELECT) ? $urandom_range(24, 2) : 1;
-          end
-          port_queue[p].push_back(request);
-          port_raise[p].push_back(tcs_cal_req_may_raise[p]);
-        end else if (port_queue[p].size() != 0 && port_busy[p] > 0) begin
-          port_busy[p]--;
-          if (port_busy[p] == 0) begin
-            if (calendar_step(p)) begin
-              void'(port_queue[p].pop_front());
-              void'(port_raise[p].pop_front());
-              if (port_queue[p].size() != 0) begin
-                port_busy[p] = (port_queue[p][0].op == CAL_SELECT) ? $urandom_range(24, 2) : 1;
-              end
-            end else begin
-              port_busy[p] = 8;
-            end
-          end
+          carry_out(p, request, tcs_cal_req_may_raise[p]);
         end
       end
-      if (answers.size() != 0) begin
+      if (answers.size() != 0 && cycle >= answer_due[0]) begin
         cal_tcs_resp_valid <= 1'b1;
-        cal_tcs_resp <= answers.pop_front();
+        cal_tcs_resp <= answers[0];
+        if (!answers[0].aside) port_unanswered[answers[0].port]--;
+        answers.delete(0);
+        answer_due.delete(0);
       end
       for (int p = 0; p < PORTS; p++) begin
-        cal_tcs_req_ready[p] <= (port_queue[p].size() < 2) && ($urandom_range(3, 0) != 0);
+        cal_tcs_req_ready[p] <= (port_unanswered[p] < 2) && ($urandom_range(3, 0) != 0);
       end
       for (int p = 0; p < PORTS; p++) begin
         for (int t = 0; t < TENANTS; t++) begin
@@ -599,6 +592,7 @@ module ccd_tenant_sched_tb;
   // ==========================================================================
 
   logic [PORTS-1:0][TENANTS-1:0] reserve_open;
+  ccd_tcont_pkg::phase_end_e     close_state_before[PORTS];
 
   for (genvar p = 0; p < PORTS; p++) begin : g_reserve_tap
     assign reserve_open[p] = u_tns.u_budget.g_port[p].reserve_open;
@@ -648,11 +642,16 @@ module ccd_tenant_sched_tb;
           errors++;
         end
       end
-      if (tns_tcs_cmd_valid && tns_tcs_cmd.op == SCHED_END_PHASE &&
-          reserve_open[tns_tcs_cmd.port] != '0) begin
-        $display("ERROR: port %0d: reservations %h open at the end of the phase", tns_tcs_cmd.port,
-                 reserve_open[tns_tcs_cmd.port]);
-        errors++;
+      // The close is handed over at once, and starts only once the port's
+      // takes, and with them its reservations, have settled
+      for (int p = 0; p < PORTS; p++) begin
+        if (u_tcs.phase_end_state[p] == ccd_tcont_pkg::PHASE_END_CURRENT &&
+            close_state_before[p] == ccd_tcont_pkg::PHASE_END_SETTLE && reserve_open[p] != '0) begin
+          $display("ERROR: port %0d: reservations %h open at the start of the close", p,
+                   reserve_open[p]);
+          errors++;
+        end
+        close_state_before[p] = u_tcs.phase_end_state[p];
       end
     end
   end
