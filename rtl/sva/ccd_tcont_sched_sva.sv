@@ -38,7 +38,9 @@ module ccd_tcont_sched_sva
     input logic                                     valid_s7,
     input tcs_op_e                                  op_kind_s7,
     input decision_t                                decision_s7,
-    input tag_t         [   PORTS-1:0][TENANTS-1:0] vtime
+    input tag_t         [   PORTS-1:0][TENANTS-1:0] vtime,
+    input logic         [   PORTS-1:0]              tcs_tns_idle,
+    input answer_count_t [  PORTS-1:0]              answer_count
 );
 
   // ==========================================================================
@@ -161,6 +163,31 @@ module ccd_tcont_sched_sva
     valid_s7 && op_kind_s7 == OP_PASS && pass_entry_s7.scheduled |->
       pass_above_low_s7 && pass_below_high_s7);
 
+  // ==========================================================================
+  // Selects with the budget spent
+  // ==========================================================================
+
+  for (genvar port = 0; port < PORTS; port++) begin : g_spent
+    spent_only_on_select_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      tcs_cal_req_valid[port] && tcs_cal_req[port].spent |-> tcs_cal_req[port].op == CAL_SELECT);
+
+    idle_port_quiet_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      tcs_tns_idle[port] |-> tcs_tns_cmd_ready[port] && select_pending[port] == '0 &&
+        answer_count[port] == '0);
+
+    answer_queue_room_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      answer_count[port] <= answer_count_t'(TCS_ANSWER_DEPTH));
+  end
+
+  // A set-aside answer belongs to a select of a tenant without a current T-CONT
+  aside_answer_in_select_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cal_tcs_resp_valid && cal_tcs_resp.aside |-> cal_tcs_resp.op == CAL_SELECT &&
+      cal_tcs_resp.found && !tcs_tns_current_valid[cal_tcs_resp.port][cal_tcs_resp.tenant]);
+
   local_wheel_a :
   assert property (@(posedge clk) disable iff (!rst_n) port_s0 == seq_wheel_port);
 
@@ -206,5 +233,7 @@ bind ccd_tcont_sched ccd_tcont_sched_sva u_ccd_tcont_sched_sva (
     .valid_s7              (valid_s7),
     .op_kind_s7            (op_s7.op),
     .decision_s7           (decision_s7),
-    .vtime                 (vtime)
+    .vtime                 (vtime),
+    .tcs_tns_idle          (tcs_tns_idle),
+    .answer_count          (answer_count)
 );

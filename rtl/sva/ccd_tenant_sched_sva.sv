@@ -36,6 +36,7 @@ module ccd_tenant_sched_sva
     input logic         [ PORTS-1:0][     TENANTS-1:0] tcs_tns_select_pending,
     input logic         [ PORTS-1:0][     TENANTS-1:0] settling,
     input logic         [ PORTS-1:0][     TENANTS-1:0] sit_out,
+    input logic         [ PORTS-1:0]                   close_running,
     input tag_t         [ PORTS-1:0][     TENANTS-1:0] tenant_start,
     input logic         [ PORTS-1:0][     TENANTS-1:0] start_write_s7,
     input tag_t                                        start_read_s7
@@ -166,6 +167,12 @@ module ccd_tenant_sched_sva
     // ========================================================================
     // Allocation budget
     // ========================================================================
+
+    // The pass of the next build never meets a close still running
+    boundary_after_close_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      state[port] inside {TNS_BOUNDARY, TNS_WAIT, TNS_SURPLUS_START, TNS_SURPLUS} |->
+        !close_running[port]);
 
     budget_range_a :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -331,6 +338,7 @@ bind ccd_tenant_sched ccd_tenant_sched_sva u_ccd_tenant_sched_sva (
     .state_s3              (state_s3),
     .state                 (state),
     .take_pending          (take_pending),
+    .close_running         (close_running),
     .aborted               (aborted),
     .tcs_tns_current_valid (tcs_tns_current_valid),
     .tcs_tns_next_valid    (tcs_tns_next_valid),

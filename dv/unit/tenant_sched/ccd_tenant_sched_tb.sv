@@ -176,26 +176,47 @@ module ccd_tenant_sched_tb;
       .tns_seq_init_done      (tns_seq_init_done)
   );
 
+  bit              packer_tcont_has[PORTS][TCONTS];
+  bit              packer_onu_has  [PORTS][  ONUS];
+  model_dispatch_t seen            [PORTS][     $];
+
   // ==========================================================================
-  // Behavioural calendar: one request per port at a time, selections take
-  // longer, answers in the order taken. A port is not ready again until its
-  // answer is out, so each port has at most one open request.
+  // Behavioural calendar
   // ==========================================================================
 
-  model_tenant_calendar calendar          [PORTS] [TENANTS];
-  int                   calendar_busy     [PORTS];
-  int                   calendar_open     [PORTS];
-  cal_resp_t            calendar_answers  [    $];
-  int                   calendar_due      [    $];
-  int                   calendar_tenant_of[PORTS] [ TCONTS];
+  // A port takes a request while it has fewer than two unanswered, carries
+  // it out when taken, and answers in the order taken after a random delay.
+  // The answers of all ports share one channel. A select with the budget
+  // spent answers each T-CONT without an allocation as set aside and goes
+  // on, one link per wheel turn.
+  model_tenant_calendar calendar          [PORTS][TENANTS];
+  int                   calendar_tenant_of[PORTS][ TCONTS];
+  int                   port_unanswered   [PORTS];
+  int                   port_last_due     [PORTS];
+  cal_resp_t            answers           [$];
+  int                   answer_due        [$];
+  int                   aside_answers;
 
   task automatic calendar_reset();
     foreach (calendar[p, t]) calendar[p][t] = new();
-    foreach (calendar_busy[p]) calendar_busy[p] = 0;
-    foreach (calendar_open[p]) calendar_open[p] = 0;
-    calendar_answers.delete();
-    calendar_due.delete();
+    foreach (port_unanswered[p]) begin
+      port_unanswered[p] = 0;
+      port_last_due[p]   = 0;
+    end
+    answers.delete();
+    answer_due.delete();
   endtask
+
+  function automatic void queue_answer(int port, cal_resp_t answer, int delay);
+    int due;
+    int slot;
+    due = ((port_last_due[port] > cycle) ? port_last_due[port] : cycle) + delay;
+    port_last_due[port] = due;
+    slot = answer_due.size();
+    while (slot > 0 && answer_due[slot-1] > due) slot--;
+    answers.insert(slot, answer);
+    answer_due.insert(slot, due);
+  endfunction
 
   typedef struct {
     int port;
@@ -216,24 +237,10 @@ module ccd_tenant_sched_tb;
     end
   end
 
-  // Carries out one request at once and returns its answer
-  function automatic cal_resp_t calendar_carry_out(cal_req_t request, logic may_raise);
+  function automatic void carry_out(int port, cal_req_t request, bit may_raise);
     cal_resp_t answer;
     mtag_t     vtime_value;
     int        chosen;
-    // A selection may raise v[t] only for a tenant without a current T-CONT
-    if (may_raise && (request.op != CAL_SELECT ||
-                      tcs_tns_current_valid[request.port][request.tenant])) begin
-      $display("ERROR: may-raise flag on op %0d, current %0d", request.op,
-               tcs_tns_current_valid[request.port][request.tenant]);
-      errors++;
-    end
-    // The select of a promotion is queued a cycle before its T-CONT becomes
-    // current, so the tenant is looked at again two cycles later
-    if (request.op == CAL_SELECT && !may_raise &&
-        !tcs_tns_current_valid[request.port][request.tenant]) begin
-      raise_checks.push_back('{port: int'(request.port), tenant: int'(request.tenant), age: 0});
-    end
     answer = '0;
     answer.op = request.op;
     answer.port = request.port;
@@ -242,74 +249,88 @@ module ccd_tenant_sched_tb;
     answer.vtime = request.vtime;
     case (request.op)
       CAL_INSERT: begin
-        calendar[request.port][request.tenant].insert(int'(request.tcont), request.key_start,
-                                                      request.key_finish, request.vtime);
+        calendar[port][request.tenant].insert(int'(request.tcont), request.key_start,
+                                              request.key_finish, request.vtime);
       end
       CAL_REMOVE: begin
-        if (!calendar[request.port][request.tenant].remove(int'(request.tcont))) begin
+        if (!calendar[port][request.tenant].remove(int'(request.tcont))) begin
           $display("ERROR: remove of T-CONT %0d not in calendar of tenant %0d", request.tcont,
                    request.tenant);
           errors++;
         end
       end
       CAL_REINSERT: begin
-        if (!calendar[request.port][request.tenant].remove(int'(request.tcont))) begin
+        if (!calendar[port][request.tenant].remove(int'(request.tcont))) begin
           $display("ERROR: reinsert of T-CONT %0d not in calendar", request.tcont);
           errors++;
         end
-        calendar[request.port][request.tenant].insert(int'(request.tcont), request.key_start,
-                                                      request.key_finish, request.vtime);
+        calendar[port][request.tenant].insert(int'(request.tcont), request.key_start,
+                                              request.key_finish, request.vtime);
       end
       default: begin
         vtime_value = request.vtime;
-        answer.found =
-            calendar[request.port][request.tenant].select_entry(vtime_value, may_raise, chosen);
-        answer.tcont = (chosen >= 0) ? TCONT_W'(chosen) : '0;
-        if (chosen >= 0) begin
-          answer.key_start  = calendar[request.port][request.tenant].start[chosen];
-          answer.key_finish = calendar[request.port][request.tenant].finish[chosen];
+        forever begin
+          answer.found = calendar[port][request.tenant].select_entry(vtime_value, may_raise,
+                                                                     chosen);
+          answer.tcont = (chosen >= 0) ? TCONT_W'(chosen) : '0;
+          if (chosen >= 0) begin
+            answer.key_start  = calendar[port][request.tenant].start[chosen];
+            answer.key_finish = calendar[port][request.tenant].finish[chosen];
+          end
+          answer.vtime = vtime_value;
+          answer.aside = request.spent && chosen >= 0 && !packer_tcont_has[port][chosen];
+          if (!answer.aside) break;
+          aside_answers++;
+          queue_answer(port, answer, 8);
         end
-        answer.vtime = vtime_value;
       end
     endcase
-    return answer;
+    port_unanswered[port]++;
+    queue_answer(port, answer, (request.op == CAL_SELECT) ? $urandom_range(24, 2) : 1);
   endfunction
 
-  // Several ports may be taken in one cycle. Ready of a port is drawn from
-  // its own busy count and never looks at valid.
   always @(posedge clk) begin
     cal_tcs_resp_valid <= 1'b0;
     if (!rst_n) begin
       cal_tcs_req_ready <= '0;
-      foreach (calendar_busy[p]) calendar_busy[p] = 0;
-      foreach (calendar_open[p]) calendar_open[p] = 0;
-      calendar_answers.delete();
-      calendar_due.delete();
     end else begin
       for (int p = 0; p < PORTS; p++) begin
         if (tcs_cal_req_valid[p] && cal_tcs_req_ready[p]) begin
-          if (tcs_cal_req[p].port != PORT_W'(p)) begin
-            $display("ERROR: request of port %0d on the channel of port %0d", tcs_cal_req[p].port,
-                     p);
+          cal_req_t request;
+          request = tcs_cal_req[p];
+          if (int'(request.port) != p) begin
+            $display("ERROR: request on channel %0d names port %0d", p, request.port);
             errors++;
           end
-          calendar_answers.push_back(calendar_carry_out(tcs_cal_req[p], tcs_cal_req_may_raise[p]));
-          calendar_busy[p] = (tcs_cal_req[p].op == CAL_SELECT) ? $urandom_range(24, 2) : 1;
-          calendar_due.push_back(cycle + calendar_busy[p]);
-          calendar_open[p]++;
-        end else if (calendar_busy[p] > 0) begin
-          calendar_busy[p]--;
+          if (request.spent && request.op != CAL_SELECT) begin
+            $display("ERROR: spent flag on op %0d", request.op);
+            errors++;
+          end
+          // A selection may raise v[t] only for a tenant without a current T-CONT
+          if (tcs_cal_req_may_raise[p] && (request.op != CAL_SELECT ||
+                                           tcs_tns_current_valid[p][request.tenant])) begin
+            $display("ERROR: may-raise flag on op %0d, current %0d", request.op,
+                     tcs_tns_current_valid[p][request.tenant]);
+            errors++;
+          end
+          // The select of a promotion is queued a cycle before its T-CONT
+          // becomes current, so the tenant is looked at again two cycles later
+          if (request.op == CAL_SELECT && !tcs_cal_req_may_raise[p] &&
+              !tcs_tns_current_valid[p][request.tenant]) begin
+            raise_checks.push_back('{port: p, tenant: int'(request.tenant), age: 0});
+          end
+          carry_out(p, request, tcs_cal_req_may_raise[p]);
         end
       end
-      if (calendar_answers.size() != 0 && cycle >= calendar_due[0]) begin
+      if (answers.size() != 0 && cycle >= answer_due[0]) begin
         cal_tcs_resp_valid <= 1'b1;
-        calendar_open[calendar_answers[0].port]--;
-        cal_tcs_resp <= calendar_answers.pop_front();
-        void'(calendar_due.pop_front());
+        cal_tcs_resp <= answers[0];
+        if (!answers[0].aside) port_unanswered[answers[0].port]--;
+        answers.delete(0);
+        answer_due.delete(0);
       end
       for (int p = 0; p < PORTS; p++) begin
-        cal_tcs_req_ready[p] <= (calendar_busy[p] == 0) && (calendar_open[p] == 0) &&
-                                ($urandom_range(3, 0) != 0);
+        cal_tcs_req_ready[p] <= (port_unanswered[p] < 2) && ($urandom_range(3, 0) != 0);
       end
       for (int p = 0; p < PORTS; p++) begin
         for (int t = 0; t < TENANTS; t++) begin
@@ -323,9 +344,6 @@ module ccd_tenant_sched_tb;
   // Behavioural packer: allocation flags answered one cycle later
   // ==========================================================================
 
-  bit              packer_tcont_has[PORTS][TCONTS];
-  bit              packer_onu_has  [PORTS][  ONUS];
-  model_dispatch_t seen            [PORTS][     $];
 
   always @(posedge clk) begin
     if (tns_pck_alloc_valid) begin
@@ -567,6 +585,10 @@ module ccd_tenant_sched_tb;
       end
     end
 
+    // The close runs on after the surplus done
+    if (u_tns.close_running[port]) reach_background_close++;
+    while (u_tns.close_running[port]) @(negedge clk);
+
     // Virtual times and weights after the phase
     checks++;
     if (u_tns.vtime[port] != model[port].vtime) begin
@@ -591,6 +613,7 @@ module ccd_tenant_sched_tb;
   // ==========================================================================
 
   logic [PORTS-1:0][TENANTS-1:0] reserve_open;
+  ccd_tcont_pkg::phase_end_e     close_state_before[PORTS];
 
   for (genvar p = 0; p < PORTS; p++) begin : g_reserve_tap
     assign reserve_open[p] = u_tns.u_budget.g_port[p].reserve_open;
@@ -649,11 +672,16 @@ module ccd_tenant_sched_tb;
           errors++;
         end
       end
-      if (tns_tcs_cmd_valid && tns_tcs_cmd.op == SCHED_END_PHASE &&
-          reserve_open[tns_tcs_cmd.port] != '0) begin
-        $display("ERROR: port %0d: reservations %h open at the end of the phase", tns_tcs_cmd.port,
-                 reserve_open[tns_tcs_cmd.port]);
-        errors++;
+      // The close is handed over at once, and starts only once the port's
+      // takes, and with them its reservations, have settled
+      for (int p = 0; p < PORTS; p++) begin
+        if (u_tcs.phase_end_state[p] == ccd_tcont_pkg::PHASE_END_CURRENT &&
+            close_state_before[p] == ccd_tcont_pkg::PHASE_END_SETTLE && reserve_open[p] != '0) begin
+          $display("ERROR: port %0d: reservations %h open at the start of the close", p,
+                   reserve_open[p]);
+          errors++;
+        end
+        close_state_before[p] = u_tcs.phase_end_state[p];
       end
     end
   end
@@ -686,6 +714,7 @@ module ccd_tenant_sched_tb;
 
   // Scenario reach, summed over the ports of the model
   int     reach_aside;
+  int     reach_background_close;
   int     reach_sit_out;
   int     reach_min_win;
   int     reach_clamp;
@@ -1243,6 +1272,8 @@ module ccd_tenant_sched_tb;
     errors = 0;
     checks = 0;
     wrapped = 0;
+    aside_answers = 0;
+    reach_background_close = 0;
     pass_lock = new(1);
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "all";
     $display("seed %0d scenario %s", $urandom(32'd20260), scenario);
@@ -1281,7 +1312,15 @@ module ccd_tenant_sched_tb;
     $display("reach: phase end by abort %0d, %0d with a reservation open", reach_end[EndAbort],
              reach_end_open[EndAbort]);
     $display("reach: capacity gone with a reservation open, %0d cycles", reach_capacity_held);
-    if (scenario == "all" || scenario == "budget") require(reach_aside > 0, "a set-aside");
+    $display("reach: set-aside answers of spent selects %0d", aside_answers);
+    $display("reach: surplus done with the close still running %0d", reach_background_close);
+    if (scenario == "all" || scenario == "random") begin
+      require(reach_background_close > 0, "a surplus done given while the close ran");
+    end
+    if (scenario == "all" || scenario == "budget") begin
+      require(reach_aside > 0, "a set-aside");
+      require(aside_answers > 0, "a set-aside answered on the way of a spent select");
+    end
     if (scenario == "all" || scenario == "abort") begin
       require(reach_abort_before_turn > 0, "an abort before the first surplus turn");
       require(reach_abort_after_dispatch > 0, "an abort after surplus dispatches");
