@@ -753,10 +753,11 @@ with the low 16 bits cleared.
 When the first entry of a calendar is looked up and the bucket of ``cb``
 is empty, ``cb`` moves to the base of the first non-empty bucket counting
 up from ``cb`` modulo 64. If every bucket is empty, ``cb`` moves instead to
-the key of the first overflow entry with the low 16 bits cleared. Every
-overflow entry whose key then falls inside the horizon is taken off the
-overflow list, in list order, and filed as an insertion would file it. The
-first entry is the head of the bucket of ``cb``. The base of bucket ``b`` is
+the key of the first overflow entry with the low 16 bits cleared. Then
+every overflow entry whose key ``x`` has ``x - cb``, taken as a signed
+number, below ``64 * 2^16`` is taken off the overflow list, in list order,
+and filed as an insertion would file it. An entry whose key is now before
+``cb`` therefore goes to the head of the bucket of ``cb``. The first entry is the head of the bucket of ``cb``. The base of bucket ``b`` is
 ``cb + ((b - (cb >> 16)) mod 64) * 2^16``. Removal takes an entry out of
 its list and never moves ``cb``.
 
