@@ -1643,6 +1643,18 @@ module ccd_tb_tests;
     if (!admits) fail($sformatf("port %0d step %0d plan fails admission", p, step));
   endtask
 
+  // One more sync on every port flips the last commit, so that no commit is
+  // left pending when the syncs stop
+  task automatic flip_last_commits();
+    for (int p = 0; p < PORTS; p++) begin
+      automatic int port = p;
+      fork
+        wait_frames(port, 1);
+      join_none
+    end
+    wait fork;
+  endtask
+
   task automatic commit_every_frame(input int p, input int n);
     for (int step = 0; step < n; step++) begin
       int stamp;
@@ -1671,6 +1683,7 @@ module ccd_tb_tests;
       join_none
     end
     wait fork;
+    flip_last_commits();
     wait_all_frames(from + n, '1);
     measure_on = 1'b0;
     quiesce();
@@ -1762,16 +1775,7 @@ module ccd_tb_tests;
       join_none
     end
     wait fork;
-
-    // One more sync on every port flips the last commit, so that no commit
-    // is left pending when the syncs stop
-    for (int p = 0; p < PORTS; p++) begin
-      automatic int port = p;
-      fork
-        wait_frames(port, 1);
-      join_none
-    end
-    wait fork;
+    flip_last_commits();
     wait_all_frames(from + n, '1);
     measure_on = 1'b0;
     quiesce();
