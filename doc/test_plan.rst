@@ -421,7 +421,7 @@ Point                                Event                                      
 ``cover_poll``                       poll granted by the pass                        ``top_stale_report``
 ``cover_report_stale``               report or count stale by age                    ``top_stale_report``
 ``cover_report_moved``               report or count stale by a move or disable      ``top_move_report``
-``cover_grant_backpressure``         grant record held by a low ``TREADY``           ``top_guaranteed_ready``
+``cover_grant_backpressure``         grant record held by a low ``TREADY``           ``top_backpressure_overrun``
 ``cover_overrun``                    sync before the previous build finished         ``top_backpressure_overrun``
 ``cover_reset_boundary``             reset with a port in its boundary phase         ``top_cover_reset_phases``
 ``cover_reset_pass``                 reset with a port in its pass phase             ``top_cover_reset_phases``
