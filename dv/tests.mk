@@ -111,7 +111,6 @@ KNOWN_FAILURE.top_worst_case      := at a round and grain of 32 words the surplu
 KNOWN_FAILURE.top_worst_case_long := $(KNOWN_FAILURE.top_worst_case)
 KNOWN_FAILURE.top_review_chain_budget := with 48 allocation-less T-CONTs set aside one select round trip at a time in each tenant's take, builds miss the deadline and the run stops at the first late map
 KNOWN_FAILURE.top_review_chain_budget_aligned := $(KNOWN_FAILURE.top_review_chain_budget)
-KNOWN_FAILURE.top_full_load_soak  := heavy T-CONTs of heavy tenants fall further behind their two-level fluid share than the T-CONT lag bound allows
 
 # Known failures of the sweep. The entries of make test are from runs on this
 # revision. The full-length entries were not run on it and keep the first late

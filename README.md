@@ -295,7 +295,7 @@ are reported as known failures without failing CI.
 | Tenant moves slow the pass of every port (Design Review, DR-28) | A pass update that moves a T-CONT to another tenant queues a removal and an insertion. Pass updates of all ports arrive in one queue, so a commit that moves every backlogged T-CONT of one port slows the pass of all eight ports to one visit per two turns, by the review's count past the deadline. No test reaches it. |
 | Horizon of an overflow filing (Design Review, DR-30) | The Interface Specification, section 13.3, does not say whether an overflow entry behind the new base counts as inside the horizon. The two readings give a different tenant virtual time after a raise. No test is known to tell them apart. |
 | Order of set-asides filed again (Design Review, DR-31) | The close files set-aside T-CONTs back in set-aside order, and their keys fall behind the ready base, so each goes to the head of the base bucket. With one tenant of 1,024 weight-1 T-CONTs at a 32-word round, the review's model left about half the T-CONTs without service for over 100 frames. No test reaches it. |
-| T-CONT lag under the new start rule (`top_full_load_soak`, `model_lag_soak_r32_g32`) | A backlogged T-CONT now keeps its finish tag as its next start tag, and the pass holds start tags within a frame of the tenant virtual time. The model alone keeps the largest T-CONT lag at 2,764.8 words against a bound of 5,937.0 over 200 frames at the reset round (`model_lag_soak`, `make test-long`), where the earlier rule reached 4,710.8. The full-length soak of the RTL, `top_full_load_soak`, was not run on this revision and stays listed. At a round and grain of 32 words, with the budget spent in every frame, the model exceeds the Test Plan's T-CONT bound from frame 131 (2,424.8 against 2,327.5 words) and the tenant lag bound of the requirements, one allocation plus one overhead (80 words at that setting), from frame 114 (132.3 words). The Test Plan's bound also leaves out keys filed behind a calendar's base, which go to the head of the base bucket and are served last filed first. |
+| T-CONT lag at a 32-word round under the new start rule (`model_lag_soak_r32_g32`) | A backlogged T-CONT now keeps its finish tag as its next start tag, and the pass holds start tags within a frame of the tenant virtual time. The model alone keeps the largest T-CONT lag at 2,764.8 words against a bound of 5,937.0 over 200 frames at the reset round (`model_lag_soak`, `make test-long`), where the earlier rule reached 4,710.8. The full-length soak of the RTL passes on this revision, run outside make with the plusargs of `top_full_load_soak` (200 frames): 1,690 maps equal to the model, largest T-CONT lag 2,958.9 words against a bound of 5,937.4, tenant lag 98.4 words, share error 0.133%, latest last record 14,964 cycles. At a round and grain of 32 words, with the budget spent in every frame, the model exceeds the Test Plan's T-CONT bound from frame 131 (2,424.8 against 2,327.5 words) and the tenant lag bound of the requirements, one allocation plus one overhead (80 words at that setting), from frame 114 (132.3 words). The Test Plan's bound also leaves out keys filed behind a calendar's base, which go to the head of the base bucket and are served last filed first. |
 | Token debits of a cut build | A T-CONT that the pass visited in a build cut by an overrun keeps the debits of its buckets, although no map is sent, as the Interface Specification allows (section 4.4). A T-CONT with 16 or more assured words per frame is refilled in full the next frame. One with fewer, which saves across frames to reach a grant, can lose what it saved. |
 | Abort with a queued take not reached | The close of a surplus phase cut by an overrun while a take is queued is not reached by any test, because in a passing top-level test only a stalled grant stream makes an overrun, and that cuts the packing phase. The tenant scheduler's unit test aborts surplus phases 0 to 10 cycles after their start and later, and `take_within_surplus_a` checks that no take carries into the next build. |
 | Mutants M07 and M25 are waived | M07 exchanges the flop and macro builds of one memory, which no test can tell apart by function. M25 changes only the cost that ranks macro tilings, so the behaviour is unchanged. |
