@@ -650,7 +650,11 @@ every map equal to the model, and is listed as a known failure. Insertion
 order inside a calendar bucket delays heavy T-CONTs, and the start tag rule
 of that revision (the larger of the finish tag and the tenant virtual time)
 forgave the service they were owed, so their lag grew. The present rule
-keeps that service owed (section 6.3).
+keeps that service owed (section 6.3). On RTL with the present rule, a run
+with the plusargs of ``top_full_load_soak``, made outside make, compared
+1,690 maps equal to the model and gave a largest T-CONT lag of 2,958.9 words
+(port 5, tenant 10, T-CONT 1018, frame 103) against a bound of 5,937.4, and
+a largest tenant lag of 98.4 words.
 
 6.3 Surplus lag of the reference model
 --------------------------------------
