@@ -301,8 +301,7 @@ The plan of the per-port surplus phase (Microarchitecture, sections 2.1,
 2.2, 3.7 and 5) and a proposed change of the T-CONT start rule (Interface
 Specification, sections 13.3, 13.4 and 20) were reviewed against the
 requirements and the specification before the RTL of the set-aside chain
-and the background close was written. Those two parts of the plan are not in
-this revision. Full-load cases at a round and grain of
+and the background close was written. Both are in this revision. Full-load cases at a round and grain of
 32 words, a spent budget, whole tenants set aside, calendar wrap and
 overflow, cuts by an early sync, commits that change weights or tenants, and
 ports in different phases were worked through, partly by hand and partly
@@ -327,13 +326,15 @@ with the model.
        tenant of 1,024 equal T-CONTs at a round and grain of 32 words each
        dispatch takes three turns, about 4,600 turns in a build, and with
        16 tenants about 2,637 turns, of which 1,580 dispatch nothing.
-     - Not fixed in this revision. Requests are queued per port and a take
-       of a known next T-CONT no longer waits for the rest of the port, but
-       the loop from a round end to the next select answer still takes two
-       to three turns of the port. A calendar that carries the insert and
-       the select in one turn, or a choice of the next T-CONT two rounds
-       ahead, would remove it. The plan's budget now counts these steps
-       (Microarchitecture, section 2.1), and the miss is a known issue.
+     - Requests are queued per port, a take of a known next T-CONT does not
+       wait for the rest of the port, a tenant waiting for its select does
+       not stop the port, the set-aside chain runs inside the calendar and
+       the close runs during the packing phase. The loop from a round end
+       to the next select answer still takes two to three turns of the
+       port, so a port whose only backlogged tenant ends a round at every
+       dispatch still waits for it. A calendar that carries the insert and
+       the select in one turn would remove that wait. The README gives the
+       measured last records at every round and grain.
      - ``make test``: ``top_sweep_r32_g32``, ``top_all_granted``,
        ``top_worst_case``
    * - DR-27
@@ -366,18 +367,19 @@ with the model.
      - The chain is to read the grant table's own per-T-CONT allocation
        flags, which take an allocation only in its source's phase and never
        in an abort cycle, and which the packer's query also answers from.
-       The set-aside chain inside the calendar is not in this revision.
-     - None in this revision
+     - ``make test``: ``top_review_chain_budget``,
+       ``top_review_chain_budget_aligned``, ``top_cover_set_aside``, and
+       ``packer``, which checks the exported flags against the query
+       answers
    * - DR-30
      - major
      - "Inside the horizon" in the overflow filing of the Interface
        Specification, section 13.3, can be read as a signed distance below
        ``64 * 2^16`` or as the range from the base upward, and the two
        readings give different ``v[t]`` after a raise.
-     - Open. The specification is to state the signed reading, with entries
-       behind the base filed at the head of the base bucket and the front
-       flag set by such a filing.
-     - None yet
+     - The specification states the signed reading, which the model and the
+       RTL already used.
+     - None, a change of wording
    * - DR-31
      - major
      - The close files set-aside T-CONTs again in set-aside order, and their
@@ -394,17 +396,19 @@ with the model.
      - minor
      - A close still running at the next sync would meet the boundary clamp,
        the statistics snapshot and an abort of the new build.
-     - A close that runs during the packing phase must end before the
-       boundary work of the next build, and an abort must not cut it. In
-       this revision the close still ends before the surplus done.
-     - None in this revision
+     - The close runs during the packing phase, the boundary work of the
+       next build starts only after it, and an abort leaves it to run to its
+       end. ``boundary_after_close_a`` checks that the boundary never meets
+       a running close.
+     - ``make test``: ``tenant_sched``, ``top_backpressure_overrun``
    * - DR-33
      - minor
      - The plan ran the set-aside chain on any select made with the budget
        spent, which would set aside a next T-CONT chosen one round ahead.
-     - Only the select of a take (the tenant has no current T-CONT) is to
-       run the chain. The chain is not in this revision.
-     - None in this revision
+     - Only the select of a take (the tenant has no current T-CONT) runs the
+       chain, and ``aside_answer_in_select_a`` checks that a set-aside
+       answer belongs to such a select.
+     - ``make test``: ``tcont_sched``, ``calendar``
    * - DR-34
      - critical
      - Found while the full-load sweep was compared with the model at a round

@@ -124,22 +124,27 @@ Work                               Count                   Port turns
 =================================  ======================  ===================================
 dispatches                         ``D <= C / 32 + A``     one each
 round end that does not continue   at most ``D``           two calendar steps (insert, select)
-set-asides once the budget is      ``S <= 1,024 - A``      one select each, answered before
-spent                                                      the take goes on
+set-asides once the budget is      ``S <= 1,024 - A``      one calendar step each, inside the
+spent                                                      select of the take (section 5.3)
 moves and overflow filings         section 5.4             one step each
-close                              ``32 + S`` inserts      one step each, before surplus done
+close                              ``32 + S`` inserts      one step each, during the packing
+                                                           phase
 =================================  ======================  ===================================
 
 At a round of 1,024 words or more a round spans several dispatches, so its
 two calendar steps run in turns in which the tenant dispatches, and the
-phase needs about one turn per dispatch plus the set-aside chains and the
-close. At a round and grain of 32 words every dispatch ends a round. The
-calendar then needs two of the port's turns per round end, a take holds its
-tenant until its select is answered, and a set-aside chain costs one select
-round trip per T-CONT. With ``C = 38,880`` and ``A = 256`` the phase needs
-up to 2,942 steps of the calendar for the round ends alone, and the chains
-and the close add up to 1,568 more, so such builds overrun the deadline. The
-known issues of the README give the measured figures.
+phase needs about one turn per dispatch plus the set-aside chains. At a
+round and grain of 32 words every dispatch ends a round, and the calendar
+needs two of the port's turns per round end. A tenant whose take waits for
+its select does not stop the port, which goes on with other tenants, so the
+turns of a build are about ``D`` plus the calendar steps of the tenants that
+are waiting when no other tenant can dispatch. With ``C = 38,880`` and
+``A = 256`` the round ends need up to 2,942 calendar steps and a set-aside
+chain of ``S`` T-CONTs ``S`` steps. The close files the next and the
+set-aside T-CONTs after the surplus done, while the packing phase runs, and
+must end before the boundary work of the next build (section 2.2). The
+latest last record of each setting, measured at full load with a commit in
+every frame, is in the README.
 
 2.2 Surplus port turn
 ---------------------
