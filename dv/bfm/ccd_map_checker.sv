@@ -694,27 +694,23 @@ module ccd_map_checker
     end
   endfunction
 
-  // Tenant and T-CONT surplus against the two-level fluid reference. Every
-  // tag charge is within 0.1% of exact, so two T-CONTs' shares can drift
-  // apart by twice that.
-  localparam real TagRounding = 0.002;
-  localparam int BucketWords = (1 << BUCKET_SHIFT) / 4096;
-  localparam int WeightLimit = 32768;
-
+  // Tenant and T-CONT surplus against the two-level fluid reference
   function automatic void lag(int p);
     ccd_port_cfg             cfg;
-    int                      got_words  [TENANTS];
-    int                      weight     [TENANTS];
-    bit                      backlogged [TENANTS];
-    ccd_gps_pkg::gps_tcont_t tcont      [ TCONTS];
+    int                      got_words [TENANTS];
+    int                      weight    [TENANTS];
+    bit                      backlogged[TENANTS];
+    ccd_gps_pkg::gps_tcont_t tcont     [ TCONTS];
     int                      capacity;
-    int                      round_max;
     int                      asides;
     int                      clamps;
-    int                      weight_now [TENANTS];
+    int                      weight_now[TENANTS];
     real                     limit;
-    real                     tcont_base;
-    cfg = cur_cfg[p];
+    int                      hmax;
+    int                      grain;
+    cfg   = cur_cfg[p];
+    hmax  = cfg.hmax();
+    grain = int'(cfg.port.grain);
     foreach (weight_now[t]) weight_now[t] = 0;
     foreach (got_words[t]) begin
       got_words[t]  = 0;
@@ -775,7 +771,7 @@ module ccd_map_checker
     end
     lag_started[p] = 1'b1;
 
-    limit = real'(cfg.port.max_alloc) + real'(cfg.hmax());
+    limit = ccd_gps_pkg::tenant_lag_bound(int'(cfg.port.max_alloc), hmax);
     foreach (backlogged[t]) begin
       if (!backlogged[t]) continue;
       if (gps.lag(p, t) > tenant_lag_max) begin
@@ -795,32 +791,26 @@ module ccd_map_checker
              ));
     end
 
-    // T-CONT lag: the tenant bound and the tenant's lead at the start passed
-    // down whole, a round in service, a round of look-ahead, a round of lead
-    // at the start, one bucket of each calendar at the T-CONT's weight, the
-    // late virtual time of the tenant's total weight, and the tag rounding of
-    // the fluid share
-    round_max  = int'(cfg.port.max_alloc) + MIN_GRANT - 1;
-    tcont_base = limit + real'(cfg.port.grain) + real'(MIN_GRANT - 1) + 3.0 * real'(round_max);
+    // T-CONT lag
     for (int i = 0; i < TCONTS; i++) begin
-      real tcont_limit, seen;
+      real tcont_limit, seen, fluid;
       int t, w, total;
       if (gps.tcont_fluid(p, i) == 0.0 && gps.tcont_words(p, i) == 0.0) continue;
       t     = tcont[i].tenant;
       w     = (tcont[i].weight_na > tcont[i].weight_be) ? tcont[i].weight_na : tcont[i].weight_be;
       total = lag_weight_top[p][t];
-      if (total > WeightLimit)
+      if (total > ccd_gps_pkg::WeightLimit)
         fail($sformatf(
              "map checker: port %0d frame %0d tenant %0d has a total weight of %0d, above the %0d of the T-CONT bound",
              p,
              cur_frame[p],
              t,
              total,
-             WeightLimit
+             ccd_gps_pkg::WeightLimit
              ));
-      tcont_limit = tcont_base + real'(2 * BucketWords * w) +
-          real'(round_max) * real'(total) / real'(65536 - total) +
-          TagRounding * gps.tcont_fluid(p, i);
+      fluid = gps.tcont_fluid(p, i);
+      tcont_limit =
+          ccd_gps_pkg::tcont_lag_bound(int'(cfg.port.max_alloc), hmax, grain, w, total, fluid);
       seen = gps.tcont_lag(p, i);
       lag_tconts_checked++;
       if (seen > tcont_lag_max) begin

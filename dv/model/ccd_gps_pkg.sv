@@ -9,6 +9,37 @@ package ccd_gps_pkg;
   localparam int GpsTconts = 1024;
   localparam int LevelSteps = 64;
 
+  // ===========================================================================
+  // Lag bounds
+  // ===========================================================================
+
+  // Every tag charge is within 0.1% of exact, so two T-CONTs' shares can drift
+  // apart by twice that.
+  localparam real TagRounding = 0.002;
+  localparam int BucketWords = (1 << ccd_pkg::BUCKET_SHIFT) / 4096;
+  localparam int WeightLimit = 32768;
+
+  function automatic real tenant_lag_bound(int max_alloc, int hmax);
+    return real'(max_alloc) + real'(hmax);
+  endfunction
+
+  // Tenant lag and lead at the start, a round in service, a round of
+  // look-ahead, a round of lead at the start, one bucket of each calendar, the
+  // late virtual time of the tenant's total weight and the tag rounding
+  function automatic real tcont_lag_bound(int max_alloc, int hmax, int grain, int weight,
+                                          int total_weight, real fluid);
+    int  round_words;
+    real lead;
+    round_words = max_alloc + int'(ccd_pkg::MIN_GRANT) - 1;
+    lead = tenant_lag_bound(max_alloc, hmax) + real'(grain) + real'(ccd_pkg::MIN_GRANT - 1);
+    return lead + 3.0 * real'(round_words) + real'(2 * BucketWords * weight) +
+        real'(round_words) * real'(total_weight) / real'(65536 - total_weight) + TagRounding * fluid;
+  endfunction
+
+  // ===========================================================================
+  // Fluid reference
+  // ===========================================================================
+
   // Surplus demand and words of one T-CONT in one frame
   typedef struct {
     int tenant;

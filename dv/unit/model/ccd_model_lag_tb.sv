@@ -13,7 +13,6 @@ module ccd_model_lag_tb;
   localparam int Backlog = ccd_tb_pkg::BACKLOG_WORDS;
   localparam int PhaseStep = 4861;
   localparam int FirstPhase = 100;
-  localparam real TagRounding = 0.002;
 
   ccd_model model;
   ccd_gps_pkg::ccd_gps gps;
@@ -152,9 +151,7 @@ module ccd_model_lag_tb;
     int                      weight_now   [TENANTS];
     ccd_gps_pkg::gps_tcont_t tcont        [ TCONTS];
     int                      capacity;
-    int                      round_max;
     real                     tenant_limit;
-    real                     base;
 
     foreach (granted[i]) granted[i] = 0;
     foreach (recs[n]) if (recs[n].kind == GRANT_ALLOC) granted[recs[n].tcont] += int'(recs[n].size);
@@ -204,7 +201,7 @@ module ccd_model_lag_tb;
            ));
 
     // Tenant lag
-    tenant_limit = real'(plan.port.max_alloc) + real'(plan.hmax());
+    tenant_limit = ccd_gps_pkg::tenant_lag_bound(int'(plan.port.max_alloc), plan.hmax());
     foreach (backlogged[t]) begin
       if (!backlogged[t]) continue;
       if (gps.lag(p, t) > tenant_lag_max) tenant_lag_max = gps.lag(p, t);
@@ -222,23 +219,22 @@ module ccd_model_lag_tb;
     end
 
     // T-CONT lag
-    round_max = int'(plan.port.max_alloc) + MIN_GRANT - 1;
-    base = tenant_limit + real'(plan.port.grain) + real'(MIN_GRANT - 1) + 3.0 * real'(round_max);
     for (int i = 0; i < TCONTS; i++) begin
       int  t;
       int  w;
       int  total;
       real limit;
       real seen;
+      real fluid;
       if (gps.tcont_fluid(p, i) == 0.0 && gps.tcont_words(p, i) == 0.0) continue;
       t     = tcont[i].tenant;
       w     = (tcont[i].weight_na > tcont[i].weight_be) ? tcont[i].weight_na : tcont[i].weight_be;
       total = weight_top[p][t];
-      if (total >= 32768)
+      if (total > ccd_gps_pkg::WeightLimit)
         fail($sformatf("port %0d tenant %0d: W of %0d is outside the bound", p, t, total));
-      limit = base + 2.0 * real'((1 << BUCKET_SHIFT) / 4096 * w) +
-          real'(round_max) * real'(total) / real'(65536 - total) +
-          TagRounding * gps.tcont_fluid(p, i);
+      fluid = gps.tcont_fluid(p, i);
+      limit = ccd_gps_pkg::tcont_lag_bound(int'(plan.port.max_alloc), plan.hmax(),
+                                           int'(plan.port.grain), w, total, fluid);
       seen = gps.tcont_lag(p, i);
       lag_checks++;
       if (seen > window_max) begin
@@ -265,9 +261,7 @@ module ccd_model_lag_tb;
              t,
              i,
              seen,
-             gps.tcont_fluid(
-                 p, i
-             ),
+             fluid,
              limit
              ));
       end
@@ -285,6 +279,7 @@ module ccd_model_lag_tb;
     int asides;
     int clamps;
     int varied;
+    int tenant_limit;
 
     errors           = 0;
     lag_maps         = 0;
@@ -358,13 +353,13 @@ module ccd_model_lag_tb;
       for (int t = 0; t < TENANTS; t++) if (!gps.tenant_steady(p, t)) varied++;
     end
     if (model.errors() != 0) fail($sformatf("%0d model errors", model.errors()));
+    tenant_limit = int'(ccd_gps_pkg::tenant_lag_bound(int'(plan.port.max_alloc), plan.hmax()));
     if (lag_maps < PORTS * frames)
       fail($sformatf("%0d maps checked, expected %0d", lag_maps, PORTS * frames));
     $display(
         "FIGURE model_lag_r%0d_g%0d: largest tenant lag %0.1f words (limit %0d), largest T-CONT lag %0.1f words at %s (limit %0.1f), %0d maps, %0d T-CONT checks",
-        plan.port.max_alloc, plan.port.grain, tenant_lag_max,
-        int'(plan.port.max_alloc) + plan.hmax(), tcont_lag_max, tcont_lag_where, tcont_lag_limit,
-        lag_maps, lag_checks);
+        plan.port.max_alloc, plan.port.grain, tenant_lag_max, tenant_limit, tcont_lag_max,
+        tcont_lag_where, tcont_lag_limit, lag_maps, lag_checks);
     $display("FIGURE model_lag_r%0d_g%0d_margin: least margin %0.1f words at %s",
              plan.port.max_alloc, plan.port.grain, -tcont_excess_max, tcont_excess_where);
     $display(
