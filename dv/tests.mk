@@ -70,6 +70,7 @@ LONG_TEST.top_malformed_long            := ccd_tb_top dv/tb/ccd_tb.f +test=malfo
 LONG_TEST.top_full_load_long            := ccd_tb_top dv/tb/ccd_tb.f +test=full_load +seed=1 +frames=64
 LONG_TEST.top_full_load_soak            := ccd_tb_top dv/tb/ccd_tb.f +test=full_load +seed=1 +frames=200
 LONG_TEST.top_all_granted_long          := ccd_tb_top dv/tb/ccd_tb.f +test=all_granted +seed=1 +frames=128
+LONG_TEST.top_all_granted_w32           := ccd_tb_top dv/tb/ccd_tb.f +test=all_granted +seed=1 +tcont_weight=32 +frames=8
 LONG_TEST.top_reconfig_long             := ccd_tb_top dv/tb/ccd_tb.f +test=reconfig +seed=1 +frames=200
 LONG_TEST.top_reconfig_ready_long       := ccd_tb_top dv/tb/ccd_tb.f +test=reconfig +seed=3 +ready=60 +frames=40
 LONG_TEST.top_fronthaul_long            := ccd_tb_top dv/tb/ccd_tb.f +test=fronthaul +seed=1 +frames=40
@@ -108,24 +109,16 @@ LONG_TEST.top_sweep_r1024_g64_mix_long := ccd_tb_top dv/tb/ccd_tb.f +test=sweep 
 # Known failures of these tests, run and reported without failing CI
 # -----------------------------------------------------------------------------
 
-KNOWN_FAILURE.top_worst_case      := at a round and grain of 32 words the surplus phase is too slow and maps end past the deadline
-KNOWN_FAILURE.top_worst_case_long := $(KNOWN_FAILURE.top_worst_case)
-KNOWN_FAILURE.top_review_chain_budget := with 48 allocation-less T-CONTs set aside one select round trip at a time in each tenant's take, builds miss the deadline and the run stops at the first late map
-KNOWN_FAILURE.top_review_chain_budget_aligned := $(KNOWN_FAILURE.top_review_chain_budget)
+KNOWN_FAILURE.top_all_granted_w32 := with T-CONTs of weight 32 a calendar bucket spans 512 words of a T-CONT's service, and T-CONTs served in a frame go back into the bucket ahead of those set aside, so 5,458 of 8,192 backlogged T-CONTs were granted in 8 frames
 
-# Known failures of the sweep. The entries of make test are from runs on this
-# revision. The full-length entries were not run on it and keep the first late
-# map that their settings showed on the previous revision.
+# Known failures of the full-length sweep, from the first late map that each
+# setting showed at CI length on release 1.0
 KNOWN_FAILURE.top_sweep_r128_g32_long     := build past the deadline at a round of 128 words and a grain of 32 words: build_within_deadline_a fails at cycle 336,065 on the port 0 map of frame 4, the first after the queues are primed, and the run stops there, before its measured frames
 KNOWN_FAILURE.top_sweep_r128_g32_mix_long := build past the deadline at a round of 128 words and a grain of 32 words with heavy and light T-CONTs: build_within_deadline_a fails at cycle 355,515 on the port 4 map of frame 4, the first after the queues are primed, and the run stops there, before its measured frames
 KNOWN_FAILURE.top_sweep_r128_g64_long     := build past the deadline at a round of 128 words and a grain of 64 words: build_within_deadline_a fails at cycle 345,790 on the port 2 map of frame 4, the first after the queues are primed, and the run stops there, before its measured frames
 KNOWN_FAILURE.top_sweep_r128_g64_mix_long := build past the deadline at a round of 128 words and a grain of 64 words with heavy and light T-CONTs: build_within_deadline_a fails at cycle 350,653 on the port 3 map of frame 4, the first after the queues are primed, and the run stops there, before its measured frames
-KNOWN_FAILURE.top_sweep_r32_g32           := build past the deadline at a round of 32 words and a grain of 32 words: build_within_deadline_a fails at cycle 336,065 on the port 0 map of frame 4, the first after the queues are primed, and the run stops there, before its measured frames
-KNOWN_FAILURE.top_sweep_r32_g32_long      := $(KNOWN_FAILURE.top_sweep_r32_g32)
 KNOWN_FAILURE.top_sweep_r32_g32_mix_long  := build past the deadline at a round of 32 words and a grain of 32 words with heavy and light T-CONTs: build_within_deadline_a fails at cycle 336,065 on the port 0 map of frame 4, the first after the queues are primed, and the run stops there, before its measured frames
 KNOWN_FAILURE.top_sweep_r32_g4096_long    := build past the deadline at a round of 32 words and a grain of 4,096 words: build_within_deadline_a fails at cycle 336,065 on the port 0 map of frame 4, the first after the queues are primed, and the run stops there, before its measured frames
 KNOWN_FAILURE.top_sweep_r32_g64_long      := build past the deadline at a round of 32 words and a grain of 64 words: build_within_deadline_a fails at cycle 336,065 on the port 0 map of frame 4, the first after the queues are primed, and the run stops there, before its measured frames
 KNOWN_FAILURE.top_sweep_r80_g32_long      := build past the deadline at a round of 80 words and a grain of 32 words: build_within_deadline_a fails at cycle 336,065 on the port 0 map of frame 4, the first after the queues are primed, and the run stops there, before its measured frames
 KNOWN_FAILURE.top_sweep_r80_g4096_long    := build past the deadline at a round of 80 words and a grain of 4,096 words: build_within_deadline_a fails at cycle 336,065 on the port 0 map of frame 4, the first after the queues are primed, and the run stops there, before its measured frames
-KNOWN_FAILURE.top_sweep_r80_g64           := build past the deadline at a round of 80 words and a grain of 64 words: build_within_deadline_a fails at cycle 336,065 on the port 0 map of frame 4, the first after the queues are primed, and the run stops there, before its measured frames
-KNOWN_FAILURE.top_sweep_r80_g64_long      := $(KNOWN_FAILURE.top_sweep_r80_g64)

@@ -117,7 +117,7 @@ package ccd_tb_plan_pkg;
     // few T-CONTs in a heavy tenant would leave the T-CONTs of light tenants
     // less than one round over a run, and with nothing owed they may rightly
     // never be served. The round is set by the caller to fit the run.
-    static function ccd_port_cfg fair(int max_alloc);
+    static function ccd_port_cfg fair(int max_alloc, int tcont_weight);
       ccd_port_cfg c;
       int          weights[TENANTS];
       int          members[TENANTS];
@@ -141,8 +141,8 @@ package ccd_tb_plan_pkg;
       foreach (members[t]) begin
         for (int n = 0; n < members[t]; n++) begin
           c.tcont[next].tenant    = 4'(t);
-          c.tcont[next].weight_na = 6'd31;
-          c.tcont[next].weight_be = 6'd31;
+          c.tcont[next].weight_na = 6'(tcont_weight - 1);
+          c.tcont[next].weight_be = 6'(tcont_weight - 1);
           next++;
         end
       end

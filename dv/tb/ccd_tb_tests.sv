@@ -883,13 +883,20 @@ module ccd_tb_tests;
   // The round is at most half of the least share over the run, so every
   // backlogged T-CONT is owed at least two rounds and must be granted. The
   // full run keeps the reset round of 1,024 words.
+  //
+  // The T-CONTs have weight one unless +tcont_weight says otherwise. A
+  // calendar bucket then spans 16 words of a T-CONT's service, far less than
+  // the two rounds it is owed. At weight 32 a bucket spans 512 words, and
+  // T-CONTs served in a frame go back into the bucket ahead of those set
+  // aside, so a set-aside T-CONT can wait longer than the run.
   task automatic test_all_granted(output int min_maps);
     ccd_port_cfg plan;
-    int n, from, missing, round, checked;
+    int n, from, missing, round, checked, tcont_weight;
     real least;
     n = frames(128, 6);
     watchdog(longint'(n + 60) * FRAME_CYCLES);
-    plan  = ccd_plan::fair(PORT_CFG_RESET.max_alloc);
+    if (!$value$plusargs("tcont_weight=%d", tcont_weight)) tcont_weight = 1;
+    plan  = ccd_plan::fair(PORT_CFG_RESET.max_alloc, tcont_weight);
     least = ccd_plan::least_share(plan);
     round = int'(least * real'(n) / 2.0) / MIN_GRANT * MIN_GRANT;
     if (round > int'(PORT_CFG_RESET.max_alloc)) round = PORT_CFG_RESET.max_alloc;
