@@ -742,24 +742,33 @@ would leave less than 16 words.
 A T-CONT is inserted into its tenant's ready calendar with key ``f[i]`` when
 ``s[i] <= v[t]``, and into the wait calendar with key ``s[i]`` otherwise.
 
-Calendar. Each calendar has a base ``cb``, a multiple of 2^16, 64 buckets
-that are lists in insertion order, and an overflow list in insertion order.
-A key ``x`` goes to the head of the bucket of ``cb`` when ``x`` is before
-``cb``, to the overflow list when ``x - cb`` (taken as a signed number) is
-at least ``64 * 2^16``, and to the end of bucket ``(x >> 16) mod 64``
-otherwise. An insertion into an empty calendar first sets ``cb`` to ``x``
-with the low 16 bits cleared.
+Calendar. Each calendar has a base ``cb``, a multiple of 2^16, 64 buckets,
+a late list and an overflow list. Every list keeps its entries in insertion
+order. A key ``x`` goes to the end of the late list when ``x`` is before
+``cb``, to the end of the overflow list when ``x - cb`` (taken as a signed
+number) is at least ``64 * 2^16``, and to the end of bucket
+``(x >> 16) mod 64`` otherwise. An insertion into an empty calendar first
+sets ``cb`` to ``x`` with the low 16 bits cleared, so its entry goes to a
+bucket.
 
-When the first entry of a calendar is looked up and the bucket of ``cb``
-is empty, ``cb`` moves to the base of the first non-empty bucket counting
-up from ``cb`` modulo 64. If every bucket is empty, ``cb`` moves instead to
-the key of the first overflow entry with the low 16 bits cleared. Then
-every overflow entry whose key ``x`` has ``x - cb``, taken as a signed
-number, below ``64 * 2^16`` is taken off the overflow list, in list order,
-and filed as an insertion would file it. An entry whose key is now before
-``cb`` therefore goes to the head of the bucket of ``cb``. The first entry is the head of the bucket of ``cb``. The base of bucket ``b`` is
-``cb + ((b - (cb >> 16)) mod 64) * 2^16``. Removal takes an entry out of
-its list and never moves ``cb``.
+The first entry of a calendar is the head of the late list when that list
+is not empty, and then ``cb`` does not move. Otherwise, when the first entry
+is looked up and the bucket of ``cb`` is empty, ``cb`` moves to the base of
+the first non-empty bucket counting up from ``cb`` modulo 64. If every
+bucket is empty, ``cb`` moves instead to the key of the first overflow entry
+with the low 16 bits cleared. After either move, every overflow entry whose
+key ``x`` has ``x - cb``, taken as a signed number, below ``64 * 2^16`` is
+taken off the overflow list, in list order, and filed as an insertion would
+file it, so an entry whose key is now before ``cb`` goes to the end of the
+late list. The first entry is then the head of the late list if an entry
+went there, and otherwise the head of the bucket of ``cb``. The base of
+bucket ``b`` is ``cb + ((b - (cb >> 16)) mod 64) * 2^16``. Removal takes an
+entry out of its list and never moves ``cb``.
+
+The late list holds the entries whose keys fell behind the base, which are
+owed service, so they come before every bucket and among themselves first
+filed first. A key is never ``2^31`` from ``cb`` or more, because tags stay
+within the range of section 20.
 
 Selection. Selecting a T-CONT for tenant ``t`` is done as follows:
 
@@ -778,7 +787,9 @@ as follows. The tenant's next T-CONT is taken if it has one, which clears
 the next T-CONT, and otherwise one is selected. If none is found, the tenant
 sits out for the rest of the phase. If the T-CONT has no allocation in this
 frame and the budget ``B`` is zero, it is set aside for the rest of the
-phase and another is taken. If it has no allocation and ``B`` is above zero,
+phase and another is taken. A T-CONT set aside is in no calendar, so its
+``wc[i]`` leaves ``W[t]`` until it is filed again at the end of the phase. If
+it has no allocation and ``B`` is above zero,
 ``B`` falls by one, which reserves its allocation. The T-CONT becomes
 current.
 

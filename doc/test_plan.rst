@@ -179,12 +179,11 @@ plans are built to meet them, and the checker prints what each run met
   within one round.
 
 One rule of the specification is not part of the bound. A key before the
-base of a calendar is filed at the head of the base bucket (13.3), so the
-entries filed there are taken last-filed first, whatever their keys. A
-T-CONT whose finish tag fell behind the base, because it is owed words, can
-then be selected after T-CONTs with later finish tags by more than a
-bucket. A lag above the bound can come from this rule as well as from a
-fault.
+base of a calendar goes to the late list (13.3), whose entries are taken
+first filed first, whatever their keys. A T-CONT whose finish tag fell
+behind the base, because it is owed words, can then be selected after other
+late T-CONTs with later finish tags. A lag above the bound can come from
+this rule as well as from a fault.
 
 The checker counts the set-asides, the window moves and the tenants whose
 T-CONT weights or demand varied. A lag above the bound fails the test

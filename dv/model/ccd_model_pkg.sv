@@ -29,8 +29,9 @@ package ccd_model_pkg;
   localparam int CalReady = 0;
   localparam int CalWait = 1;
   localparam int Calendars = 2 * TENANTS;
-  localparam int CalLists = BUCKETS + 1;
+  localparam int CalLists = BUCKETS + 2;
   localparam int OverflowList = BUCKETS;
+  localparam int LateList = BUCKETS + 1;
   localparam int Horizon = BUCKETS << BUCKET_SHIFT;
 
   localparam int HistSlots = 8;

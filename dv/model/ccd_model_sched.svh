@@ -40,23 +40,19 @@
     return int'(key[BUCKET_SHIFT+:BUCKET_IDX_W]);
   endfunction
 
-  // A key behind the base goes to the head of the base bucket, so it is the
-  // first entry found whatever the bucket already holds.
+  // A key behind the base goes to the end of the late list, which comes
+  // before every bucket
   local function void cal_file(int c, int i);
     tag_t key;
     int   list;
     key          = st.tc[i].cal_key;
     st.tc[i].cal = c;
-    if (!tag_le(st.cal_base[c], key)) begin
-      list = bucket_index(st.cal_base[c]);
-      st.cal_q[c*CalLists+list].push_front(i);
-    end else begin
-      if (key - st.cal_base[c] >= tag_t'(Horizon)) begin
-        list = OverflowList;
-        st.ev_overflow++;
-      end else list = bucket_index(key);
-      st.cal_q[c*CalLists+list].push_back(i);
-    end
+    if (!tag_le(st.cal_base[c], key)) list = LateList;
+    else if (key - st.cal_base[c] >= tag_t'(Horizon)) begin
+      list = OverflowList;
+      st.ev_overflow++;
+    end else list = bucket_index(key);
+    st.cal_q[c*CalLists+list].push_back(i);
     st.tc[i].cal_list = list;
   endfunction
 
@@ -96,6 +92,7 @@
     int moving[$];
 
     if (st.cal_count[c] == 0) return;
+    if (st.cal_q[c*CalLists+LateList].size() > 0) return;
     b = bucket_index(st.cal_base[c]);
     if (st.cal_q[c*CalLists+b].size() > 0) return;
 
@@ -129,6 +126,7 @@
   local function int cal_head(int c);
     cal_find_first(c);
     if (st.cal_count[c] == 0) return -1;
+    if (st.cal_q[c*CalLists+LateList].size() > 0) return st.cal_q[c*CalLists+LateList][0];
     return st.cal_q[c*CalLists+bucket_index(st.cal_base[c])][0];
   endfunction
 
