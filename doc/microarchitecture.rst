@@ -32,7 +32,7 @@ Module                  Holds
 ``ccd_sla_engine``      the pass, SLA state table (buckets, recorded values)
 ``ccd_cfg_bank``        two-generation tables, dirty maps, admission sums, commit
 ``ccd_tcont_sched``     T-CONT tag table, rounds, pass updates, current and next
-``ccd_calendar``        node memory, bucket lists, occupancy maps, overflow lists
+``ccd_calendar``        node memory, bucket, late and overflow lists, occupancy maps
 ``ccd_tenant_sched``    tenant tags, virtual time, tokens, the dispatch loop
 ``ccd_placer``          hints, regions of each frame, quiet windows, capacity step
 ``ccd_packer``          grant table, ONU lists, packing
@@ -601,7 +601,7 @@ ingest state                1,024    350        ing
 SLA state                   1,024    about 110  sla
 tag table                   1,024    about 110  tcs
 calendar nodes              1,024    about 90   cal
-calendar list heads, tails  2,080    20         cal
+calendar list heads, tails  2,112    20         cal
 grant table                 1,024    about 40   pck
 statistics                  33       128        sts (live tenants, snapshot)
 ==========================  =======  =========  =================================
@@ -615,11 +615,47 @@ calendar occupancy maps and hints are registers.
 ``ccd_calendar`` holds the ready and wait calendars of every tenant of every
 port, as the Interface Specification, section 13.3, defines them. Node
 entries, node links and list words sit in per-port RAM banks, and the
-occupancy maps, overflow flags and bases of the calendars are registers. The
-unit carries out each request of the T-CONT scheduler as a series of steps,
-and issues at most one step of port ``p`` in each issue cycle of port ``p``.
-A select made once the allocation budget is spent also runs the chain of
-set-asides of its take, reading the allocation flags of the grant table.
+occupancy maps, late and overflow flags and bases of the calendars are
+registers. The unit carries out each request of the T-CONT scheduler as a
+series of steps, and issues at most one step of port ``p`` in each issue
+cycle of port ``p``. A select made once the allocation budget is spent also
+runs the chain of set-asides of its take, reading the allocation flags of
+the grant table.
+
+Each calendar has 66 lists, which are the 64 buckets, the late list and the
+overflow list. A list is doubly linked through the node links, and its list
+word holds its head and tail. A list word is read only while its list is
+marked occupied, so the list word bank needs no initialization. The node
+entry names the list of its node by a bucket number, a late bit and an
+overflow bit, of which at most one bit is set. The lists of tenant ``t`` and
+calendar ``c`` (0 for ready, 1 for wait) of one port are placed as given
+below.
+
+=============  ===================================  ===================  =================
+List           Entries                              Occupied when        List word address
+=============  ===================================  ===================  =================
+bucket ``b``   keys in bucket ``b`` of the horizon  ``map[b]`` is set    ``{t, c, b}``
+overflow       keys at or beyond the horizon        ``overflow`` is set  ``2048 + {t, c}``
+late           keys behind the base                 ``late`` is set      ``2080 + {t, c}``
+=============  ===================================  ===================  =================
+
+The registers of one calendar are listed below. A calendar is empty when
+``map``, ``late`` and ``overflow`` are all clear. ``cal_tcs_occupied[p][t]``
+is set while either calendar of tenant ``t`` is not empty, one cycle after
+the registers.
+
+============  ====  ===================================
+Register      Bits  Meaning
+============  ====  ===================================
+``map``       64    bucket ``b`` is occupied
+``late``      1     the late list is occupied
+``overflow``  1     the overflow list is occupied
+``base``      16    ``cb`` without its low 16 bits
+============  ====  ===================================
+
+The first list of a calendar is its late list when ``late`` is set, and its
+base bucket otherwise. The first entry of the calendar is the head of its
+first list, after any base move of section 5.3.
 
 5.1 Requests
 ------------
@@ -710,7 +746,7 @@ bypass.
 RAM          Reads                               Writes
 ===========  ==================================  ===================
 node entry   1, and 2 for a wait check           6
-prev link    1                                   3 or 4, 6, 7
+prev link    1                                   3 or 4, 6
 next link    1                                   3, 4, 6
 list word    0 for a wait check, 3, 4, and 7     5, 6
              for the planner
@@ -719,8 +755,9 @@ list word    0 for a wait check, 3, 4, and 7     5, 6
 The calendar registers are written at the end of cycle 4 and read in cycle 1
 by the step and in cycle 5 by the planner. The allocation flag of the node of
 a step is read from ``pck_cal_tcont_has`` in cycle 1. The planner reads the
-head of the list that the next step starts from in cycle 7, and the word
-arrives in the issue cycle of that step.
+head of the list that the next step starts from in cycle 7, which is the
+late list, a bucket or the overflow list, and the word arrives in the issue
+cycle of that step.
 
 One step per turn is issued. An insert with the planner's read can take
 five of the eight cycles of the list word bank, and a second step of the
@@ -741,13 +778,36 @@ Step           Effect                                                Answer
 ``START``      opens the select context                              no
 ``NORMALIZE``  moves the base of one calendar and starts a walk of   no
                its overflow list
-``WALK``       files one overflow entry back into the buckets when   no
-               its key is inside the horizon, else leaves it
+``WALK``       files one overflow entry again when its key is less   no
+               than the horizon ahead of the base, else leaves it
 ``MOVE``       moves the first wait entry to the ready calendar, or  no
                ends the wait checks of the select
 ``POP``        removes the first ready entry and answers it          found
 ``EMPTY``      answers that no T-CONT was found                      none
 =============  ====================================================  ======
+
+An ``INSERT``, a ``MOVE`` and a ``WALK`` file their node by its key ``x``
+in the calendar as it stands after the node is unlinked. The list is chosen
+as given below, and the node is appended at the tail of that list.
+
+===============================================  =================  ===================
+Condition                                        List               Base
+===============================================  =================  ===================
+the calendar is empty                            bucket of ``x``    set to ``x >> 16``
+``x`` is behind the base                         late               kept
+``x`` is ``64 * 2^16`` or more ahead of ``cb``   overflow           kept
+otherwise                                        bucket of ``x``    kept
+===============================================  =================  ===================
+
+The bucket of ``x`` is ``(x >> 16) mod 64``. The position of ``x`` is taken
+from ``(x >> 16) - base`` in 16 bits, read as a signed number, which is the
+signed reading of the specification because no key is ``2^31`` or more from
+``cb``. A ``WALK`` leaves an entry that would go to the overflow list where
+it is. An append reads the target list word in cycle 4 when the list is
+occupied, writes the next link of the node in cycle 4, and links the node
+behind the old tail in cycle 6. A filing into the late list is such an
+append and sets ``late``. An unlink that empties the late list clears
+``late``, as it clears a map bit or the overflow flag.
 
 A ``POP`` of a select with ``spent`` set looks at the allocation flag of the
 entry it removes. When the flag is set, or the select is not spent, the
@@ -765,7 +825,12 @@ raise ``v[t]`` and the ready calendar is empty, in which case ``v[t]`` rises
 to that key. When neither holds, the entry stays and the wait checks of the
 select end.
 
-When the base bucket of a calendar is empty and some other bucket is
+A ``MOVE`` or ``POP`` takes the head of the first list of its calendar.
+When ``late`` is set, this is the head of the late list. The base then stays
+where it is, whatever the buckets and the overflow list hold, and no
+``NORMALIZE`` is planned for that calendar.
+
+When ``late`` is clear, the base bucket is empty and some other bucket is
 occupied, the base moves to the first occupied bucket counting up from it.
 If the calendar has no overflow entries, the ``MOVE`` or ``POP`` that takes
 the first entry carries this base move and writes the new base at the end
@@ -774,10 +839,18 @@ a walk of the overflow list, one ``WALK`` per entry. When every bucket is
 empty, the ``NORMALIZE`` moves the base to the key of the first overflow
 entry instead.
 
+Each ``WALK`` files its entry against the base that the ``NORMALIZE``
+wrote. An entry whose key is now behind that base is appended to the late
+list, and the step after the walk then takes the head of the late list.
+This can only follow a ``NORMALIZE`` that moved the base to the first
+overflow key. A base that moves through the buckets moves by less than the
+horizon, and every overflow entry is at least the horizon ahead of the base.
+
 A ``POP`` or ``EMPTY`` can also carry the check of the first wait entry. The
-step then reads the head of the wait base bucket in its issue cycle and that
+step then reads the head of the first wait list in its issue cycle and that
 node's entry in cycle 2, and compares its start key with ``v[t]`` in cycle 3.
-If the entry is not due, the step completes as a ``POP`` or ``EMPTY`` and
+The planner names that list in the step, so the address of the list word
+does not wait for the registers in the issue cycle. If the entry is not due, the step completes as a ``POP`` or ``EMPTY`` and
 the wait checks end. If it is due, the step stands back. It writes nothing,
 gives no answer and leaves the base where it was, and the select continues
 with ``MOVE`` steps. A ``POP`` that carries a check unlinks its node in
@@ -785,16 +858,17 @@ cycle 4 instead of cycle 3, so that no RAM enable depends on the comparison.
 
 The planner chooses the steps of a select in the order of the selection
 rules. A walk under way continues first. While the wait checks are open,
-the wait calendar gets a ``NORMALIZE`` when its base bucket is empty and it
-has overflow entries, and a ``MOVE`` otherwise, unless the check can ride on
-the closing step. The ready calendar then gets a ``NORMALIZE`` when its base
-bucket is empty and it has overflow entries, and the select ends with a
-``POP``, or with an ``EMPTY`` when the ready calendar is empty.
+the wait calendar gets a ``NORMALIZE`` when its late list and base bucket
+are empty and it has overflow entries, and a ``MOVE`` otherwise, unless the
+check can ride on the closing step. The ready calendar then gets a
+``NORMALIZE`` under the same condition, and the select ends with a ``POP``,
+or with an ``EMPTY`` when the ready calendar is empty.
 
 The wait check rides on the closing ``POP`` or ``EMPTY`` when all of the
 following hold:
 
-* the base bucket of the wait calendar is occupied;
+* the first list of the wait calendar is occupied, which is the late list
+  when ``late`` is set and the base bucket otherwise;
 * no check of this select has yet found its entry due;
 * the select cannot raise ``v[t]`` to the entry, because it may not raise it
   or the ready calendar is not empty;
@@ -803,16 +877,17 @@ following hold:
 The wait checks of a select are skipped when all of the following hold,
 because no wait entry can then be due and ``v[t]`` cannot be raised to one:
 
-* the base bucket of the wait calendar is occupied;
-* no entry was filed at the head of that bucket with a key behind its base
-  (a flag set by such an insertion and cleared when the wait base is
-  written);
+* ``late`` of the wait calendar is clear and its base bucket is occupied,
+  so the first wait entry has a key in the bucket of the base;
 * ``v[t]``, as of the request, is behind the wait base bucket by less than
   half the tag range;
 * the select is not one that may raise ``v[t]`` while the ready calendar is
   empty. A select may raise it when its tenant has no current T-CONT, which
   is a select or set-aside take, and not a promotion or the look-ahead
   select of a round start.
+
+An entry of the wait late list can be due while ``v[t]`` is behind the wait
+base, so an occupied wait late list always keeps the checks.
 
 5.4 Cost and progress bound
 ---------------------------
@@ -837,19 +912,25 @@ Term    Steps
 ======  ==================================================================
 
 A wait ``NORMALIZE`` comes at the start of the wait checks or after a move
-that emptied the wait buckets, and a ready ``NORMALIZE`` comes at most once,
-which gives the limit on ``n``. A step stands back at most once in a select,
-and only for an entry that the next step moves, so ``x`` is 0 when ``m`` is
-0. A select therefore costs at most ``5 + 2m + w + x`` steps.
+that left the wait late list and base bucket empty, and a ready
+``NORMALIZE`` comes at most once, which gives the limit on ``n``. A step
+stands back at most once in a select, and only for an entry that the next
+step moves, so ``x`` is 0 when ``m`` is 0. A select therefore costs at most
+``5 + 2m + w + x`` steps.
 
-A select that needs no walk, moves no wait entry and finds the wait base
-bucket occupied, or the wait calendar empty, costs two steps, the ``START``
+A select that needs no walk, moves no wait entry and finds the first wait
+list occupied, or the wait calendar empty, costs two steps, the ``START``
 and the closing step, or one when it was planned ahead. A select queued
 behind the insert of a round end by cycle 5 of the insert's turn is planned
 ahead, so the pair then takes two turns of the port, whether or not the
 ready base moves and whether or not the first wait entry is checked. A wait
-base bucket that is empty costs a ``MOVE`` with the base move, and ``c`` is
-then 1 when that entry is not due.
+calendar whose first list is empty costs a ``MOVE`` with the base move, and
+``c`` is then 1 when that entry is not due.
+
+The late list adds no step and no term. Its head is taken by the ``MOVE`` or
+``POP`` that would otherwise take the head of the base bucket, a filing into
+it is an append, and an overflow entry that falls behind the base goes there
+in the ``WALK`` that counts for it in ``w``.
 
 A select with ``spent`` set that sets ``a`` T-CONTs aside makes ``a + 1``
 passes over the calendars, each a select without its ``START``. Its cost is
@@ -899,7 +980,25 @@ Assertion                           Rule
                                     without a step
 ==================================  ===========================================
 
+The list checks of the calendar checker count the late list as a list of
+its own, and compare ``late`` with its size as they compare the maps and the
+overflow flag. The assertions of the late list are listed below.
+
+=================================  ============================================
+Assertion                          Rule
+=================================  ============================================
+``late_head_taken_first_a``        a ``MOVE`` or ``POP`` of a calendar with
+                                   ``late`` set takes the head of its late list
+                                   and writes no base
+``late_filed_behind_base_a``       a node appended to the late list has a key
+                                   behind the base of a calendar that was not
+                                   empty
+``normalize_with_late_clear_a``    a ``NORMALIZE`` is issued only for a
+                                   calendar with ``late`` clear
+=================================  ============================================
+
 The calendar proof harness carries the bound, the planned next step and the
-idle turn check for one port. The calendar unit testbench checks that the
-answers of a chain whose passes need only their ``POP`` or ``EMPTY`` come
-exactly one turn apart, also behind an insert of the same tenant.
+idle turn check for one port, and its list shadow holds the late list as a
+list of its own. The calendar unit testbench checks that the answers of a
+chain whose passes need only their ``POP`` or ``EMPTY`` come exactly one
+turn apart, also behind an insert of the same tenant.
