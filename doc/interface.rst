@@ -887,9 +887,10 @@ capacity ``C`` is below ``16 + HMAX`` or there is no candidate.
 7. If ``R`` is zero or step 4 ended the round, the round ends.
 
 At the end of the phase every tenant's current T-CONT ends its round, and
-is inserted when 16 words or more remain. Then its next T-CONT and every
-T-CONT set aside are inserted again, in that order, with their tags
-unchanged. A reserved allocation that received no words gives no record.
+is inserted when 16 words or more remain. Then its next T-CONT is inserted
+again, and then every T-CONT set aside, in the order in which they were set
+aside, each with its tags unchanged and its ``wc[i]`` added back to
+``W[t]``. A reserved allocation that received no words gives no record.
 A T-CONT can hold at most one allocation in a frame, and its guaranteed and
 surplus words merge into it.
 
