@@ -58,6 +58,7 @@ package ccd_sched_model_pkg;
   class model_calendar;
     mtag_t cb;
     int    bucket[ModelBuckets][$];
+    int    late[$];
     int    overflow[$];
     mtag_t key[int];
 
@@ -83,7 +84,7 @@ package ccd_sched_model_pkg;
     function void place(int tcont);
       mtag_t x;
       x = key[tcont];
-      if (mlt(x, cb)) bucket[bucket_of(cb)].push_front(tcont);
+      if (mlt(x, cb)) late.push_back(tcont);
       else if (beyond(x)) overflow.push_back(tcont);
       else bucket[bucket_of(x)].push_back(tcont);
     endfunction
@@ -104,6 +105,13 @@ package ccd_sched_model_pkg;
           end
         end
       end
+      foreach (late[n]) begin
+        if (late[n] == tcont) begin
+          late.delete(n);
+          key.delete(tcont);
+          return 1;
+        end
+      end
       foreach (overflow[n]) begin
         if (overflow[n] == tcont) begin
           overflow.delete(n);
@@ -114,12 +122,14 @@ package ccd_sched_model_pkg;
       return 0;
     endfunction
 
-    // Moves cb to the first entry; returns 0 when empty
+    // Moves cb to the first entry unless the late list holds one; returns 0
+    // when empty
     function bit find_first();
       int base_bucket;
       int found_bucket;
       int waiting[$];
       if (empty()) return 0;
+      if (late.size() != 0) return 1;
       base_bucket = bucket_of(cb);
       if (bucket[base_bucket].size() == 0) begin
         found_bucket = -1;
@@ -144,6 +154,7 @@ package ccd_sched_model_pkg;
     endfunction
 
     function int head();
+      if (late.size() != 0) return late[0];
       return bucket[bucket_of(cb)][0];
     endfunction
   endclass
