@@ -141,7 +141,7 @@ module ccd_calendar
     end
   end
 
-  // Head of the wait base bucket, read in the issue cycle of a checking step
+  // Head of the first wait list, read in the issue cycle of a checking step
   logic               check_valid_s2;
   logic [ PORT_W-1:0] check_port_s2;
   logic [TCONT_W-1:0] check_node_s2;
@@ -254,6 +254,7 @@ module ccd_calendar
   logic           [    BUCKETS-1:0] old_bucket_mask_s3;
   logic           [    BUCKETS-1:0] map_after_s3;
   logic                             overflow_after_s3;
+  logic                             late_after_s3;
   logic                             calendar_empty_s3;
   list_t                            key_list_s3;
   list_t                            target_list_s3;
@@ -270,7 +271,6 @@ module ccd_calendar
   link_stage_t                      stage_s4;
   logic                             ready_empty_s3;
   logic                             move_taken_s3;
-  logic                             front_s3;
   logic                             aside_s3;
   select_update_t                   pipe_plan_select_s3;
 
@@ -284,7 +284,8 @@ module ccd_calendar
 
   // The first wait entry moves when its key is due, or when the ready calendar
   // is empty and the request allows the virtual time to rise to that key.
-  assign ready_empty_s3 = !(|stage_s3.target.map) && !stage_s3.target.overflow;
+  assign ready_empty_s3 = !(|stage_s3.target.map) && !stage_s3.target.overflow &&
+      !stage_s3.target.late;
   assign move_taken_s3 = (uop_s3.kind == UOP_MOVE) &&
       (stage_s3.due || (uop_s3.may_raise && ready_empty_s3));
 
@@ -297,7 +298,7 @@ module ccd_calendar
   );
 
   logic unused_check_s3;
-  assign unused_check_s3 = ^{uop_s3.wait_bucket, check_info_s3.linked, check_info_s3.tenant,
+  assign unused_check_s3 = ^{uop_s3.wait_list, check_info_s3.linked, check_info_s3.tenant,
                             check_info_s3.calendar, check_info_s3.list, check_info_s3.key_finish};
 
   // A pop of a select made with the budget spent sets aside an entry that
@@ -320,7 +321,7 @@ module ccd_calendar
 
   always_comb begin
     old_bucket_mask_s3 = '0;
-    if (emptied_s3 && same_calendar_s3 && !old_list_s3.overflow) begin
+    if (emptied_s3 && same_calendar_s3 && !old_list_s3.overflow && !old_list_s3.late) begin
       old_bucket_mask_s3[old_list_s3.bucket] = 1'b1;
     end
   end
@@ -328,35 +329,44 @@ module ccd_calendar
   assign map_after_s3 = stage_s3.target.map & ~old_bucket_mask_s3;
   assign overflow_after_s3 = stage_s3.target.overflow &&
       !(emptied_s3 && same_calendar_s3 && old_list_s3.overflow);
-  assign calendar_empty_s3 = !(|map_after_s3) && !overflow_after_s3;
+  assign late_after_s3 = stage_s3.target.late &&
+      !(emptied_s3 && same_calendar_s3 && old_list_s3.late);
+  assign calendar_empty_s3 = !(|map_after_s3) && !overflow_after_s3 && !late_after_s3;
 
-  assign key_list_s3.overflow = 1'b0;
-  assign key_list_s3.bucket = stage_s3.key[BUCKET_SHIFT+:BUCKET_IDX_W];
+  assign key_list_s3 = '{
+          late: 1'b0,
+          overflow: 1'b0,
+          bucket: stage_s3.key[BUCKET_SHIFT+:BUCKET_IDX_W]
+      };
 
   always_comb begin
     if (calendar_empty_s3) begin
       target_list_s3 = key_list_s3;
     end else if (stage_s3.behind) begin
-      target_list_s3.overflow = 1'b0;
-      target_list_s3.bucket   = stage_s3.target.base[BUCKET_IDX_W-1:0];
+      target_list_s3 = '{late: 1'b1, overflow: 1'b0, bucket: '0};
     end else if (stage_s3.beyond) begin
-      target_list_s3.overflow = 1'b1;
-      target_list_s3.bucket   = '0;
+      target_list_s3 = '{late: 1'b0, overflow: 1'b1, bucket: '0};
     end else begin
       target_list_s3 = key_list_s3;
     end
   end
 
-  assign target_occupied_s3 = !calendar_empty_s3 &&
-      (target_list_s3.overflow ? overflow_after_s3 : map_after_s3[target_list_s3.bucket]);
+  always_comb begin
+    if (target_list_s3.late) begin
+      target_occupied_s3 = late_after_s3;
+    end else if (target_list_s3.overflow) begin
+      target_occupied_s3 = overflow_after_s3;
+    end else begin
+      target_occupied_s3 = !calendar_empty_s3 && map_after_s3[target_list_s3.bucket];
+    end
+  end
 
   assign old_list_address_s3 = list_address(old_tenant_s3, old_calendar_s3, old_list_s3);
 
-  // A key behind the base goes to the head of the base bucket
-  assign front_s3 = insert_s3 && stage_s3.behind && !calendar_empty_s3;
-
   // A move within one list folds into the append, so the old list word is
-  // rewritten only when the node leaves its list from one of its ends.
+  // rewritten only when the node leaves its list from one of its ends. The
+  // target word is read in cycle 4, before a rewrite of the old word could
+  // land in cycle 5, so the merge takes the old ends from the node's links.
   assign same_list_s3 = same_calendar_s3 && (old_list_s3 == target_list_s3);
   assign merge_s3 = unlink_s3 && insert_s3 && same_list_s3;
   assign rewrite_old_s3 = unlink_s3 && !emptied_s3 && !merge_s3 &&
@@ -414,7 +424,6 @@ module ccd_calendar
     stage_s4_next.next_index = stage_s3.next.index;
     stage_s4_next.merge = merge_s3;
     stage_s4_next.rewrite_old = rewrite_old_s3 && !check_due_s3;
-    stage_s4_next.front = front_s3;
     stage_s4_next.old_tenant = old_tenant_s3;
     stage_s4_next.old_calendar = old_calendar_s3;
     stage_s4_next.old_list = old_list_s3;
@@ -499,7 +508,6 @@ module ccd_calendar
   link_access_t  link_next_access_s6;
   link_access_t  link_prev_access_s6;
   info_access_t  link_info_access_s6;
-  link_access_t  link_prev_access_s7;
 
   ccd_calendar_link u_link (
       .clk                 (clk),
@@ -515,7 +523,6 @@ module ccd_calendar
       .link_next_access_s6 (link_next_access_s6),
       .link_prev_access_s6 (link_prev_access_s6),
       .link_info_access_s6 (link_info_access_s6),
-      .link_prev_access_s7 (link_prev_access_s7),
       .cal_tcs_resp_valid  (cal_tcs_resp_valid),
       .cal_tcs_resp        (cal_tcs_resp)
   );
@@ -532,17 +539,17 @@ module ccd_calendar
   //
   //   RAM   cycle 0   cycle 1   cycle 2   cycle 3       cycle 4       cycle 5    cycle 6       cycle 7
   //   info            read n    read W                                           write n
-  //   prev            read n              write X.prev  (X.prev)                 write n.prev  write H.prev
+  //   prev            read n              write X.prev  (X.prev)                 write n.prev
   //   next            read n              write P.next  write n.next             write T.next
   //   list  read W                        read old      read new      write old  write new     read (L3)
   //
   // n is the node of the turn and P and X its neighbours before it is
-  // unlinked. An append links n behind the old tail T. A key behind the base
-  // links n in front of the old head H instead, and the cycle 6 next write
-  // is then n.next. The old list word is read and written only when n leaves
-  // its list from one end without emptying it. A pop or empty answer that
-  // checks the first wait entry W reads W's list word in cycle 0 and its
-  // entry in cycle 2, and a pop with that check writes X.prev in cycle 4.
+  // unlinked. Every filing, the late list included, appends n behind the old
+  // tail T. The old list word is read and written only when n leaves its
+  // list from one end without emptying it. A pop or empty answer that
+  // checks the first wait entry W reads the word of the first wait list in
+  // cycle 0 and W's entry in cycle 2, and a pop with that check writes
+  // X.prev in cycle 4.
   // Calendar registers are written at the end of cycle 4 and read in cycle 1
   // and L1.
 
@@ -556,15 +563,12 @@ module ccd_calendar
     next_access = '0;
     list_access = '0;
 
-    // Issue cycle head of the wait base bucket for a checking step
+    // Issue cycle head of the first wait list for a checking step
     list_access[5] = '{
         step_issue_s0 && plan_issue_uop_s0.wait_check,
         1'b0,
         plan_issue_uop_s0.port,
-        list_address
-        (
-          plan_issue_uop_s0.tenant, CAL_SEL_WAIT, '{1'b0, plan_issue_uop_s0.wait_bucket}
-        ),
+        list_address(plan_issue_uop_s0.tenant, CAL_SEL_WAIT, plan_issue_uop_s0.wait_list),
         '0
     };
 
@@ -594,7 +598,7 @@ module ccd_calendar
     list_access[0] = '{rewrite_old_s3, 1'b0, uop_s3.port, old_list_address_s3, '0};
 
     // Stage 4 unlink of a checking pop
-    prev_access[4] = '{
+    prev_access[3] = '{
         valid_s4 && stage_s4.remove && stage_s4.late_unlink && !stage_s4.was_tail,
         1'b1,
         stage_s4.port,
@@ -610,7 +614,6 @@ module ccd_calendar
     next_access[3] = link_next_access_s6;
     prev_access[2] = link_prev_access_s6;
     info_access[1] = link_info_access_s6;
-    prev_access[3] = link_prev_access_s7;
 
     // Planner head read
     list_access[4] = '{plan_list_enable_l3, 1'b0, plan_list_port_l3, plan_list_address_l3, '0};

@@ -20,7 +20,6 @@ module ccd_calendar_link
     output link_access_t              link_next_access_s6,
     output link_access_t              link_prev_access_s6,
     output info_access_t              link_info_access_s6,
-    output link_access_t              link_prev_access_s7,
     output logic                      cal_tcs_resp_valid,
     output cal_resp_t                 cal_tcs_resp
 );
@@ -43,7 +42,6 @@ module ccd_calendar_link
     logic [TCONT_W-1:0]     next_index;
     logic                   merge;
     logic                   rewrite_old;
-    logic                   front;
     logic [LIST_ADDR_W-1:0] old_address;
     list_entry_t            old_entry;
     logic [TENANT_W-1:0]    target_tenant;
@@ -73,9 +71,8 @@ module ccd_calendar_link
   logic unused_late_s4;
   assign unused_late_s4 = pipe_link_stage_s4.late_unlink;
 
-  // The node ends its new list unless it was filed in front of a head
-  assign end_write_s4 = pipe_link_valid_s4 && pipe_link_stage_s4.insert &&
-      !(pipe_link_stage_s4.front && pipe_link_stage_s4.target_occupied);
+  // Every filing appends, so the node ends its new list
+  assign end_write_s4 = pipe_link_valid_s4 && pipe_link_stage_s4.insert;
 
   always_comb begin
     link_state_update_s4                 = '0;
@@ -86,7 +83,6 @@ module ccd_calendar_link
     link_state_update_s4.clear_calendar  = pipe_link_stage_s4.old_calendar;
     link_state_update_s4.clear_list      = pipe_link_stage_s4.old_list;
     link_state_update_s4.set             = pipe_link_stage_s4.insert;
-    link_state_update_s4.front           = pipe_link_stage_s4.front;
     link_state_update_s4.base_write      = pipe_link_stage_s4.base_write;
     link_state_update_s4.target_tenant   = pipe_link_stage_s4.target_tenant;
     link_state_update_s4.target_calendar = pipe_link_stage_s4.target_calendar;
@@ -120,7 +116,6 @@ module ccd_calendar_link
       stage_s5.next_index <= pipe_link_stage_s4.next_index;
       stage_s5.merge <= pipe_link_stage_s4.merge;
       stage_s5.rewrite_old <= pipe_link_stage_s4.rewrite_old;
-      stage_s5.front <= pipe_link_stage_s4.front;
       stage_s5.old_address <= list_address(
           pipe_link_stage_s4.old_tenant,
           pipe_link_stage_s4.old_calendar,
@@ -145,7 +140,6 @@ module ccd_calendar_link
   link_t                         neighbour_s5;
   list_entry_t                   new_entry_s5;
   link_t                         neighbour_s6;
-  logic                          front_s6;
   list_entry_t                   new_entry_s6;
   logic        [LIST_ADDR_W-1:0] target_list_address_s6;
   logic                          valid_s6;
@@ -167,14 +161,9 @@ module ccd_calendar_link
   // New list word and the entry that the node is linked to
   always_comb begin
     neighbour_s5.valid = stage_s5.link.insert && stage_s5.target_occupied;
-    neighbour_s5.index = stage_s5.front ? target_head_s5 : target_tail_s5;
-    new_entry_s5.head  = stage_s5.link.node;
+    neighbour_s5.index = target_tail_s5;
+    new_entry_s5.head  = stage_s5.target_occupied ? target_head_s5 : stage_s5.link.node;
     new_entry_s5.tail  = stage_s5.link.node;
-    if (stage_s5.target_occupied && stage_s5.front) begin
-      new_entry_s5.tail = target_tail_s5;
-    end else if (stage_s5.target_occupied) begin
-      new_entry_s5.head = target_head_s5;
-    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -189,7 +178,6 @@ module ccd_calendar_link
     if (valid_s5) begin
       stage_s6 <= stage_s5.link;
       neighbour_s6 <= neighbour_s5;
-      front_s6 <= stage_s5.front;
       new_entry_s6 <= new_entry_s5;
       target_list_address_s6 <= list_address(
           stage_s5.target_tenant, stage_s5.target_calendar, stage_s5.target_list
@@ -214,31 +202,6 @@ module ccd_calendar_link
       cal_tcs_resp <= '0;
     end else if (valid_s6 && stage_s6.respond) begin
       cal_tcs_resp <= stage_s6.response;
-    end
-  end
-
-  // ===========================================================================
-  // Stage 7: old head behind a node filed in front of it
-  // ===========================================================================
-
-  logic               head_link_s7;
-  logic [ PORT_W-1:0] head_link_port_s7;
-  logic [TCONT_W-1:0] head_link_node_s7;
-  logic [TCONT_W-1:0] head_link_next_s7;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      head_link_s7 <= 1'b0;
-    end else begin
-      head_link_s7 <= valid_s6 && front_s6 && neighbour_s6.valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (valid_s6) begin
-      head_link_port_s7 <= stage_s6.port;
-      head_link_node_s7 <= stage_s6.node;
-      head_link_next_s7 <= neighbour_s6.index;
     end
   end
 
@@ -283,15 +246,15 @@ module ccd_calendar_link
           valid_s6 && neighbour_s6.valid,
           1'b1,
           stage_s6.port,
-          front_s6 ? stage_s6.node : neighbour_s6.index,
-          '{1'b1, front_s6 ? neighbour_s6.index : stage_s6.node}
+          neighbour_s6.index,
+          '{1'b1, stage_s6.node}
       };
   assign link_prev_access_s6 = '{
           valid_s6 && stage_s6.insert,
           1'b1,
           stage_s6.port,
           stage_s6.node,
-          front_s6 ? '0 : neighbour_s6
+          neighbour_s6
       };
   assign link_info_access_s6 = '{
           valid_s6 && (stage_s6.insert || stage_s6.remove),
@@ -299,15 +262,6 @@ module ccd_calendar_link
           stage_s6.port,
           stage_s6.node,
           stage_s6.info
-      };
-
-  // Stage 7 old head behind a node filed in front of it
-  assign link_prev_access_s7 = '{
-          head_link_s7,
-          1'b1,
-          head_link_port_s7,
-          head_link_next_s7,
-          '{1'b1, head_link_node_s7}
       };
 
 endmodule

@@ -13,7 +13,7 @@ package ccd_calendar_pkg;
 
   localparam int unsigned CALENDARS = 2;
   localparam int unsigned BASE_W = TAG_W - BUCKET_SHIFT;
-  localparam int unsigned LIST_DEPTH = TENANTS * CALENDARS * (BUCKETS + 1);
+  localparam int unsigned LIST_DEPTH = TENANTS * CALENDARS * (BUCKETS + 2);
   localparam int unsigned LIST_ADDR_W = $clog2(LIST_DEPTH);
   // Eight groups of the occupancy map, fewer below 16 buckets
   localparam int unsigned GROUPS = (BUCKETS >= 16) ? 8 : BUCKETS / 2;
@@ -32,7 +32,9 @@ package ccd_calendar_pkg;
     CAL_SEL_WAIT  = 1'b1
   } cal_sel_e;
 
+  // At most one of late and overflow is set, and then bucket is zero
   typedef struct packed {
+    logic                    late;
     logic                    overflow;
     logic [BUCKET_IDX_W-1:0] bucket;
   } list_t;
@@ -54,22 +56,24 @@ package ccd_calendar_pkg;
   localparam int unsigned INFO_W = $bits(node_info_t);
   localparam int unsigned LINK_W = $bits(link_t);
 
-  // Calendar registers of one tenant and calendar. Front marks a base bucket
-  // that may hold an entry filed ahead of it, with a key behind the base.
+  // Calendar registers of one tenant and calendar
   typedef struct packed {
     logic [BUCKETS-1:0] map;
     logic               overflow;
-    logic               front;
+    logic               late;
     logic [BASE_W-1:0]  base;
   } cal_state_t;
 
   typedef cal_state_t [CALENDARS-1:0] tenant_state_t;
 
-  // Bucket lists first, then one overflow list per tenant and calendar
+  // Bucket lists first, then the overflow lists, then the late lists
   function automatic logic [LIST_ADDR_W-1:0] list_address(logic [TENANT_W-1:0] tenant,
                                                           cal_sel_e calendar, list_t list);
     logic [LIST_ADDR_W-1:0] address;
-    if (list.overflow) begin
+    if (list.late) begin
+      address = LIST_ADDR_W'(TENANTS * CALENDARS * (BUCKETS + 1)) +
+          LIST_ADDR_W'({tenant, calendar});
+    end else if (list.overflow) begin
       address = LIST_ADDR_W'(TENANTS * CALENDARS * BUCKETS) + LIST_ADDR_W'({tenant, calendar});
     end else begin
       address = LIST_ADDR_W'({tenant, calendar, list.bucket});
@@ -87,7 +91,7 @@ package ccd_calendar_pkg;
   // ===========================================================================
 
   localparam int unsigned INFO_CLIENTS = 3;
-  localparam int unsigned PREV_CLIENTS = 5;
+  localparam int unsigned PREV_CLIENTS = 4;
   localparam int unsigned NEXT_CLIENTS = 4;
   localparam int unsigned LIST_CLIENTS = 6;
 
@@ -138,8 +142,8 @@ package ccd_calendar_pkg;
   } uop_e;
 
   // One operation of one port turn. A pop or empty answer with wait_check
-  // set first checks the head of the wait base bucket, and stands back when
-  // that entry is due. A pop with spent set answers an entry without an
+  // set first checks the head of wait_list, the first wait list, and stands
+  // back when that entry is due. A pop with spent set answers an entry without an
   // allocation as set aside, and the select goes on.
   typedef struct packed {
     uop_e                    kind;
@@ -151,7 +155,7 @@ package ccd_calendar_pkg;
     cal_sel_e                calendar;
     logic                    from_map;
     logic                    wait_check;
-    logic [BUCKET_IDX_W-1:0] wait_bucket;
+    list_t                   wait_list;
     logic [BASE_W-1:0]       base;
     logic                    may_raise;
     logic                    spent;
@@ -175,7 +179,6 @@ package ccd_calendar_pkg;
     cal_sel_e            clear_calendar;
     list_t               clear_list;
     logic                set;
-    logic                front;
     logic                base_write;
     logic [TENANT_W-1:0] target_tenant;
     cal_sel_e            target_calendar;
@@ -199,7 +202,6 @@ package ccd_calendar_pkg;
     logic [TCONT_W-1:0]  next_index;
     logic                merge;
     logic                rewrite_old;
-    logic                front;
     logic [TENANT_W-1:0] old_tenant;
     cal_sel_e            old_calendar;
     list_t               old_list;

@@ -138,7 +138,7 @@ module ccd_calendar_plan
   typedef struct packed {
     logic [BUCKETS-1:0] rotated;
     logic               overflow;
-    logic               front;
+    logic               late;
     logic [BASE_W-1:0]  base;
   } cal_view_t;
 
@@ -200,7 +200,7 @@ module ccd_calendar_plan
     always_comb begin
       view_l1[calendar].rotated  = shifted_l1[BUCKETS-1:0];
       view_l1[calendar].overflow = state_plan_tenant_l1[calendar].overflow;
-      view_l1[calendar].front    = state_plan_tenant_l1[calendar].front;
+      view_l1[calendar].late     = state_plan_tenant_l1[calendar].late;
       view_l1[calendar].base     = state_plan_tenant_l1[calendar].base;
     end
   end
@@ -273,7 +273,7 @@ module ccd_calendar_plan
     logic                    node_valid;
     logic                    from_map;
     logic                    wait_check;
-    logic [BUCKET_IDX_W-1:0] wait_bucket;
+    list_t                   wait_list;
     logic [BASE_W-1:0]       base;
     logic                    may_raise;
     logic                    spent;
@@ -311,10 +311,12 @@ module ccd_calendar_plan
     end
   end
 
-  assign ready_nonempty_l2 = (|ready_group_any_l2) || look_l2.ready.overflow;
-  assign wait_nonempty_l2 = (|wait_group_any_l2) || look_l2.waiting.overflow;
+  assign ready_nonempty_l2 = (|ready_group_any_l2) || look_l2.ready.overflow ||
+      look_l2.ready.late;
+  assign wait_nonempty_l2 = (|wait_group_any_l2) || look_l2.waiting.overflow ||
+      look_l2.waiting.late;
 
-  // Every entry of a base bucket without front entries has a key in the
+  // With the late list empty, every entry of the base bucket has a key in the
   // bucket of the base. A virtual time behind that bucket, by less than half
   // the tag range, is before each of those keys. The distance is taken here
   // rather than in L1 to keep the subtraction off the register lookup.
@@ -323,19 +325,22 @@ module ccd_calendar_plan
 
   // The first wait entry stays where it is when its key is known to be after
   // the virtual time, so the move step is skipped unless the select may raise
-  // the virtual time to that entry.
-  assign wait_settled_l2 = look_l2.waiting.rotated[0] && !look_l2.waiting.front &&
+  // the virtual time to that entry. A late entry can be due while the virtual
+  // time is behind the base, so an occupied late list keeps the move.
+  assign wait_settled_l2 = look_l2.waiting.rotated[0] && !look_l2.waiting.late &&
       wait_not_due_l2 && !(look_l2.may_raise && !ready_nonempty_l2);
 
   // Wait moves end for this select once the first wait entry was not moved
   assign wait_open_l2 = wait_nonempty_l2 && !look_l2.wait_done && !wait_settled_l2;
 
   // The check of the first wait entry rides on the pop or empty answer when
-  // that entry heads the wait base bucket, the select cannot raise v[t] to it
-  // and the ready calendar needs no walk. A check that finds the entry due
-  // cancels the pop, and plain wait moves follow.
-  assign ready_walk_l2 = !look_l2.ready.rotated[0] && look_l2.ready.overflow;
-  assign check_l2 = wait_open_l2 && look_l2.waiting.rotated[0] && !look_l2.checked &&
+  // that entry heads the wait late list or base bucket, the select cannot
+  // raise v[t] to it and the ready calendar needs no walk. A check that finds
+  // the entry due cancels the pop, and plain wait moves follow.
+  assign ready_walk_l2 = !look_l2.ready.rotated[0] && look_l2.ready.overflow &&
+      !look_l2.ready.late;
+  assign check_l2 = wait_open_l2 && (look_l2.waiting.rotated[0] || look_l2.waiting.late) &&
+      !look_l2.checked &&
       !(look_l2.may_raise && !ready_nonempty_l2) && !ready_walk_l2;
 
   // Calendar of the step, ahead of the decision so that the find-first does
@@ -366,7 +371,8 @@ module ccd_calendar_plan
       step_l2.kind       = UOP_WALK;
       step_l2.calendar   = look_l2.walk_calendar;
       step_l2.node_valid = 1'b1;
-    end else if (wait_open_l2 && !look_l2.waiting.rotated[0] && look_l2.waiting.overflow) begin
+    end else if (wait_open_l2 && !look_l2.waiting.rotated[0] && look_l2.waiting.overflow &&
+                 !look_l2.waiting.late) begin
       step_l2.kind     = UOP_NORMALIZE;
       step_l2.calendar = CAL_SEL_WAIT;
     end else if (wait_open_l2 && !check_l2) begin
@@ -374,8 +380,8 @@ module ccd_calendar_plan
       step_l2.calendar   = CAL_SEL_WAIT;
       step_l2.head_read  = 1'b1;
       step_l2.node_valid = 1'b1;
-      step_l2.from_map   = !look_l2.waiting.rotated[0];
-    end else if (ready_nonempty_l2 && !look_l2.ready.rotated[0] && look_l2.ready.overflow) begin
+      step_l2.from_map   = !look_l2.waiting.rotated[0] && !look_l2.waiting.late;
+    end else if (ready_nonempty_l2 && ready_walk_l2) begin
       step_l2.kind     = UOP_NORMALIZE;
       step_l2.calendar = CAL_SEL_READY;
     end else if (ready_nonempty_l2) begin
@@ -383,7 +389,7 @@ module ccd_calendar_plan
       step_l2.calendar   = CAL_SEL_READY;
       step_l2.head_read  = 1'b1;
       step_l2.node_valid = 1'b1;
-      step_l2.from_map   = !look_l2.ready.rotated[0];
+      step_l2.from_map   = !look_l2.ready.rotated[0] && !look_l2.ready.late;
     end
 
     // A base move is a step of its own only when it must be followed by a
@@ -396,7 +402,8 @@ module ccd_calendar_plan
     end
     step_l2.wait_check  = check_l2 && !look_l2.walk_active &&
         ((step_l2.kind == UOP_POP) || (step_l2.kind == UOP_EMPTY));
-    step_l2.wait_bucket = look_l2.waiting.base[BUCKET_IDX_W-1:0];
+    step_l2.wait_list = look_l2.waiting.late ? '{late: 1'b1, overflow: 1'b0, bucket: '0} :
+        '{late: 1'b0, overflow: 1'b0, bucket: look_l2.waiting.base[BUCKET_IDX_W-1:0]};
     step_l2.base = norm_view_l2.base;
     step_l2.offset = {first_group_l2, first_member_l2};
   end
@@ -419,9 +426,6 @@ module ccd_calendar_plan
 
   assign group_bits_l2 = norm_view_l2.rotated[first_group_l2*GROUP_W+:GROUP_W];
 
-  logic unused_front_l2;
-  assign unused_front_l2 = norm_view_l2.front;
-
   always_comb begin
     first_member_l2 = '0;
     for (int member = GROUP_W - 1; member >= 0; member--) begin
@@ -431,10 +435,21 @@ module ccd_calendar_plan
     end
   end
 
-  // Head of the overflow list, or of the first occupied bucket from the base
+  // Head of the overflow list, the late list or the first occupied bucket
+  // from the base. The offset of a late head is unused, because a step that
+  // takes it moves no base.
   always_comb begin
-    head_list_l2.overflow = (step_l2.kind == UOP_NORMALIZE);
-    head_list_l2.bucket   = norm_view_l2.base[BUCKET_IDX_W-1:0] + step_l2.offset;
+    if (step_l2.kind == UOP_NORMALIZE) begin
+      head_list_l2 = '{late: 1'b0, overflow: 1'b1, bucket: '0};
+    end else if (norm_view_l2.late) begin
+      head_list_l2 = '{late: 1'b1, overflow: 1'b0, bucket: '0};
+    end else begin
+      head_list_l2 = '{
+          late: 1'b0,
+          overflow: 1'b0,
+          bucket: norm_view_l2.base[BUCKET_IDX_W-1:0] + step_l2.offset
+      };
+    end
   end
 
   assign head_address_l2 = list_address(look_l2.tenant, step_l2.calendar, head_list_l2);
@@ -461,7 +476,7 @@ module ccd_calendar_plan
       look_l3.node_valid  <= step_l2.node_valid;
       look_l3.from_map    <= step_l2.from_map;
       look_l3.wait_check  <= step_l2.wait_check;
-      look_l3.wait_bucket <= step_l2.wait_bucket;
+      look_l3.wait_list   <= step_l2.wait_list;
       look_l3.base        <= step_l2.base;
       look_l3.offset      <= step_l2.offset;
       look_l3.may_raise   <= step_l2.may_raise;
@@ -491,7 +506,7 @@ module ccd_calendar_plan
     step_l3.calendar    = look_l3.calendar;
     step_l3.from_map    = look_l3.from_map;
     step_l3.wait_check  = look_l3.wait_check;
-    step_l3.wait_bucket = look_l3.wait_bucket;
+    step_l3.wait_list   = look_l3.wait_list;
     step_l3.base        = look_l3.base + BASE_W'(look_l3.offset);
     step_l3.vtime       = look_l3.vtime;
     step_l3.may_raise   = look_l3.may_raise;

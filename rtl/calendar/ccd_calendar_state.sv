@@ -1,6 +1,6 @@
 // =============================================================================
 // ccd_calendar_state.sv
-// Occupancy maps, overflow flags and bases per calendar
+// Occupancy maps, late and overflow flags and bases
 // =============================================================================
 
 module ccd_calendar_state
@@ -36,21 +36,29 @@ module ccd_calendar_state
   logic [BUCKETS-1:0] set_map_s4;
   logic               clear_overflow_s4;
   logic               set_overflow_s4;
+  logic               clear_late_s4;
+  logic               set_late_s4;
 
   always_comb begin
     clear_map_s4      = '0;
     set_map_s4        = '0;
     clear_overflow_s4 = 1'b0;
     set_overflow_s4   = 1'b0;
+    clear_late_s4     = 1'b0;
+    set_late_s4       = 1'b0;
     if (pipe_state_update_s4.clear) begin
-      if (pipe_state_update_s4.clear_list.overflow) begin
+      if (pipe_state_update_s4.clear_list.late) begin
+        clear_late_s4 = 1'b1;
+      end else if (pipe_state_update_s4.clear_list.overflow) begin
         clear_overflow_s4 = 1'b1;
       end else begin
         clear_map_s4[pipe_state_update_s4.clear_list.bucket] = 1'b1;
       end
     end
     if (pipe_state_update_s4.set) begin
-      if (pipe_state_update_s4.target_list.overflow) begin
+      if (pipe_state_update_s4.target_list.late) begin
+        set_late_s4 = 1'b1;
+      end else if (pipe_state_update_s4.target_list.overflow) begin
         set_overflow_s4 = 1'b1;
       end else begin
         set_map_s4[pipe_state_update_s4.target_list.bucket] = 1'b1;
@@ -94,22 +102,19 @@ module ccd_calendar_state
         always_comb begin
           state_next_s4 = tenant_state[port][tenant][calendar];
           if (rebase_hit_s4) begin
-            state_next_s4.base  = pipe_state_update_s4.rebase_base;
-            state_next_s4.front = 1'b0;
+            state_next_s4.base = pipe_state_update_s4.rebase_base;
           end
           if (clear_hit_s4) begin
             state_next_s4.map      = state_next_s4.map & ~clear_map_s4;
             state_next_s4.overflow = state_next_s4.overflow && !clear_overflow_s4;
+            state_next_s4.late     = state_next_s4.late && !clear_late_s4;
           end
           if (target_hit_s4) begin
             state_next_s4.map      = state_next_s4.map | set_map_s4;
             state_next_s4.overflow = state_next_s4.overflow || set_overflow_s4;
+            state_next_s4.late     = state_next_s4.late || set_late_s4;
             if (pipe_state_update_s4.base_write) begin
-              state_next_s4.base  = pipe_state_update_s4.target_base;
-              state_next_s4.front = 1'b0;
-            end
-            if (pipe_state_update_s4.front) begin
-              state_next_s4.front = 1'b1;
+              state_next_s4.base = pipe_state_update_s4.target_base;
             end
           end
         end
@@ -128,8 +133,10 @@ module ccd_calendar_state
 
       assign occupied_next = (|tenant_state[port][tenant][CAL_SEL_READY].map) ||
           tenant_state[port][tenant][CAL_SEL_READY].overflow ||
+          tenant_state[port][tenant][CAL_SEL_READY].late ||
           (|tenant_state[port][tenant][CAL_SEL_WAIT].map) ||
-          tenant_state[port][tenant][CAL_SEL_WAIT].overflow;
+          tenant_state[port][tenant][CAL_SEL_WAIT].overflow ||
+          tenant_state[port][tenant][CAL_SEL_WAIT].late;
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin

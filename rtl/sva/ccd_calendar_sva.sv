@@ -42,6 +42,8 @@ module ccd_calendar_sva
     input logic          [    TENANT_W-1:0] target_tenant_s4,
     input cal_sel_e                         target_calendar_s4,
     input list_t                            target_list_s4,
+    input logic                             base_write_s4,
+    input node_info_t                       info_s4,
     input state_update_t                    pipe_state_update_s4,
     input tenant_state_t                    tenant_state         [PORTS][TENANTS],
     input info_access_t  [INFO_CLIENTS-1:0] info_access,
@@ -57,7 +59,9 @@ module ccd_calendar_sva
 );
 
   localparam int Unlinked = -1;
-  localparam int ListsPerCalendar = BUCKETS + 1;
+  localparam int ListsPerCalendar = BUCKETS + 2;
+  localparam int OverflowIndex = BUCKETS;
+  localparam int LateIndex = BUCKETS + 1;
 
   // ===========================================================================
   // Handshake
@@ -357,7 +361,7 @@ module ccd_calendar_sva
   // ===========================================================================
 
   function automatic int list_id(logic [TENANT_W-1:0] tenant, cal_sel_e calendar, list_t list);
-    int index = list.overflow ? BUCKETS : int'(list.bucket);
+    int index = list.late ? LateIndex : list.overflow ? OverflowIndex : int'(list.bucket);
     return (int'(tenant) * CALENDARS + int'(calendar)) * ListsPerCalendar + index;
   endfunction
 
@@ -449,6 +453,93 @@ module ccd_calendar_sva
     (valid_s3 && (uop_s3.kind == UOP_MOVE)) |-> (target_calendar_s3 == CAL_SEL_READY));
 
   // ===========================================================================
+  // Late list and base moves
+  // ===========================================================================
+
+  // Only the previous step of the same port writes these registers, at the
+  // end of its cycle 4, so at stage 3 they are still those the step was
+  // planned from.
+  cal_state_t step_state_s3;
+  logic       head_step_s3;
+  logic       base_bucket_first_s3;
+
+  assign step_state_s3 = tenant_state[uop_s3.port][uop_s3.tenant][uop_s3.calendar];
+  assign head_step_s3 = valid_s3 && ((uop_s3.kind == UOP_MOVE) || (uop_s3.kind == UOP_POP));
+
+  // The moved base lands on the first occupied bucket counting up from the
+  // old base
+  always_comb begin
+    logic [BASE_W-1:0] offset;
+    offset = uop_s3.base - step_state_s3.base;
+    base_bucket_first_s3 = (offset != '0) && (offset < BASE_W'(BUCKETS)) &&
+        step_state_s3.map[uop_s3.base[BUCKET_IDX_W-1:0]];
+    for (int step = 0; step < BUCKETS; step++) begin
+      if (BASE_W'(step) < offset) begin
+        base_bucket_first_s3 &=
+            !step_state_s3.map[BUCKET_IDX_W'(step_state_s3.base[BUCKET_IDX_W-1:0] + step)];
+      end
+    end
+  end
+
+  // A move or pop takes the late head while the late list is occupied, and
+  // then moves no base of its own calendar. A wait move into an empty ready
+  // calendar still sets the ready base.
+  late_head_taken_first_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    head_step_s3 |-> (info_s3.list.late == step_state_s3.late) &&
+                     !(step_state_s3.late && uop_s3.from_map));
+
+  late_head_keeps_base_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (head_step_s3 && step_state_s3.late) |=>
+        !pipe_state_update_s4.rebase &&
+        !(pipe_state_update_s4.base_write &&
+          (pipe_state_update_s4.target_calendar == $past(uop_s3.calendar))));
+
+  // Looking up the first entry moves the base whether or not the entry is
+  // then moved, so a wait move that finds its entry not due writes it too.
+  base_move_to_first_bucket_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (head_step_s3 && uop_s3.from_map) |-> base_bucket_first_s3);
+
+  base_move_written_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (head_step_s3 && uop_s3.from_map && !check_due_s3) |=>
+        pipe_state_update_s4.valid && pipe_state_update_s4.rebase &&
+        (pipe_state_update_s4.rebase_calendar == $past(uop_s3.calendar)) &&
+        (pipe_state_update_s4.rebase_base == $past(uop_s3.base)));
+
+  base_bucket_empty_before_move_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    head_step_s3 |-> (uop_s3.from_map == (!step_state_s3.late &&
+        !step_state_s3.map[step_state_s3.base[BUCKET_IDX_W-1:0]])));
+
+  normalize_with_late_clear_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (valid_s3 && (uop_s3.kind == UOP_NORMALIZE)) |-> !step_state_s3.late);
+
+  // A filing into a calendar that keeps its base goes to the late list
+  // exactly when the key is behind that base.
+  cal_state_t        target_state_s4;
+  tag_t              filed_key_s4;
+  logic [BASE_W-1:0] filed_distance_s4;
+
+  assign target_state_s4 = tenant_state[port_s4][target_tenant_s4][target_calendar_s4];
+  assign filed_key_s4 = filed_key(target_calendar_s4, info_s4.key_start, info_s4.key_finish);
+  assign filed_distance_s4 = filed_key_s4[TAG_W-1:BUCKET_SHIFT] - target_state_s4.base;
+
+  late_filed_behind_base_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (valid_s4 && insert_s4 && !base_write_s4) |->
+        (target_list_s4.late == filed_distance_s4[BASE_W-1]));
+
+  filed_list_one_kind_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (valid_s4 && insert_s4) |->
+        !(target_list_s4.late && target_list_s4.overflow) &&
+        (!(target_list_s4.late || target_list_s4.overflow) || (target_list_s4.bucket == '0)));
+
+  // ===========================================================================
   // Occupancy map bit set exactly when its list is not empty
   // ===========================================================================
 
@@ -489,7 +580,9 @@ module ccd_calendar_sva
       for (int bucket = 0; bucket < BUCKETS; bucket++) begin
         map_consistent_s5 &= map[bucket] == (list_size[updated_port_s5][first+bucket] != 0);
       end
-      map_consistent_s5 &= overflow == (list_size[updated_port_s5][first+BUCKETS] != 0);
+      map_consistent_s5 &= overflow == (list_size[updated_port_s5][first+OverflowIndex] != 0);
+      map_consistent_s5 &= state[updated_calendar_s5[side]].late ==
+          (list_size[updated_port_s5][first+LateIndex] != 0);
     end
   end
 
@@ -539,6 +632,8 @@ bind ccd_calendar ccd_calendar_sva u_ccd_calendar_sva (
     .target_tenant_s4     (stage_s4.target_tenant),
     .target_calendar_s4   (stage_s4.target_calendar),
     .target_list_s4       (stage_s4.target_list),
+    .base_write_s4        (stage_s4.base_write),
+    .info_s4              (stage_s4.info),
     .pipe_state_update_s4 (pipe_state_update_s4),
     .tenant_state         (u_state.tenant_state),
     .info_access          (info_access),
