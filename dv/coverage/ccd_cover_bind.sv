@@ -66,9 +66,10 @@ bind ccd_calendar_plan ccd_cover_calendar u_ccd_cover_calendar (
     .look_may_raise     (look_l2.may_raise),
     .look_ready_nonempty(ready_nonempty_l2),
     .look_wait_occupied (look_l2.waiting.rotated[0]),
-    .look_wait_front    (look_l2.waiting.front),
+    .look_wait_late     (look_l2.waiting.late),
     .look_wait_not_due  (wait_not_due_l2),
-    .look_wait_base     (look_l2.waiting.base),
+    .look_step_kind     (step_l2.kind),
+    .look_step_check    (step_l2.wait_check),
     .select_update      (pipe_plan_select_s3)
 );
 

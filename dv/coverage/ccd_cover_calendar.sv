@@ -20,9 +20,10 @@ module ccd_cover_calendar
     input logic                              look_may_raise,
     input logic                              look_ready_nonempty,
     input logic                              look_wait_occupied,
-    input logic                              look_wait_front,
+    input logic                              look_wait_late,
     input logic                              look_wait_not_due,
-    input logic           [      BASE_W-1:0] look_wait_base,
+    input uop_e                              look_step_kind,
+    input logic                              look_step_check,
     input select_update_t                    select_update
 );
 
@@ -48,36 +49,36 @@ module ccd_cover_calendar
   // Wait move refused although v[t] is behind the wait base
   // ==========================================================================
 
-  // Both cases below are planned as a move of the head of the wait base
-  // bucket, whose outcome comes back five cycles later on the select update.
+  // The step planned in L2 comes back on the select update five cycles later.
+  // A move or a check that rides on a pop or empty answer can find the head
+  // due, and only those two outcomes count as a due head.
   localparam int unsigned OutcomeDelay = 5;
 
   typedef struct packed {
     logic              raise;
-    logic              front;
+    logic              late;
+    logic              move;
+    logic              check;
     logic [PORT_W-1:0] port;
-    logic [BASE_W-1:0] wait_base;
   } planned_move_t;
 
-  logic                       skip_candidate;
-  logic                       raise_refused;
-  logic                       front_refused;
-  planned_move_t              planned_move      [OutcomeDelay];
-  planned_move_t              outcome_move;
-  logic                       outcome_here;
-  logic                       outcome_due;
-  logic          [BASE_W-1:0] head_distance;
-  logic                       head_behind;
+  logic          skip_candidate;
+  logic          raise_refused;
+  logic          late_refused;
+  planned_move_t planned_move      [OutcomeDelay];
+  planned_move_t outcome_move;
+  logic          outcome_here;
+  logic          outcome_due;
 
   assign skip_candidate = look_valid && !look_walk_active && !look_wait_done &&
       look_wait_occupied && look_wait_not_due;
 
-  // Raising select on an empty ready calendar, nothing filed ahead
-  assign raise_refused = skip_candidate && !look_wait_front && look_may_raise &&
+  // Raising select on an empty ready calendar, late list empty
+  assign raise_refused = skip_candidate && !look_wait_late && look_may_raise &&
       !look_ready_nonempty;
 
-  // Front flag of the wait base bucket alone stops the skip
-  assign front_refused = skip_candidate && look_wait_front &&
+  // The occupied wait late list alone stops the skip
+  assign late_refused = skip_candidate && look_wait_late &&
       !(look_may_raise && !look_ready_nonempty);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -86,9 +87,10 @@ module ccd_cover_calendar
     end else begin
       planned_move[0] <= '{
           raise: raise_refused,
-          front: front_refused,
-          port: look_port,
-          wait_base: look_wait_base
+          late: late_refused,
+          move: look_step_kind == UOP_MOVE,
+          check: look_step_check,
+          port: look_port
       };
       for (int stage = 1; stage < OutcomeDelay; stage++) begin
         planned_move[stage] <= planned_move[stage-1];
@@ -96,15 +98,12 @@ module ccd_cover_calendar
     end
   end
 
-  assign outcome_move  = planned_move[OutcomeDelay-1];
-  assign outcome_here  = select_update.valid && select_update.port == outcome_move.port;
+  assign outcome_move = planned_move[OutcomeDelay-1];
+  assign outcome_here = select_update.valid && select_update.port == outcome_move.port;
 
-  // A taken move that did not write v[t] found its key due
-  assign outcome_due   = !select_update.wait_done && !select_update.vtime_write;
-
-  // Start key of the moved head against the wait base the planner saw
-  assign head_distance = select_update.vtime[TAG_W-1:BUCKET_SHIFT] - outcome_move.wait_base;
-  assign head_behind   = head_distance[BASE_W-1];
+  // A check found its head due, or a move was taken without writing v[t]
+  assign outcome_due = outcome_move.check ? select_update.check_due :
+      (outcome_move.move && !select_update.wait_done && !select_update.vtime_write);
 
   cover_calendar_raise_refuses_skip: cover property (@(posedge clk) rst_n && raise_refused);
 
@@ -112,12 +111,12 @@ module ccd_cover_calendar
   cover_calendar_raise_to_wait: cover property (@(posedge clk)
       rst_n && outcome_here && outcome_move.raise && select_update.vtime_write);
 
-  cover_calendar_front_refuses_skip: cover property (@(posedge clk) rst_n && front_refused);
+  cover_calendar_late_refuses_skip: cover property (@(posedge clk) rst_n && late_refused);
 
-  // The head was filed ahead of the base and was due, so a skip would have
-  // left it in the wait calendar
-  cover_calendar_front_entry_due: cover property (@(posedge clk)
-      rst_n && outcome_here && outcome_move.front && head_behind && outcome_due);
+  // The late head was due while v[t] was behind the wait base bucket, so a
+  // skip would have left it in the wait calendar
+  cover_calendar_late_entry_due: cover property (@(posedge clk)
+      rst_n && outcome_here && outcome_move.late && outcome_due);
 
 endmodule
 
@@ -183,10 +182,16 @@ module ccd_cover_calendar_step
 (
     input logic clk,
     input logic rst_n,
-    input logic      valid_s3,
-    input uop_t      uop_s3,
-    input logic      check_due_s3,
-    input logic      resp_valid,
+    input logic       valid_s3,
+    input uop_t       uop_s3,
+    input logic       check_due_s3,
+    input logic       insert_s3,
+    input logic       merge_s3,
+    input list_t      old_list_s3,
+    input list_t      target_list_s3,
+    input list_t      head_list_s3,
+    input cal_state_t ready_state_s3,
+    input logic       resp_valid,
     input cal_resp_t resp
 );
 
@@ -212,6 +217,18 @@ module ccd_cover_calendar_step
   // The checked entry was due, so the pop stood back
   cover_calendar_check_cancels_pop: cover property (@(posedge clk)
       rst_n && valid_s3 && check_due_s3);
+
+  // Late lists: a walk that files behind the new base, a late head popped
+  // ahead of an occupied base bucket, and a reinsert within a late list
+  cover_calendar_walk_to_late: cover property (@(posedge clk)
+      rst_n && valid_s3 && (uop_s3.kind == UOP_WALK) && insert_s3 && target_list_s3.late);
+
+  cover_calendar_late_pop_over_bucket: cover property (@(posedge clk)
+      rst_n && valid_s3 && (uop_s3.kind == UOP_POP) && !check_due_s3 && head_list_s3.late &&
+      ready_state_s3.map[ready_state_s3.base[BUCKET_IDX_W-1:0]]);
+
+  cover_calendar_late_reinsert: cover property (@(posedge clk)
+      rst_n && valid_s3 && merge_s3 && old_list_s3.late);
 
   // Chains of set-asides of a select made with the budget spent
   logic [PORTS-1:0] chain_aside;
@@ -240,9 +257,15 @@ endmodule
 bind ccd_calendar ccd_cover_calendar_step u_ccd_cover_calendar_step (
     .clk         (clk),
     .rst_n       (rst_n),
-    .valid_s3    (valid_s3),
-    .uop_s3      (uop_s3),
-    .check_due_s3(check_due_s3),
-    .resp_valid  (cal_tcs_resp_valid),
-    .resp        (cal_tcs_resp)
+    .valid_s3      (valid_s3),
+    .uop_s3        (uop_s3),
+    .check_due_s3  (check_due_s3),
+    .insert_s3     (insert_s3),
+    .merge_s3      (merge_s3),
+    .old_list_s3   (old_list_s3),
+    .target_list_s3(target_list_s3),
+    .head_list_s3  (stage_s3.info.list),
+    .ready_state_s3(stage_s3.target),
+    .resp_valid    (cal_tcs_resp_valid),
+    .resp          (cal_tcs_resp)
 );
