@@ -194,13 +194,13 @@ module ccd_calendar_formal
   // Membership follows the unlink at stage 3 and the link at stage 4. Every
   // node, neighbour and list end that the pipeline reads must agree with it,
   // which finds a broken link at its first use rather than at a response.
-  localparam int unsigned ListIdWidth = TENANT_W + 2 + BUCKET_IDX_W;
+  localparam int unsigned ListIdWidth = TENANT_W + 3 + BUCKET_IDX_W;
 
   typedef logic [ListIdWidth-1:0] list_id_t;
 
-  function automatic list_id_t list_id(logic [TENANT_W-1:0] tenant, logic calendar, logic overflow,
-                                       logic [BUCKET_IDX_W-1:0] bucket);
-    return {tenant, calendar, overflow, overflow ? '0 : bucket};
+  function automatic list_id_t list_id(logic [TENANT_W-1:0] tenant, logic calendar, list_t list);
+    return {tenant, calendar, list.late, list.overflow,
+            (list.late || list.overflow) ? '0 : list.bucket};
   endfunction
 
   logic     [ TCONTS-1:0] member;
@@ -234,10 +234,7 @@ module ccd_calendar_formal
   assign remove_s3 = u_dut.remove_s3;
   assign info_linked_s3 = u_dut.stage_s3.info.linked;
   assign info_list_s3 = list_id(
-      u_dut.stage_s3.info.tenant,
-      u_dut.stage_s3.info.calendar,
-      u_dut.stage_s3.info.list.overflow,
-      u_dut.stage_s3.info.list.bucket
+      u_dut.stage_s3.info.tenant, u_dut.stage_s3.info.calendar, u_dut.stage_s3.info.list
   );
   assign prev_valid_s3 = u_dut.stage_s3.prev.valid;
   assign prev_index_s3 = u_dut.stage_s3.prev.index;
@@ -251,10 +248,7 @@ module ccd_calendar_formal
   assign port_s4 = u_dut.stage_s4.port;
   assign node_s4 = u_dut.stage_s4.node;
   assign target_list_s4 = list_id(
-      u_dut.stage_s4.target_tenant,
-      u_dut.stage_s4.target_calendar,
-      u_dut.stage_s4.target_list.overflow,
-      u_dut.stage_s4.target_list.bucket
+      u_dut.stage_s4.target_tenant, u_dut.stage_s4.target_calendar, u_dut.stage_s4.target_list
   );
 
   assign neighbour_valid_s5 = u_dut.u_link.valid_s5 && u_dut.u_link.neighbour_s5.valid;
@@ -263,8 +257,7 @@ module ccd_calendar_formal
   assign target_list_s5 = list_id(
       u_dut.u_link.stage_s5.target_tenant,
       u_dut.u_link.stage_s5.target_calendar,
-      u_dut.u_link.stage_s5.target_list.overflow,
-      u_dut.u_link.stage_s5.target_list.bucket
+      u_dut.u_link.stage_s5.target_list
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -410,7 +403,7 @@ module ccd_calendar_formal
 
   // A reach run sets REACH to one of the cases below and turns the proof off.
   // Its assertion must fail within the depth, which shows the case reachable.
-  logic [8:0] reach_case;
+  logic [11:0] reach_case;
   logic       chain_open;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -432,6 +425,9 @@ module ccd_calendar_formal
       (u_dut.uop_s3.kind == UOP_POP) && !u_dut.check_due_s3;
   assign reach_case[7] = cal_tcs_resp_valid && cal_tcs_resp.aside;
   assign reach_case[8] = select_response && !cal_tcs_resp.found && chain_open;
+  assign reach_case[9] = insert_s4 && u_dut.stage_s4.target_list.late;
+  assign reach_case[10] = head_step_s3 && u_dut.stage_s3.info.list.late;
+  assign reach_case[11] = valid_s3 && u_dut.merge_s3 && u_dut.stage_s3.info.list.late;
 
   always_comb begin
     if (rst_n && started && (REACH != 0)) begin
