@@ -35,11 +35,13 @@ package ccd_calendar_model_pkg;
     tag_t base           [PORTS][TENANTS] [2];
     int   bucket_list    [PORTS][TENANTS] [2] [BUCKETS] [$];
     int   overflow_list  [PORTS][TENANTS] [2] [      $];
+    int   late_list      [PORTS][TENANTS] [2] [      $];
     bit   allocated      [PORTS][ TCONTS];
 
     // Statistics of what the stream reached
     int   overflow_filed;
-    int   behind_filed;
+    int   late_filed;
+    int   late_walk_filed;
     int   walk_returns;
     int   wait_moves;
     int   vtime_raises;
@@ -73,6 +75,7 @@ package ccd_calendar_model_pkg;
 
     function bit empty(int port, int tenant, int calendar);
       if (overflow_list[port][tenant][calendar].size() != 0) return 0;
+      if (late_list[port][tenant][calendar].size() != 0) return 0;
       for (int bucket = 0; bucket < BUCKETS; bucket++) begin
         if (bucket_list[port][tenant][calendar][bucket].size() != 0) return 0;
       end
@@ -91,15 +94,14 @@ package ccd_calendar_model_pkg;
     function void place(int port, int tenant, int calendar, int tcont, bit from_walk);
       tag_t key = filed_key(port, tcont, calendar);
       int   distance;
-      int   first;
       if (!from_walk && empty(port, tenant, calendar)) begin
         base[port][tenant][calendar] = base_of(key);
       end
       distance = signed_distance(key, base[port][tenant][calendar]);
       if (distance < 0) begin
-        first = bucket_of(base[port][tenant][calendar]);
-        bucket_list[port][tenant][calendar][first].push_front(tcont);
-        behind_filed++;
+        late_list[port][tenant][calendar].push_back(tcont);
+        late_filed++;
+        late_walk_filed += int'(from_walk);
       end else if (distance >= Horizon) begin
         overflow_list[port][tenant][calendar].push_back(tcont);
         overflow_filed++;
@@ -122,26 +124,27 @@ package ccd_calendar_model_pkg;
       if (where.size() != 0) begin
         overflow_list[port][tenant][calendar].delete(where[0]);
       end else begin
-        for (int bucket = 0; bucket < BUCKETS; bucket++) begin
-          where = bucket_list[port][tenant][calendar][bucket].find_first_index(entry)
-              with (entry == tcont);
-          if (where.size() != 0) begin
-            bucket_list[port][tenant][calendar][bucket].delete(where[0]);
-            break;
-          end
-        end
+        where = late_list[port][tenant][calendar].find_first_index(entry) with (entry == tcont);
+        if (where.size() != 0) late_list[port][tenant][calendar].delete(where[0]);
+      end
+      for (int bucket = 0; bucket < BUCKETS && where.size() == 0; bucket++) begin
+        where = bucket_list[port][tenant][calendar][bucket].find_first_index(entry)
+            with (entry == tcont);
+        if (where.size() != 0) bucket_list[port][tenant][calendar][bucket].delete(where[0]);
       end
       linked[port][tcont] = 0;
       return 1;
     endfunction
 
-    // Find the first entry: move the base, then bring overflow entries in
+    // Find the first entry: move the base, then bring overflow entries in.
+    // An occupied late list holds the first entry and keeps the base.
     function void normalize(int port, int tenant, int calendar);
       int first;
       bit moved;
       int kept[$];
       int previous[$];
       tag_t key;
+      if (late_list[port][tenant][calendar].size() != 0) return;
       first = bucket_of(base[port][tenant][calendar]);
       if (bucket_list[port][tenant][calendar][first].size() != 0) return;
       moved = 0;
@@ -207,16 +210,24 @@ package ccd_calendar_model_pkg;
       return result;
     endfunction
 
-    // The first entry is the head of the base bucket once the base has moved
+    // The first entry is the late head, or else the head of the base bucket
+    // once the base has moved
     function int first_entry(int port, int tenant, int calendar);
       normalize(port, tenant, calendar);
       if (empty(port, tenant, calendar)) return -1;
+      if (late_list[port][tenant][calendar].size() != 0) begin
+        return late_list[port][tenant][calendar][0];
+      end
       return bucket_list[port][tenant][calendar][bucket_of(base[port][tenant][calendar])][0];
     endfunction
 
     function void take_first(int port, int tenant, int calendar, int tcont);
       int bucket = bucket_of(base[port][tenant][calendar]);
-      void'(bucket_list[port][tenant][calendar][bucket].pop_front());
+      if (late_list[port][tenant][calendar].size() != 0) begin
+        void'(late_list[port][tenant][calendar].pop_front());
+      end else begin
+        void'(bucket_list[port][tenant][calendar][bucket].pop_front());
+      end
       linked[port][tcont] = 0;
     endfunction
 

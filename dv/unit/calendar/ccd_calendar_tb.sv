@@ -289,7 +289,7 @@ module ccd_calendar_tb #(
       request.op    = CAL_REINSERT;
       request.tcont = TCONT_W'(pick_node(port, 1'b1));
       // Keep the keys near the old ones at times, so that moves within one
-      // bucket, to its front and to its end, are frequent
+      // list, into the late list and to its end, are frequent
       if (model.linked[port][request.tcont] && ($urandom_range(2, 0) == 0)) begin
         request.key_start = model.node_start[port][request.tcont] + tag_t'($urandom_range(64, 0));
         request.key_finish = model.node_finish[port][request.tcont] + tag_t'($urandom_range(64, 0));
@@ -401,6 +401,9 @@ module ccd_calendar_tb #(
   int based_steps;
   int checked_steps;
   int cancelled_steps;
+  int late_heads;
+  int late_checks;
+  int late_merges;
 
   always @(posedge clk) begin
     if (rst_n && u_dut.valid_s3) begin
@@ -408,6 +411,11 @@ module ccd_calendar_tb #(
                           (u_dut.uop_s3.kind inside {ccd_calendar_pkg::UOP_MOVE, ccd_calendar_pkg::UOP_POP}) && !u_dut.check_due_s3);
       checked_steps += int'(u_dut.uop_s3.wait_check && !u_dut.check_due_s3);
       cancelled_steps += int'(u_dut.check_due_s3);
+      late_heads += int'(u_dut.stage_s3.info.list.late && !u_dut.check_due_s3 &&
+                         (u_dut.uop_s3.kind inside {ccd_calendar_pkg::UOP_MOVE,
+                                                    ccd_calendar_pkg::UOP_POP}));
+      late_checks += int'(u_dut.uop_s3.wait_check && u_dut.uop_s3.wait_list.late);
+      late_merges += int'(u_dut.merge_s3 && u_dut.old_list_s3.late);
     end
   end
 
@@ -605,7 +613,8 @@ module ccd_calendar_tb #(
   endtask
 
   // Weight raised on the head: the new finish key is far behind the base and
-  // goes to the head of the base bucket, ahead of the entry already there
+  // goes to the late list, ahead of every bucket, and later keys behind the
+  // base follow it in filing order
   task automatic test_behind();
     tag_t vtime = 32'h3000_0000;
     tag_t base = vtime + 8 * Bucket;
@@ -617,15 +626,16 @@ module ccd_calendar_tb #(
     expect_select(4, 7, vtime, 1, 1, 400, vtime);
     insert(4, 7, 403, vtime, base - 40 * Bucket, vtime);
     insert(4, 7, 405, vtime, base - 41 * Bucket, vtime);
-    expect_select(4, 7, vtime, 1, 1, 405, vtime);
     expect_select(4, 7, vtime, 1, 1, 403, vtime);
+    expect_select(4, 7, vtime, 1, 1, 405, vtime);
     expect_select(4, 7, vtime, 1, 1, 404, vtime);
     expect_select(4, 7, vtime, 1, 1, 401, vtime);
     expect_select(4, 7, vtime, 1, 1, 402, vtime);
   endtask
 
-  // Moves within one bucket: the tail, head and a middle entry go to the end,
-  // then to the front with a key behind the base
+  // Moves within one bucket: the tail, head and a middle entry go to the end.
+  // Then keys behind the base fill the late list, and a reinsert of its head
+  // or its tail puts the node at its end.
   task automatic test_same_list();
     tag_t vtime = 32'h6000_0000;
     tag_t behind = vtime - 5 * Bucket;
@@ -639,10 +649,89 @@ module ccd_calendar_tb #(
     reinsert(6, 8, 700, vtime, behind + 1, vtime);
     reinsert(6, 8, 702, vtime, behind + 2, vtime);
     reinsert(6, 8, 702, vtime, behind + 3, vtime);
-    expect_select(6, 8, vtime, 1, 1, 702, vtime);
     expect_select(6, 8, vtime, 1, 1, 700, vtime);
+    expect_select(6, 8, vtime, 1, 1, 702, vtime);
     expect_select(6, 8, vtime, 1, 1, 701, vtime);
     expect_select(6, 8, vtime, 1, 0, 0, vtime);
+  endtask
+
+  // Reinserts within the late list: a lone late node while buckets are
+  // occupied, the tail, the head and a middle node, and a lone node of a
+  // bucket filed into the same bucket. The list word is rewritten after the
+  // target word is read, so each case checks the merge of the two.
+  task automatic test_late_reinsert();
+    tag_t vtime = 32'h0800_0000;
+    tag_t start = vtime - 32'h20;
+    int   order[7] = '{433, 435, 432, 430, 434, 431, -1};
+    insert(1, 9, 430, start, vtime + 32'h10, vtime);
+    insert(1, 9, 431, start, vtime + Bucket + 32'h10, vtime);
+    insert(1, 9, 432, start, vtime - 2 * Bucket, vtime);
+    reinsert(1, 9, 432, start, vtime - 3 * Bucket, vtime);
+    insert(1, 9, 433, start, vtime - Bucket, vtime);
+    reinsert(1, 9, 433, start, vtime - 5 * Bucket, vtime);
+    reinsert(1, 9, 432, start, vtime - 4 * Bucket, vtime);
+    insert(1, 9, 435, start, vtime - 6 * Bucket, vtime);
+    reinsert(1, 9, 432, start, vtime - 7 * Bucket, vtime);
+    insert(1, 9, 434, start, vtime + Bucket + 32'h20, vtime);
+    reinsert(1, 9, 431, start, vtime + Bucket + 32'h30, vtime);
+    foreach (order[index]) begin
+      expect_select(1, 9, vtime, 1, order[index] >= 0, order[index] >= 0 ? order[index] : 0,
+                    vtime);
+    end
+  endtask
+
+  // A wait move that finds its entry not due still moves the wait base to
+  // the first occupied bucket, so later keys behind that base are late and
+  // are moved first, in filing order
+  task automatic test_moved_base();
+    tag_t origin = 32'h5000_0000;
+    tag_t finish = origin + 4 * Bucket;
+    insert(0, 10, 440, origin + 32'h100, origin + Bucket, origin + 32'h50);
+    insert(0, 10, 441, origin + 3 * Bucket, finish + 1, origin + 32'h50);
+    remove(0, 440, 1);
+    expect_select(0, 10, origin + Bucket, 0, 0, 0, origin + Bucket);
+    insert(0, 10, 442, origin + 2 * Bucket + 5, finish + 2, origin + Bucket);
+    insert(0, 10, 443, origin + Bucket + 5, finish + 3, origin + Bucket);
+    expect_select(0, 10, origin + 3 * Bucket + 32'h10, 0, 1, 442, origin + 3 * Bucket + 32'h10);
+    expect_select(0, 10, origin + 3 * Bucket + 32'h10, 0, 1, 443, origin + 3 * Bucket + 32'h10);
+    expect_select(0, 10, origin + 3 * Bucket + 32'h10, 0, 1, 441, origin + 3 * Bucket + 32'h10);
+    expect_select(0, 10, origin + 3 * Bucket + 32'h10, 0, 0, 0, origin + 3 * Bucket + 32'h10);
+  endtask
+
+  // A wait entry behind the wait base is checked while v[t] is behind that
+  // base: once not due, with the check riding on the pop, and once due, when
+  // the pop stands back and the late head moves. The last late entry moves
+  // into an empty ready calendar, which sets the ready base.
+  task automatic test_wait_late();
+    tag_t origin = 32'h5800_0000;
+    tag_t start = origin - 32'h20;
+    insert(2, 9, 450, origin + 3 * Bucket + 5, origin + 4 * Bucket, origin);
+    insert(2, 9, 451, origin + Bucket + 5, origin + 32'h30, origin);
+    insert(2, 9, 452, start, origin + 32'h10, origin);
+    expect_select(2, 9, origin, 0, 1, 452, origin);
+    insert(2, 9, 453, start, origin + 32'h20, origin);
+    expect_select(2, 9, origin + Bucket + 32'h10, 0, 1, 453, origin + Bucket + 32'h10);
+    expect_select(2, 9, origin + Bucket + 32'h10, 0, 1, 451, origin + Bucket + 32'h10);
+    insert(2, 9, 454, origin + 2 * Bucket + 5, origin + 3 * Bucket, origin + Bucket + 32'h10);
+    expect_select(2, 9, origin + 2 * Bucket + 32'h10, 0, 1, 454, origin + 2 * Bucket + 32'h10);
+    expect_select(2, 9, origin + 2 * Bucket + 32'h10, 1, 1, 450, origin + 3 * Bucket + 5);
+    expect_select(2, 9, origin + 3 * Bucket + 5, 1, 0, 0, origin + 3 * Bucket + 5);
+  endtask
+
+  // A walk after the base moves to the first overflow key files the keys
+  // behind that base in the late list, in overflow list order
+  task automatic test_walk_late();
+    tag_t vtime = 32'h6800_0000;
+    tag_t start = vtime - 32'h20;
+    insert(3, 5, 460, start, vtime + 32'h10, vtime);
+    insert(3, 5, 461, start, vtime + 100 * Bucket, vtime);
+    insert(3, 5, 462, start, vtime + 80 * Bucket, vtime);
+    insert(3, 5, 463, start, vtime + 90 * Bucket, vtime);
+    expect_select(3, 5, vtime, 1, 1, 460, vtime);
+    expect_select(3, 5, vtime, 1, 1, 462, vtime);
+    expect_select(3, 5, vtime, 1, 1, 463, vtime);
+    expect_select(3, 5, vtime, 1, 1, 461, vtime);
+    expect_select(3, 5, vtime, 1, 0, 0, vtime);
   endtask
 
   // Keys on both sides of the tag wrap and of the horizon
@@ -973,6 +1062,10 @@ module ccd_calendar_tb #(
     test_raise();
     test_behind();
     test_same_list();
+    test_late_reinsert();
+    test_moved_base();
+    test_wait_late();
+    test_walk_late();
     test_wrap();
     test_throughput();
     test_select_rate(1'b0);
@@ -982,7 +1075,8 @@ module ccd_calendar_tb #(
     test_chain_raise();
     test_chain_behind_insert();
     drain();
-    $display("directed cases done, %0d checks, %0d errors", checks, errors);
+    $display("directed cases done, %0d checks, %0d errors, %0d late filings by a walk", checks,
+             errors, model.late_walk_filed);
 
     flags_random = 1'b1;
     random_left = operations;
@@ -1001,15 +1095,18 @@ module ccd_calendar_tb #(
              responses_by_op[CAL_INSERT], responses_by_op[CAL_REMOVE],
              responses_by_op[CAL_REINSERT], responses_by_op[CAL_SELECT], found_selects,
              empty_selects);
-    $display("model: %0d overflow filings, %0d behind filings, %0d overflow returns",
-             model.overflow_filed, model.behind_filed, model.walk_returns);
+    $display("model: %0d overflow filings, %0d late filings (%0d by a walk), %0d returns",
+             model.overflow_filed, model.late_filed, model.late_walk_filed, model.walk_returns);
     $display("model: %0d wait moves, %0d raises", model.wait_moves, model.vtime_raises);
     $display("steps: %0d with a base move, %0d with a wait check, %0d cancelled by a due entry",
              based_steps, checked_steps, cancelled_steps);
+    $display("late lists: %0d heads taken, %0d checks of a late wait head, %0d reinserts within",
+             late_heads, late_checks, late_merges);
     $display("set-asides: %0d answers, %0d chains with one or more, %0d of them ended empty, longest %0d",
              aside_answers, chains_aside, chains_empty, longest_chain);
     if (errors == 0 && checks > 8 * operations && model.walk_returns > 0 && refused_offers > 0 &&
-        model.behind_filed > 0 && model.vtime_raises > 0 && most_queued_ports > 1 &&
+        model.late_filed > 0 && model.late_walk_filed > 0 && late_heads > 0 && late_checks > 0 &&
+        late_merges > 0 && model.vtime_raises > 0 && most_queued_ports > 1 &&
         based_steps > 0 && checked_steps > 0 && cancelled_steps > 0 && chains_aside > 0 &&
         chains_empty > 0 && chains_aside > chains_empty && longest_chain > 2) begin
       $display("TEST PASSED: %0d checks in %0d cycles", checks, cycle);
