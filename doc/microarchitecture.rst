@@ -759,6 +759,13 @@ head of the list that the next step starts from in cycle 7, which is the
 late list, a bucket or the overflow list, and the word arrives in the issue
 cycle of that step.
 
+The planner registers the late flag of each calendar at L1 beside its map.
+At L2 the flag adds one level of selection to the head address and to the
+``NORMALIZE`` decision, and the find-first is unchanged. With it,
+``make synth SYNTH_BUILD=calendar`` meets 3.215 ns at the slow corner with
+a worst setup slack of +84.9 ps, on a path from the planner's port register
+through the register lookup of L1 to ``look_l2``.
+
 One step per turn is issued. An insert with the planner's read can take
 five of the eight cycles of the list word bank, and a second step of the
 same port would have to read what the first writes in cycles 4 to 7, which
@@ -809,6 +816,31 @@ behind the old tail in cycle 6. A filing into the late list is such an
 append and sets ``late``. An unlink that empties the late list clears
 ``late``, as it clears a map bit or the overflow flag.
 
+A node can be filed into the list that already holds it. A reinsert does
+this when its new key falls in the same bucket, or when an owed T-CONT's
+key moves while it stays behind the base. The step unlinks and appends in
+one pass over the list word. The unlink would write the old list word in
+cycle 5, after the append has read the same word in cycle 4, so in this
+case the old word is not written. The append takes the old head from the
+node's next link when the node was the head, and the old tail from its
+prev link when the node was the tail, and writes the one list word in
+cycle 6. A node that was alone in its list finds the list empty and
+becomes its only entry. The outcomes in a late list are given below, and a
+bucket behaves in the same way.
+
+=============================  ========  ===================
+Late list before               Reinsert  Late list after
+=============================  ========  ===================
+``[X, N]``                     ``N``     ``[X, N]``
+``[N, X]``                     ``N``     ``[X, N]``
+``[X, N, Y]``                  ``N``     ``[X, Y, N]``
+``[N]``, buckets occupied      ``N``     ``[N]``
+=============================  ========  ===================
+
+When the calendar holds nothing but ``N``, it is empty once ``N`` is
+unlinked, so ``N`` goes to the bucket of its key and sets the base, as an
+insert into an empty calendar does.
+
 A ``POP`` of a select with ``spent`` set looks at the allocation flag of the
 entry it removes. When the flag is set, or the select is not spent, the
 ``POP`` gives the final answer. When the flag is clear, the entry is unlinked
@@ -838,6 +870,16 @@ of cycle 4. Otherwise the base move is a ``NORMALIZE``, which is followed by
 a walk of the overflow list, one ``WALK`` per entry. When every bucket is
 empty, the ``NORMALIZE`` moves the base to the key of the first overflow
 entry instead.
+
+The base move belongs to the lookup of the first entry and not to its
+removal, so a ``MOVE`` that finds its entry not due and leaves it in the
+wait calendar still writes the new base. For example, with the wait base at
+0, bucket 0 empty and one wait entry at ``3 * 2^16``, a select with
+``v[t] = 2^16`` issues a ``MOVE`` that leaves the entry and moves the base
+to ``3 * 2^16``. Keys ``2 * 2^16 + 5`` and ``2^16 + 5`` filed after it go to
+the late list in that order. A ``POP`` or ``EMPTY`` that stands back for a
+due wait entry has not yet looked at the ready calendar, so it writes no
+base.
 
 Each ``WALK`` files its entry against the base that the ``NORMALIZE``
 wrote. An entry whose key is now behind that base is appended to the late
@@ -984,21 +1026,42 @@ The list checks of the calendar checker count the late list as a list of
 its own, and compare ``late`` with its size as they compare the maps and the
 overflow flag. The assertions of the late list are listed below.
 
-=================================  ============================================
-Assertion                          Rule
-=================================  ============================================
-``late_head_taken_first_a``        a ``MOVE`` or ``POP`` of a calendar with
-                                   ``late`` set takes the head of its late list
-                                   and writes no base
-``late_filed_behind_base_a``       a node appended to the late list has a key
-                                   behind the base of a calendar that was not
-                                   empty
-``normalize_with_late_clear_a``    a ``NORMALIZE`` is issued only for a
-                                   calendar with ``late`` clear
-=================================  ============================================
+===================================  ============================================
+Assertion                            Rule
+===================================  ============================================
+``late_head_taken_first_a``          a ``MOVE`` or ``POP`` of a calendar with
+                                     ``late`` set takes the head of its late
+                                     list and carries no base move
+``late_head_keeps_base_a``           such a step writes no base of that
+                                     calendar, while a wait ``MOVE`` into an
+                                     empty ready calendar still sets the ready
+                                     base
+``late_filed_behind_base_a``         a filing into a calendar that keeps its
+                                     base goes to the late list exactly when
+                                     its key is behind that base
+``filed_list_one_kind_a``            a filed node names at most one of the late
+                                     and overflow lists, and bucket 0 with it
+``normalize_with_late_clear_a``      a ``NORMALIZE`` is issued only for a
+                                     calendar with ``late`` clear
+``base_bucket_empty_before_move_a``  a ``MOVE`` or ``POP`` carries a base move
+                                     exactly when ``late`` is clear and the base
+                                     bucket is empty
+``base_move_to_first_bucket_a``      the carried base is that of the first
+                                     occupied bucket counting up from the old
+                                     base
+``base_move_written_a``              a ``MOVE`` or ``POP`` that carries a base
+                                     move writes it at the end of cycle 4,
+                                     whether or not its entry moves, unless a
+                                     due wait check stood it back
+===================================  ============================================
 
 The calendar proof harness carries the bound, the planned next step and the
 idle turn check for one port, and its list shadow holds the late list as a
 list of its own. The calendar unit testbench checks that the answers of a
 chain whose passes need only their ``POP`` or ``EMPTY`` come exactly one
-turn apart, also behind an insert of the same tenant.
+turn apart, also behind an insert of the same tenant. Its directed cases
+file into a late list by an insert, a reinsert and a ``WALK``, reinsert the
+head, the tail, a middle node and a lone node of a late list and a lone
+node of a bucket, check a wait late head both not due and due while
+``v[t]`` is behind the wait base, and leave a wait entry not due after a
+base move, with later keys filed behind the moved base.
