@@ -374,10 +374,16 @@ Point                                      Event                                
                                            empty ready calendar keeps the wait MOVE check
 ``cover_calendar_raise_to_wait``           that MOVE check raises the virtual time to the  ``top_cover_set_aside``
                                            first wait entry
-``cover_calendar_front_refuses_skip``      an entry filed ahead of the wait base keeps     ``top_full_load``
-                                           the MOVE check
-``cover_calendar_front_entry_due``         the entry filed ahead of the wait base is due   ``top_full_load``
-                                           and moves
+``cover_calendar_late_refuses_skip``       an occupied wait late list keeps the wait       ``top_full_load``
+                                           checks while ``v[t]`` is behind the wait base
+``cover_calendar_late_entry_due``          the late head that such a check or MOVE finds   ``top_full_load``
+                                           is due
+``cover_calendar_walk_to_late``            a WALK files an overflow entry behind the new   none yet (section 6.1)
+                                           base, into the late list
+``cover_calendar_late_pop_over_bucket``    a POP takes the late head while the ready base  ``top_full_load``
+                                           bucket is occupied
+``cover_calendar_late_reinsert``           a reinsert files a node of a late list into     none yet (section 6.1)
+                                           the same late list
 ``cover_calendar_several_ports_queued``    requests of two or more ports held in their     ``top_review_close_take``
                                            calendar queues at once
 ``cover_calendar_every_port_queued``       requests of all eight ports held at once        ``top_review_close_take``
@@ -558,8 +564,6 @@ Point                                      Hits
 ``cover_calendar_overflow_return``            3
 ``cover_calendar_raise_refuses_skip``       436
 ``cover_calendar_raise_to_wait``            436
-``cover_calendar_front_refuses_skip``    13,538
-``cover_calendar_front_entry_due``        1,014
 ``cover_hint_timely``                        70
 ``cover_hint_far_ahead``                      6
 ``cover_report_stale``                      516
@@ -604,6 +608,32 @@ Point                                      Hits
 ``cover_reset_surplus``                       1
 ``cover_reset_packing``                       2
 =====================================  ========
+
+After that run the calendar's two points of entries filed ahead of the wait
+base were replaced by the five late list points of section 4.5, so the count
+of 50 points and the hits above belong to the calendar before the late
+list. The late list points have not been through ``make coverage``. Their
+hits in single runs of top-level tests on this revision, each run by
+``make build/test/NAME/result`` and read from its coverage data, are given
+in the table below.
+
+=========================================  =================  ====================  ===========================  =======================
+Point                                      ``top_full_load``  ``top_weight_raise``  ``top_review_select_order``  ``top_sweep_r32_g32``
+=========================================  =================  ====================  ===========================  =======================
+``cover_calendar_late_refuses_skip``       3,338              353                   608                          2,072
+``cover_calendar_late_entry_due``          400                114                   348                          16
+``cover_calendar_walk_to_late``            0                  0                     0                            0
+``cover_calendar_late_pop_over_bucket``    3,492              568                   900                          17,832
+``cover_calendar_late_reinsert``           0                  0                     0                            0
+=========================================  =================  ====================  ===========================  =======================
+
+``top_guaranteed``, ``top_reconfig``, ``top_calendar_wrap``,
+``top_cover_set_aside``, ``top_review_close_take``, ``top_sweep_r80_g64``
+and ``top_sweep_r1024_g64_mix`` were run as well, and none of them hit
+``cover_calendar_walk_to_late`` or ``cover_calendar_late_reinsert``.
+``make coverage`` will therefore fail on these two points until a top-level
+test reaches them. The calendar unit test reaches both events, and counts
+them in its log, but it does not read the cover modules.
 
 The directed cases took the wall times below in that run, on an eight-core
 machine that also ran other jobs.
