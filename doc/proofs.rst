@@ -143,10 +143,12 @@ Constant                  Shipped   Proof
 ``BUCKETS``               64        8
 ========================  ========  =======
 
-The widths derived from these constants are set to match. The occupancy map
-is searched in eight groups at the shipped size and in four at the proof
-size. Requests are issued on port 4 only, and the other ports stay idle.
-Port 4 is chosen because the initialization sweep ends in its issue cycle.
+The widths derived from these constants are set to match. Each calendar
+has the buckets, a late list and an overflow list, which gives 10 lists per
+calendar and 40 list words per port at the proof size, against 66 and 2,112
+at the shipped size. The occupancy map is searched in eight groups at the
+shipped size and in four at the proof size. Requests are issued on port 4
+only, and the other ports stay idle. Port 4 is chosen because the initialization sweep ends in its issue cycle.
 The memory banks of the seven idle ports are cut, and the harness asserts
 that no stage of the pipeline and no response ever names an idle port. The
 allocation flags from the grant table are free in every cycle, so a select
@@ -197,7 +199,8 @@ checked in every cycle up to the depth.
        still under way in its cycle
    * - node entry matches
      - the node entry read at stage 1 is linked exactly when the node is
-       listed, and names its list
+       listed, and names its list, the late list told apart from the
+       buckets and the overflow list
    * - unlink of a member
      - only a listed node is unlinked, its neighbours differ from it and are
        on its list
@@ -234,7 +237,16 @@ wait check that finds its entry due                    16
 pop that carries a wait check of an entry not due      24
 set-aside answer of a spent select                     20
 spent select that sets one aside and ends empty        28
+insert filed into a late list                          17
+pop or wait move of a late head                        24
+reinsert of a node into its own late list              24
 =====================================================  =======
+
+A ``WALK`` that files an overflow entry into the late list needs an entry
+filed, two overflow entries filed out of order, the first entry taken and a
+``NORMALIZE``, which is more operations on one port than depth 33 allows.
+It is not a reach case. The calendar unit test reaches it (``calendar``),
+and so does the unit testbench's random stream.
 
 The three calendar rows of the Mutant table, which are deliberate test bugs,
 were applied by hand to copies of the calendar, and the bounded task was run
@@ -257,8 +269,12 @@ task on the M27 copy found no failure up to depth 34 in 16 min and was
 stopped there.
 
 ``make formal-deep`` runs the bounded task alone at depth 33. It is kept
-out of ``make formal`` because of its run time. On the present RTL it finds
-no failure within depth 33, in 6 min 21 s.
+out of ``make formal`` because of its run time. On the present RTL, with
+the late list, it finds no failure within depth 33, in 12 min 16 s of wall
+time and 7 min 26 s of process time on a machine shared with other jobs.
+In the same revision the bounded task of ``make formal`` found no failure
+within depth 30 in 5 min 25 s of wall time. The hand runs of the Mutant rows
+above were made on the calendar before the late list and were not repeated.
 
 4. Packer record order
 ======================
