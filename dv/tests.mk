@@ -36,6 +36,8 @@ TEST.top_review_select_order  := ccd_tb_top dv/tb/ccd_tb.f +test=review_select_o
 TEST.top_review_close_take    := ccd_tb_top dv/tb/ccd_tb.f +test=review_close_take +seed=1 +frames=16
 TEST.top_review_chain_budget  := ccd_tb_top dv/tb/ccd_tb.f +test=review_chain_budget +seed=1 +frames=6
 TEST.top_review_chain_budget_aligned := ccd_tb_top dv/tb/ccd_tb.f +test=review_chain_budget +seed=1 +aligned +frames=6
+TEST.top_review_late_drain    := ccd_tb_top dv/tb/ccd_tb.f +test=review_late_drain +seed=1 +frames=8
+TEST.top_review_late_owed     := ccd_tb_top dv/tb/ccd_tb.f +test=review_late_owed +seed=1 +frames=2
 
 # Full load at six settings of the sweep, a commit in every frame. The other
 # settings run only at full length, to keep CI within its two-core budget.
@@ -112,6 +114,8 @@ KNOWN_FAILURE.top_worst_case      := at a round and grain of 32 words the surplu
 KNOWN_FAILURE.top_worst_case_long := $(KNOWN_FAILURE.top_worst_case)
 KNOWN_FAILURE.top_review_chain_budget := with 48 allocation-less T-CONTs set aside one select round trip at a time in each tenant's take, builds miss the deadline and the run stops at the first late map
 KNOWN_FAILURE.top_review_chain_budget_aligned := $(KNOWN_FAILURE.top_review_chain_budget)
+KNOWN_FAILURE.top_review_late_drain := with 1,024 T-CONTs of one tenant at a round and grain of 32 words and 768 set-asides a frame, build_within_deadline_a fails on the port 0 map of frame 4, the first after the queues are primed, and the run stops before its measured maps
+KNOWN_FAILURE.top_review_late_owed := the RTL still files a key behind a calendar's base at the head of the base bucket, so in the map after the budget-2 map two of the six set-aside T-CONTs take the frame in turn and the others get nothing, and that map differs from the model on every port
 KNOWN_FAILURE.top_full_load_soak  := heavy T-CONTs of heavy tenants fall further behind their two-level fluid share than the T-CONT lag bound allows
 
 # Known failures of the sweep. The entries of make test are from runs on this

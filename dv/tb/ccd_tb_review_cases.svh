@@ -38,6 +38,47 @@
     join_none
   endtask
 
+  // Words of each T-CONT in each map as the model predicted it, by the same
+  // key, and the allocation budget of the build that made the map
+  int review_model_words[PORTS][int];
+  int review_budget     [PORTS][int];
+
+  function automatic int review_model_tcont_words(int p, int frame, int i);
+    int key;
+    key = frame * TCONTS + i;
+    return review_model_words[p].exists(key) ? review_model_words[p][key] : 0;
+  endfunction
+
+  // The checker queues the model's map half a cycle after the sync, and the
+  // model's budget is then that of the same build
+  task automatic review_model_watch();
+    fork
+      forever begin
+        @(posedge ccd_tb_top.clk);
+        for (int p = 0; p < PORTS; p++) begin
+          ccd_expect e;
+          if (ccd_tb_top.u_checker.expq[p].size() == 0) continue;
+          e = ccd_tb_top.u_checker.expq[p][$];
+          if (review_budget[p].exists(e.frame)) continue;
+          review_budget[p][e.frame] = model.budget(p);
+          foreach (e.recs[n])
+          if (e.recs[n].kind == GRANT_ALLOC) begin
+            int key;
+            key = e.frame * TCONTS + int'(e.recs[n].tcont);
+            if (review_model_words[p].exists(key))
+              review_model_words[p][key] += int'(e.recs[n].size);
+            else review_model_words[p][key] = int'(e.recs[n].size);
+          end
+        end
+      end
+    join_none
+  endtask
+
+  // Words of T-CONT i in one map, as sent or as predicted
+  function automatic int review_map_words(int p, int frame, int i, bit predicted);
+    return predicted ? review_model_tcont_words(p, frame, i) : review_tcont_words(p, frame, i);
+  endfunction
+
   // Every surplus T-CONT of a lightly loaded port gets its whole non-assured
   // rate in every map from frame first on. With total demand under the room
   // of the frame the surplus phase ends only when no tenant is a candidate,
@@ -527,6 +568,308 @@
   endtask
 
   // ==========================================================================
+  // review_late_drain
+  // ==========================================================================
+
+  localparam int ReviewWaitMaps = 8;
+
+  // Every T-CONT of the port is in tenant 0, at weight 64 with 32
+  // non-assured words a frame, so that one round of 32 words drains it. With
+  // no guaranteed allocation and no poll the budget of 256 records serves a
+  // quarter of them in a frame. The rest are set aside and filed again at
+  // the close in set-aside order. Filed last set aside first, a quarter to a
+  // half of them would go eight maps or more without a grant.
+  function automatic ccd_port_cfg review_late_drain_plan();
+    ccd_port_cfg c;
+    c = ccd_plan::common();
+    foreach (c.tenant[t]) c.tenant[t].weight = 6'd7;
+    c.port.grain       = 16'd32;
+    c.port.max_alloc   = 16'd32;
+    c.port.poll_budget = 8'd0;
+    foreach (c.tcont[i]) begin
+      c.tcont[i].enable     = 1'b1;
+      c.tcont[i].reporting  = 1'b1;
+      c.tcont[i].tenant     = 4'd0;
+      c.tcont[i].weight_na  = 6'd63;
+      c.tcont[i].nonassured = 16'd32;
+      c.tcont[i].besteffort = 16'd0;
+    end
+    return c;
+  endfunction
+
+  // Longest run of maps from first to last in which T-CONT i got no words
+  function automatic int review_longest_wait(int p, int i, int first, int last, bit predicted);
+    int run, longest;
+    run     = 0;
+    longest = 0;
+    for (int f = first; f <= last; f++) begin
+      run = (review_map_words(p, f, i, predicted) > 0) ? 0 : run + 1;
+      if (run > longest) longest = run;
+    end
+    return longest;
+  endfunction
+
+  task automatic review_late_drain(output int min_maps);
+    int n, checked, late, wait_max, model_wait_max, model_late, asides, cut;
+    int first[PORTS];
+    n = frames(8, ReviewWaitMaps);
+    watchdog(longint'(n + 60) * FRAME_CYCLES);
+    full_load_start(review_late_drain_plan());
+    review_watch();
+    review_model_watch();
+    asides = 0;
+    for (int p = 0; p < PORTS; p++) begin
+      first[p] = count(p) + 2;
+      asides -= model.events(p, "aside");
+    end
+    for (int p = 0; p < PORTS; p++)
+      while (frame_diff(count(p), first[p] + n) < 0) @(posedge ccd_tb_top.clk);
+    quiesce();
+
+    // Waits in the maps sent, and in the model's maps for the same frames
+    checked        = 0;
+    late           = 0;
+    wait_max       = 0;
+    model_wait_max = 0;
+    model_late     = 0;
+    cut            = 0;
+    for (int p = 0; p < PORTS; p++) begin
+      int last;
+      last = first[p] + n - 1;
+      asides += model.events(p, "aside");
+      for (int f = first[p]; f <= last; f++) if (review_aborted[p].exists(f)) cut++;
+      for (int i = 0; i < TCONTS; i++) begin
+        int got_wait, model_wait;
+        if (!mirror.active[p].serves(i) || population.mode[p][i] != QUEUE_BACKLOG) continue;
+        checked++;
+        got_wait   = review_longest_wait(p, i, first[p], last, 1'b0);
+        model_wait = review_longest_wait(p, i, first[p], last, 1'b1);
+        if (got_wait > wait_max) wait_max = got_wait;
+        if (model_wait > model_wait_max) model_wait_max = model_wait;
+        if (model_wait >= ReviewWaitMaps) model_late++;
+        if (got_wait < ReviewWaitMaps) continue;
+        late++;
+        if (late <= 10)
+          fail($sformatf("port %0d T-CONT %0d not granted in %0d maps from frame %0d", p, i,
+                         got_wait, first[p]));
+      end
+    end
+    $display(
+        "FIGURE review_late_drain: %0d of %0d backlogged T-CONTs granted in every %0d maps running over %0d measured maps a port, longest wait %0d maps (model's maps: %0d late, longest wait %0d), %0d set-asides, %0d maps cut",
+        checked - late, checked, ReviewWaitMaps, n, wait_max, model_late, model_wait_max, asides,
+        cut);
+    if (late > 0)
+      fail($sformatf("%0d backlogged T-CONTs waited %0d maps or more", late, ReviewWaitMaps));
+    if (checked != PORTS * TCONTS)
+      fail($sformatf("%0d backlogged T-CONTs checked, %0d planned", checked, PORTS * TCONTS));
+    if (cut > 0) fail($sformatf("%0d measured maps were cut", cut));
+    if (asides == 0) fail("no T-CONT was set aside");
+    void'(build_figure("review_late_drain_last_record", MAX_ALLOC_MIN));
+    final_checks();
+    min_maps = PORTS * (n + 4);
+  endtask
+
+  // ==========================================================================
+  // review_late_owed
+  // ==========================================================================
+
+  localparam int ReviewOwedMembers = 8;
+  localparam int ReviewOwedFirstFixed = 16;
+  localparam int ReviewOwedFixed = MAX_RECORDS - 2;
+  localparam int ReviewOwedServed = 2;
+
+  // Tenant 0 holds eight weight-64 T-CONTs, each on its own ONU with far
+  // more demand than the frame holds. Tenant 1 holds 254 T-CONTs with 16
+  // fixed words, enabled in both plans so that admission counts them
+  // (254 + 2 records of 256, with no poll). With squeeze the tenant is
+  // enabled and their allocations leave a budget of 2 records, and without
+  // it they get no grant and the budget is 256.
+  function automatic ccd_port_cfg review_late_owed_plan(bit squeeze);
+    ccd_port_cfg c;
+    c = ccd_plan::common();
+    foreach (c.tenant[t]) c.tenant[t].weight = 6'd7;
+    c.port.poll_budget = 8'd0;
+    for (int m = 0; m < ReviewOwedMembers; m++) begin
+      c.tcont[m].enable     = 1'b1;
+      c.tcont[m].reporting  = 1'b1;
+      c.tcont[m].tenant     = 4'd0;
+      c.tcont[m].onu        = 8'(m);
+      c.tcont[m].weight_na  = 6'd63;
+      c.tcont[m].nonassured = 16'd8192;
+      c.tcont[m].besteffort = 16'd0;
+    end
+    for (int n = 0; n < ReviewOwedFixed; n++) begin
+      int i;
+      i                    = ReviewOwedFirstFixed + n;
+      c.tcont[i].enable    = 1'b1;
+      c.tcont[i].reporting = 1'b0;
+      c.tcont[i].tenant    = 4'd1;
+      c.tcont[i].onu       = 8'(ReviewOwedMembers + n / 4);
+      c.tcont[i].fixed     = 16'(MIN_GRANT);
+    end
+    c.tenant[1].enable = squeeze;
+    return c;
+  endfunction
+
+  // Map of each port built with the budget of 2
+  int review_squeeze_map[PORTS];
+
+  task automatic review_owed_commit(input int p, input bit squeeze, output int stamp);
+    int writes;
+    bit admits;
+    host_take();
+    host.program_port(p, review_late_owed_plan(squeeze), writes);
+    host.commit(p, admits, stamp);
+    host_give();
+    if (!admits) fail($sformatf("port %0d plan with squeeze %0d fails admission", p, squeeze));
+  endtask
+
+  // The squeeze flips at the next sync and governs one build. The release is
+  // committed once that sync has flipped it, so that it governs the build
+  // after, and the copy-forward of the flip must end first.
+  task automatic review_owed_squeeze(input int p);
+    int squeeze_stamp, release_stamp;
+    wait_frames(p, 1);
+    host.settle(p);
+    review_owed_commit(p, 1'b1, squeeze_stamp);
+    review_squeeze_map[p] = squeeze_stamp + 2;
+    while (frame_diff(count(p), squeeze_stamp + 1) < 0) @(posedge ccd_tb_top.clk);
+    host.settle(p);
+    review_owed_commit(p, 1'b0, release_stamp);
+    if (release_stamp != squeeze_stamp + 1)
+      fail($sformatf(
+           "port %0d release committed in frame %0d, squeeze in frame %0d",
+           p,
+           release_stamp,
+           squeeze_stamp
+           ));
+  endtask
+
+  // Words of each set-aside T-CONT in the map after the squeeze, and their
+  // largest distance from the mean of the six
+  function automatic void review_owed_shares(int p, bit predicted, output int least,
+                                             output int most, output real distance,
+                                             output int served);
+    int  aside[$], total, squeeze;
+    real mean;
+    squeeze = review_squeeze_map[p];
+    served  = 0;
+    for (int m = 0; m < ReviewOwedMembers; m++)
+    if (review_map_words(p, squeeze, m, predicted) > 0) served++;
+    else aside.push_back(m);
+    least    = FRAME_WORDS;
+    most     = 0;
+    total    = 0;
+    distance = 0.0;
+    foreach (aside[n]) begin
+      int w;
+      w = review_map_words(p, squeeze + 1, aside[n], predicted);
+      total += w;
+      if (w < least) least = w;
+      if (w > most) most = w;
+    end
+    if (aside.size() == 0) return;
+    mean = real'(total) / real'(aside.size());
+    if (real'(most) - mean > distance) distance = real'(most) - mean;
+    if (mean - real'(least) > distance) distance = mean - real'(least);
+  endfunction
+
+  // The six set aside in the squeeze are owed far more than the next frame
+  // holds, so each stays backlogged through that phase. Their keys are behind
+  // the ready base, which the two served T-CONTs moved, so every round end
+  // files the T-CONT at the end of the late list and the six take rounds of
+  // at most max_alloc + 15 words in filing order. A T-CONT goes on to a second
+  // round only while its finish tag is before the next T-CONT's. Their finish
+  // tags were within about one round of each other when they were set aside,
+  // and the phase ends part way through a turn of the six, so each share
+  // should be within two rounds, 2 * (max_alloc + 15) words, of their mean.
+  // Filing them at the head of the base bucket instead serves two of the six
+  // in turn and leaves the others a whole mean short.
+  task automatic review_late_owed(output int min_maps);
+    int n, tolerance, first, last, least, most, served, model_least, model_most, model_served, over;
+    int squeezed, released, served_right;
+    real distance, model_distance, worst, model_worst;
+    n = frames(4, 2);
+    watchdog(longint'(n + 60) * FRAME_CYCLES);
+    full_load_start(review_late_owed_plan(1'b0));
+    review_watch();
+    review_model_watch();
+
+    // The watches above run on, so the squeezes are awaited in a block of their own
+    fork
+      begin
+        for (int p = 0; p < PORTS; p++) begin
+          automatic int port = p;
+          fork
+            review_owed_squeeze(port);
+          join_none
+        end
+        wait fork;
+      end
+    join
+    first = review_squeeze_map[0];
+    last  = review_squeeze_map[0];
+    foreach (review_squeeze_map[p]) begin
+      if (frame_diff(review_squeeze_map[p], first) < 0) first = review_squeeze_map[p];
+      if (frame_diff(review_squeeze_map[p], last) > 0) last = review_squeeze_map[p];
+    end
+    wait_all_frames(last + n, '1);
+    quiesce();
+
+    tolerance    = 2 * (int'(mirror.active[0].port.max_alloc) + MIN_GRANT - 1);
+    least        = FRAME_WORDS;
+    most         = 0;
+    model_least  = FRAME_WORDS;
+    model_most   = 0;
+    worst        = 0.0;
+    model_worst  = 0.0;
+    over         = 0;
+    squeezed     = 0;
+    released     = 0;
+    served_right = 0;
+    for (int p = 0; p < PORTS; p++) begin
+      int f, low, high, model_low, model_high;
+      f = review_squeeze_map[p];
+      if (review_budget[p].exists(f) && review_budget[p][f] == ReviewOwedServed) squeezed++;
+      else
+        fail($sformatf("port %0d map of frame %0d built with a budget of %0d, not %0d", p, f,
+                       review_budget[p].exists(f) ? review_budget[p][f] : -1, ReviewOwedServed));
+      if (review_budget[p].exists(f + 1) && review_budget[p][f+1] == MAX_RECORDS) released++;
+      else
+        fail($sformatf("port %0d map of frame %0d built with a budget of %0d, not %0d", p, f + 1,
+                       review_budget[p].exists(f + 1) ? review_budget[p][f+1] : -1, MAX_RECORDS));
+      if (review_aborted[p].exists(f) || review_aborted[p].exists(f + 1))
+        fail($sformatf("port %0d map of frame %0d or %0d was cut", p, f, f + 1));
+      review_owed_shares(p, 1'b1, model_low, model_high, model_distance, model_served);
+      review_owed_shares(p, 1'b0, low, high, distance, served);
+      if (served == ReviewOwedServed) served_right++;
+      else
+        fail($sformatf("port %0d served %0d T-CONTs of tenant 0 in the map of frame %0d, not %0d",
+                       p, served, f, ReviewOwedServed));
+      if (distance > real'(tolerance)) begin
+        over++;
+        fail($sformatf(
+             "port %0d map of frame %0d gave the set-aside T-CONTs %0d to %0d words, %0.1f from their mean (tolerance %0d)",
+             p, f + 1, low, high, distance, tolerance));
+      end
+      if (low < least) least = low;
+      if (high > most) most = high;
+      if (distance > worst) worst = distance;
+      if (model_low < model_least) model_least = model_low;
+      if (model_high > model_most) model_most = model_high;
+      if (model_distance > model_worst) model_worst = model_distance;
+    end
+    $display(
+        "FIGURE review_late_owed_squeeze: maps of frames %0d to %0d, budget 2 on %0d of %0d ports and 256 in the next map on %0d, two T-CONTs of tenant 0 served on %0d",
+        first, last, squeezed, PORTS, released, served_right);
+    $display(
+        "FIGURE review_late_owed: in the map after the budget-2 map the six set-aside T-CONTs of each port got %0d to %0d words, largest distance from their mean %0.1f words (tolerance %0d), %0d of %0d ports over (model's maps: %0d to %0d words, largest distance %0.1f)",
+        least, most, worst, tolerance, over, PORTS, model_least, model_most, model_worst);
+    final_checks();
+    min_maps = PORTS * (n + 6);
+  endtask
+
+  // ==========================================================================
   // Selection
   // ==========================================================================
 
@@ -537,6 +880,8 @@
       "review_select_order": review_select_order(min_maps);
       "review_close_take":   review_close_take(min_maps);
       "review_chain_budget": review_chain_budget(min_maps);
+      "review_late_drain":   review_late_drain(min_maps);
+      "review_late_owed":    review_late_owed(min_maps);
       default:               fail($sformatf("no test named %s", name));
     endcase
   endtask

@@ -2235,7 +2235,8 @@ module ccd_tb_tests;
       "worst_case":           test_worst_case(min_maps);
       "sweep":                test_sweep(min_maps);
       "stats_snapshot":       test_stats_snapshot(min_maps);
-      "review_select_wait", "review_select_order", "review_close_take", "review_chain_budget":
+      "review_select_wait", "review_select_order", "review_close_take", "review_chain_budget",
+          "review_late_drain", "review_late_owed":
       run_review_case(name, min_maps);
       default:                run_coverage_case(name, min_maps);
     endcase
