@@ -36,6 +36,8 @@ TEST.top_review_select_order  := ccd_tb_top dv/tb/ccd_tb.f +test=review_select_o
 TEST.top_review_close_take    := ccd_tb_top dv/tb/ccd_tb.f +test=review_close_take +seed=1 +frames=16
 TEST.top_review_chain_budget  := ccd_tb_top dv/tb/ccd_tb.f +test=review_chain_budget +seed=1 +frames=6
 TEST.top_review_chain_budget_aligned := ccd_tb_top dv/tb/ccd_tb.f +test=review_chain_budget +seed=1 +aligned +frames=6
+TEST.top_review_late_drain    := ccd_tb_top dv/tb/ccd_tb.f +test=review_late_drain +seed=1 +frames=8
+TEST.top_review_late_owed     := ccd_tb_top dv/tb/ccd_tb.f +test=review_late_owed +seed=1 +frames=2
 
 # Full load at six settings of the sweep, a commit in every frame. The other
 # settings run only at full length, to keep CI within its two-core budget.
@@ -110,6 +112,7 @@ LONG_TEST.top_sweep_r1024_g64_mix_long := ccd_tb_top dv/tb/ccd_tb.f +test=sweep 
 # -----------------------------------------------------------------------------
 
 KNOWN_FAILURE.top_all_granted_w32 := with T-CONTs of weight 32 a calendar bucket spans 512 words of a T-CONT's service, and T-CONTs served in a frame go back into the bucket ahead of those set aside, so 5,458 of 8,192 backlogged T-CONTs were granted in 8 frames
+KNOWN_FAILURE.top_review_late_drain := with 1,024 T-CONTs of one tenant at a round and grain of 32 words and 768 set-asides a frame, build_within_deadline_a fails on the port 0 map of frame 4, the first after the queues are primed, and the run stops before its measured maps
 
 # Known failures of the full-length sweep, from the first late map that each
 # setting showed at CI length on release 1.0
