@@ -10,3 +10,4 @@ dv/coverage/ccd_cover_poll.sv
 dv/coverage/ccd_cover_ingest.sv
 dv/coverage/ccd_cover_stats.sv
 dv/coverage/ccd_cover_bind.sv
+dv/coverage/ccd_cover_calendar_bind.sv
