@@ -276,8 +276,12 @@ The simulator writes the hit count of each property into the coverage data,
 and ``make coverage`` sums them over instances and tests. A point that was
 never hit fails the target and is listed by name.
 
-The points are counted in the top-level tests only, because the unit tests
-do not read the cover modules. The tables below name, for each point, the
+The points are counted in the top-level tests and in the calendar unit
+test, which binds the calendar's points as well. The other unit tests do
+not read the cover modules. Two of the calendar's late list events, a walk
+that files behind the new base and a reinsert within a late list, need
+calendar states that the top-level plans do not build, and the calendar
+unit test's random stream reaches them. The tables below name, for each point, the
 test planned to reach it. Which points were hit, and how often, is reported
 by ``make coverage`` alone.
 
@@ -378,11 +382,11 @@ Point                                      Event                                
                                            checks while ``v[t]`` is behind the wait base
 ``cover_calendar_late_entry_due``          the late head that such a check or MOVE finds   ``top_full_load``
                                            is due
-``cover_calendar_walk_to_late``            a WALK files an overflow entry behind the new   none yet (section 6.1)
+``cover_calendar_walk_to_late``            a WALK files an overflow entry behind the new   ``calendar``
                                            base, into the late list
 ``cover_calendar_late_pop_over_bucket``    a POP takes the late head while the ready base  ``top_full_load``
                                            bucket is occupied
-``cover_calendar_late_reinsert``           a reinsert files a node of a late list into     none yet (section 6.1)
+``cover_calendar_late_reinsert``           a reinsert files a node of a late list into     ``calendar``
                                            the same late list
 ``cover_calendar_several_ports_queued``    requests of two or more ports held in their     ``top_review_close_take``
                                            calendar queues at once
@@ -689,31 +693,31 @@ a largest tenant lag of 98.4 words.
 --------------------------------------
 
 The figures below were printed by the model-only runs of section 2.4 on
-this revision, with the present rules of the Changchun-DBA Interface
-Specification, sections 13.3 and 13.4, and the bound of section 2.3. The
-run at the reset round and grain passes, and its largest T-CONT lag in the
-first and the second hundred frames is 2,764.8 and 2,740.7 words, so it
-did not grow over the run.
+this revision (``make build/test/model_lag_soak/result`` and
+``make build/test/model_lag_soak_r32_g32/result``, both part of
+``make test-long``), with the rules of the Changchun-DBA Interface
+Specification, sections 13.3 to 13.5, the late list included, and the
+bound of section 2.3.
 
 ==========================  =====  ================  ==================  =========================  ===========  =============
 Run                         Maps   Tenant lag        T-CONT lag          T-CONT with the            Set-asides   Window moves
                                    (limit)           (limit)             largest lag
 ==========================  =====  ================  ==================  =========================  ===========  =============
-``model_lag_soak``          1,600  104.7 (1,072)     2,764.8 (5,937.0)   port 0, tenant 10,         0            0
-                                                                         T-CONT 1018, frame 103
-``model_lag_soak_r32_g32``  1,600  132.3 (80)        2,424.8 (2,327.5)   port 0, tenant 9,          494,808      0
-                                                                         T-CONT 969, frame 212
+``model_lag_soak``          1,600  98.6 (1,072)      2,586.3 (6,303.9)   port 0, tenant 1,          0            0
+                                                                         T-CONT 881, frame 56
+``model_lag_soak_r32_g32``  1,600  140.3 (80)        1,438.5 (2,193.2)   port 0, tenant 7,          717,448      0
+                                                                         T-CONT 39, frame 124
 ==========================  =====  ================  ==================  =========================  ===========  =============
 
-The least margin of ``model_lag_soak`` is 2,870.0 words, for T-CONT 21 at
-frame 157 (lag 2,069.2, limit 4,939.2). The eight ports receive the same
-stimulus except for the stamps of the first reports.
+``model_lag_soak`` passes. Its largest T-CONT lag in the maps of frames 13
+to 112 and 113 to 212 is 2,586.3 and 2,544.7 words, so it did not grow over
+the run, and its least margin is 3,395.7 words, for T-CONT 506 at frame 138
+(lag 2,544.7, limit 5,940.4). The eight ports receive the same stimulus
+except for the stamps of the first reports.
 
 ``model_lag_soak_r32_g32`` fails and is listed as a known failure. The
 allocation budget is spent in every frame, so the T-CONTs of a tenant that
 wins late are set aside, and the tenant lag exceeds its bound of
-``max_alloc + HMAX`` from frame 114. The T-CONT lag exceeds the bound of
-section 2.3 from frame 131, which the set-asides and the filing of keys
-before a calendar's base both leave open (section 2.3). Its largest T-CONT
-lag in the first and the second hundred frames is 1,805.9 and 2,424.8
-words, so it grows with the run.
+``max_alloc + HMAX`` from frame 127 (tenant 1, 84.5 words) and reaches
+140.3 words. The T-CONT lag stays within the bound of section 2.3. Its
+largest value in the two halves of the run is 1,253.0 and 1,438.5 words.
