@@ -333,10 +333,12 @@ with the model.
        to the next select answer still takes two to three turns of the
        port, so a port whose only backlogged tenant ends a round at every
        dispatch still waits for it. A calendar that carries the insert and
-       the select in one turn would remove that wait. The README gives the
-       measured last records at every round and grain.
-     - ``make test``: ``top_sweep_r32_g32``, ``top_all_granted``,
-       ``top_worst_case``
+       the select in one turn would remove that wait. With one tenant of
+       1,024 T-CONTs that each drain in one 32-word round, the port has no
+       other tenant to serve, and builds still miss the deadline. The
+       README gives the measured last records at every round and grain.
+     - ``make test``: ``top_sweep_r32_g32``, ``top_worst_case``,
+       ``top_review_late_drain`` (known failure)
    * - DR-27
      - critical
      - Every base move of a calendar whose overflow list is not empty walks
@@ -387,11 +389,10 @@ with the model.
        bucket and the close builds a stack. With one tenant of 1,024
        weight-1 T-CONTs at a 32-word round, about half the T-CONTs get no
        service for over 100 frames.
-     - Not fixed in this revision, because it changes the specified order.
-       Filing the last set-aside first, or a first-in first-out list for
-       keys behind the base, kept the worst lag at 104.5 words in the
-       review's model. Listed as a known issue.
-     - None yet
+     - Keys behind the base go to the end of a late list, taken first filed
+       first (DR-36). Filing the last set-aside first was tried and
+       withdrawn (DR-35).
+     - ``make test``: ``top_all_granted``
    * - DR-32
      - minor
      - A close still running at the next sync would meet the boundary clamp,
@@ -424,3 +425,109 @@ with the model.
        a T-CONT current. ``take_done_at_close_a`` checks that no take is
        open at such a close.
      - ``make test``: ``top_sweep_r128_g4096``
+
+6. Review of the order of owed T-CONTs
+======================================
+
+The filing of keys behind a calendar's base was reviewed twice with only the
+requirements, the Interface Specification and the plan. The first review
+worked the rule that files set-aside T-CONTs last set aside first, with a
+small executable model of sections 12 to 13.5 at a round and grain of 32
+words over up to 200 frames, and showed that it did not hold. The rule of
+the late list (Interface Specification, section 13.3) came from that review.
+The second review worked the late list through the plan of the calendar
+(Microarchitecture, section 5) step by step before its RTL was written.
+The table lists what both found.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 9 35 30 20
+
+   * - ID
+     - Severity
+     - Failing case
+     - Fix
+     - Test or run
+   * - DR-35
+     - critical
+     - Filing the set-aside T-CONTs last set aside first, the proposed fix of
+       DR-31, reverses them again when the calendar is empty at the close,
+       because the first filing sets the base and the rest go to the tail
+       of their bucket. With 1,024 weight-64 T-CONTs that each drain in one
+       32-word round and a budget of 256, the review's model left 512 of them
+       never granted in 60 frames. A full-load run of the RTL with that rule
+       granted 5,938 of 8,192 backlogged T-CONTs in 8 frames.
+     - The rule was not adopted. Set-aside T-CONTs are filed again in the
+       order in which they were set aside, and keys behind the base go to
+       the late list (DR-36), whose order does not depend on how the base
+       was set.
+     - ``make test``: ``top_all_granted``, ``top_review_late_drain``
+   * - DR-36
+     - critical
+     - The head of the base bucket behaved as a stack within a phase as
+       well. With eight weight-64 T-CONTs of one tenant and a budget of 2 in
+       one frame, the six set aside came back behind the base, and in the
+       next frame two of them alternated for about 600 rounds each while
+       the other four got nothing. DR-31 is the same fault at the close.
+     - A key before the base goes to the end of the calendar's late list,
+       which is taken before every bucket, first filed first. The base does
+       not move while the late list holds an entry. The review's model then
+       gave the six T-CONTs 6,464 to 6,496 words each in that frame.
+     - ``make test``: ``top_review_late_owed``, ``calendar``
+   * - DR-37
+     - major
+     - The specification did not say whether ``W[t]`` counts a set-aside
+       T-CONT, and the two readings give different maps. It also did not fix
+       the order of the set-aside T-CONTs filed again at the close, which
+       with the late list decides the next frame's service.
+     - A set-aside T-CONT leaves ``W[t]`` until it is filed again at the
+       close, in the order in which it was set aside, which is what the
+       model and the RTL did.
+     - ``make test``: ``top_review_chain_budget``, ``tcont_sched``
+   * - DR-38
+     - major
+     - Taking a node out of a list and filing it again in the same list, now
+       common because a pass update can move an owed T-CONT's key while it
+       stays behind the base, reads the list word before the removal has
+       written it, so a stale tail would be used.
+     - The calendar merges a removal and a filing into one list in a single
+       step, and the unit test checks reinserts at the head, the tail and
+       the only entry of a late list.
+     - ``make test``: ``calendar``
+   * - DR-39
+     - major
+     - The specification moves the base whenever the first entry is looked
+       up, including by a wait check that finds its entry not due. If such a
+       check left the base in place, later keys would be filed against the
+       old base and go to buckets instead of the late list.
+     - A wait check that finds its entry not due writes the moved base as
+       well, and the calendar unit test has the case.
+     - ``make test``: ``calendar``
+   * - DR-40
+     - major
+     - A commit in every frame that toggles every weight of one tenant
+       between 1 and 2 refiles every T-CONT in the pass in visit order. The
+       review's model gave a longest wait of 48 frames under the old rule
+       and 32 with the late list.
+     - Not fixed in this revision. A T-CONT whose old and new keys fall in
+       the same list could keep its place (10 frames in the review's
+       model), which changes the specified order. Listed as a known issue.
+     - None yet
+   * - DR-41
+     - major
+     - Found when ``top_all_granted`` first ran past its deadline checks,
+       with every map equal to the model. With T-CONTs of weight 32 and the
+       allocation budget spent in every frame, 5,458 of 8,192 backlogged
+       T-CONTs were granted in 8 frames. A calendar bucket spans 512 words
+       of such a T-CONT's service, and the T-CONTs served in a frame go back
+       into the bucket during the phase, ahead of the set-aside T-CONTs
+       filed at the close, so the same T-CONTs are taken first again in the
+       next frame. The wait stays within the bucket term of the Test Plan's
+       lag bound.
+     - Not fixed in this revision. Filing the set-aside T-CONTs at the close
+       into the late list of their ready calendar, whatever their keys,
+       would put them ahead of the T-CONTs served. The test's premise, two
+       rounds owed in the run, now holds with T-CONTs of weight one, and the
+       weight-32 plan is kept as a known failure.
+     - ``make test``: ``top_all_granted``. ``make test-long``:
+       ``top_all_granted_w32`` (known failure)
