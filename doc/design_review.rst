@@ -235,13 +235,15 @@ worked through the RTL. No case was found in the snapshot copy.
        behind the wait base. A tenant whose only other T-CONT left, with a
        weight-1 T-CONT far ahead in its wait calendar, then sat out in every
        frame, and an entry filed ahead of the wait base was passed over.
-     - The plan now names the wait calendar and all four conditions of the
-       skip, including the front flag and a select that may raise the
-       virtual time on an empty ready calendar, as the RTL has them.
+     - The plan now names the wait calendar and every condition of the
+       skip, including a select that may raise the virtual time on an empty
+       ready calendar, as the RTL has them. Since the late list (DR-36) the
+       entries filed behind the wait base are those of its late list, and
+       an occupied late list refuses the skip.
      - ``make test``: ``top_review_select_wait``,
        ``top_review_select_order``, and the cover points
        ``cover_calendar_raise_refuses_skip`` (``top_cover_set_aside``) and
-       ``cover_calendar_front_refuses_skip`` (``top_full_load``)
+       ``cover_calendar_late_refuses_skip`` (``top_full_load``)
    * - DR-21
      - critical
      - The plan's close ended only open rounds. When the last dispatch of a
