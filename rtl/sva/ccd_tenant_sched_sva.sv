@@ -168,11 +168,13 @@ module ccd_tenant_sched_sva
     // Allocation budget
     // ========================================================================
 
-    // The pass of the next build never meets a close still running
+    // The pass of the next build never meets a close still running. Written
+    // without an implication, which the proof front end refuses here.
     boundary_after_close_a :
     assert property (@(posedge clk) disable iff (!rst_n)
-      state[port] inside {TNS_BOUNDARY, TNS_WAIT, TNS_SURPLUS_START, TNS_SURPLUS} |->
-        !close_running[port]);
+      !close_running[port] ||
+        !(state[port] == TNS_BOUNDARY || state[port] == TNS_WAIT ||
+          state[port] == TNS_SURPLUS_START || state[port] == TNS_SURPLUS));
 
     budget_range_a :
     assert property (@(posedge clk) disable iff (!rst_n)
