@@ -544,100 +544,89 @@ the target, and no point is waived.
 
 The figures below were measured by ``make coverage`` in one run of
 ``.ci/run`` on the present revision, over the data of every test of
-``make test``. The four tests that ended in a failure (``top_all_granted``,
-``top_worst_case``, ``top_review_chain_budget`` and
-``top_review_chain_budget_aligned``, all listed as known failures) wrote no
-coverage data and are not counted.
+``make test``. The one test that ended in a failure, ``top_review_late_drain``
+(a listed known failure), wrote no coverage data and is not counted.
 
 =====================  ===========  ==========================================
 Measure                Target       Measured
 =====================  ===========  ==========================================
-Line coverage          90% or more  99.09% (4,785 of 4,829 lines)
-Branch coverage        90% or more  97.99% (1,901 of 1,940 arms)
-Cover points           every one    50 of 50 hit
+Line coverage          90% or more  98.99% (5,008 of 5,059 lines)
+Branch coverage        90% or more  98.10% (1,966 of 2,004 arms)
+Cover points           every one    65 of 65 hit
 =====================  ===========  ==========================================
 
 The hits of each cover point in the same ``make coverage`` run, summed over
 the tests, are given in the table below.
 
-=====================================  ========
-Point                                      Hits
-=====================================  ========
-``cover_set_aside``                          18
-``cover_calendar_wrap``                     176
-``cover_calendar_overflow_return``            3
-``cover_calendar_raise_refuses_skip``       436
-``cover_calendar_raise_to_wait``            436
-``cover_hint_timely``                        70
-``cover_hint_far_ahead``                      6
-``cover_report_stale``                      516
-``cover_report_moved``                       41
-``cover_pack_split``                         74
-``cover_pack_frame_end``                    160
-``cover_poll``                               49
-``cover_meet_stats_snapshot``                21
-``cover_close_take_queued``                 201
-``cover_close_after_take``                  294
-``cover_head_weight_change``                 16
-``cover_result_ok``                     174,396
-``cover_result_busy``                        82
-``cover_result_bad_table``                    2
-``cover_result_bad_index``                    1
-``cover_result_bad_value``                    2
-``cover_result_slverr``                       2
-``cover_commit_accepted``                   276
-``cover_commit_rejected``                    16
-``cover_commit_discarded``                   16
-``cover_meet_commit_sync``                    1
-``cover_meet_hint_sync``                      1
-``cover_meet_report_pass``                  203
-``cover_meet_report_sync``                    1
-``cover_meet_report_repeat``                  5
-``cover_meet_write_commit``                  80
-``cover_meet_cmd_ind_cmd``                  389
-``cover_meet_sync_init``                      1
-``cover_meet_read_reset``                    31
-``cover_meet_ind_init``                       1
-``cover_meet_stream_reset``                   4
-``cover_meet_quiet_pending``                  1
-``cover_meet_ports_interleave``           9,992
-``cover_hint_late``                          72
-``cover_quiet_placed``                       17
-``cover_quiet_deferred``                      9
-``cover_grant_backpressure``             93,351
-``cover_overrun``                            24
-``cover_reset_boundary``                      1
-``cover_reset_pass``                          5
-``cover_reset_capacity``                      1
-``cover_reset_surplus``                       1
-``cover_reset_packing``                       2
-=====================================  ========
-
-After that run the calendar's two points of entries filed ahead of the wait
-base were replaced by the five late list points of section 4.5, so the count
-of 50 points and the hits above belong to the calendar before the late
-list. The late list points have not been through ``make coverage``. Their
-hits in single runs of top-level tests on this revision, each run by
-``make build/test/NAME/result`` and read from its coverage data, are given
-in the table below.
-
-=========================================  =================  ====================  ===========================  =======================
-Point                                      ``top_full_load``  ``top_weight_raise``  ``top_review_select_order``  ``top_sweep_r32_g32``
-=========================================  =================  ====================  ===========================  =======================
-``cover_calendar_late_refuses_skip``       3,338              353                   608                          2,072
-``cover_calendar_late_entry_due``          400                114                   348                          16
-``cover_calendar_walk_to_late``            0                  0                     0                            0
-``cover_calendar_late_pop_over_bucket``    3,492              568                   900                          17,832
-``cover_calendar_late_reinsert``           0                  0                     0                            0
-=========================================  =================  ====================  ===========================  =======================
-
-``top_guaranteed``, ``top_reconfig``, ``top_calendar_wrap``,
-``top_cover_set_aside``, ``top_review_close_take``, ``top_sweep_r80_g64``
-and ``top_sweep_r1024_g64_mix`` were run as well, and none of them hit
-``cover_calendar_walk_to_late`` or ``cover_calendar_late_reinsert``.
-``make coverage`` will therefore fail on these two points until a top-level
-test reaches them. The calendar unit test reaches both events, and counts
-them in its log, but it does not read the cover modules.
+=======================================  ============
+Point                                            Hits
+=======================================  ============
+``cover_set_aside``                           365,917
+``cover_calendar_wrap``                         2,170
+``cover_calendar_overflow_return``             10,822
+``cover_calendar_raise_refuses_skip``          13,645
+``cover_calendar_raise_to_wait``               13,645
+``cover_calendar_late_refuses_skip``          111,641
+``cover_calendar_late_entry_due``              10,420
+``cover_calendar_several_ports_queued``     1,974,838
+``cover_calendar_every_port_queued``          361,597
+``cover_calendar_queue_full``               2,903,146
+``cover_calendar_several_ports_taken``         38,809
+``cover_calendar_move_with_base``               5,723
+``cover_calendar_pop_with_base``                5,811
+``cover_calendar_check_and_pop``              263,773
+``cover_calendar_check_and_empty``             17,374
+``cover_calendar_check_cancels_pop``           20,226
+``cover_calendar_walk_to_late``                   684
+``cover_calendar_late_pop_over_bucket``       323,401
+``cover_calendar_late_reinsert``                  926
+``cover_calendar_chain_found``                 15,143
+``cover_calendar_chain_empty``                  5,821
+``cover_calendar_chain_aside_again``          345,994
+``cover_hint_timely``                              70
+``cover_hint_far_ahead``                            6
+``cover_report_stale``                            516
+``cover_report_moved``                             23
+``cover_pack_split``                               75
+``cover_pack_frame_end``                          391
+``cover_poll``                                     49
+``cover_meet_stats_snapshot``                       9
+``cover_close_take_queued``                       502
+``cover_close_after_take``                        782
+``cover_head_weight_change``                       24
+``cover_result_ok``                           254,283
+``cover_result_busy``                              42
+``cover_result_bad_table``                          2
+``cover_result_bad_index``                          1
+``cover_result_bad_value``                          2
+``cover_result_slverr``                             2
+``cover_commit_accepted``                         569
+``cover_commit_rejected``                           8
+``cover_commit_discarded``                          8
+``cover_meet_commit_sync``                          1
+``cover_meet_hint_sync``                            1
+``cover_meet_report_pass``                        505
+``cover_meet_report_sync``                          1
+``cover_meet_report_repeat``                        5
+``cover_meet_write_commit``                        40
+``cover_meet_cmd_ind_cmd``                        626
+``cover_meet_sync_init``                            1
+``cover_meet_read_reset``                          38
+``cover_meet_ind_init``                             1
+``cover_meet_stream_reset``                         4
+``cover_meet_quiet_pending``                        1
+``cover_meet_ports_interleave``                41,154
+``cover_hint_late``                                48
+``cover_quiet_placed``                              9
+``cover_quiet_deferred``                            9
+``cover_grant_backpressure``                   97,207
+``cover_overrun``                                  24
+``cover_reset_boundary``                            1
+``cover_reset_pass``                                5
+``cover_reset_capacity``                            1
+``cover_reset_surplus``                             1
+``cover_reset_packing``                             2
+=======================================  ============
 
 The directed cases took the wall times below in that run, on an eight-core
 machine that also ran other jobs.
@@ -645,9 +634,9 @@ machine that also ran other jobs.
 =============================  ==========
 Test                           Wall time
 =============================  ==========
-``top_cover_host``             196 s
-``top_cover_reset_phases``     121 s
-``top_cover_set_aside``        94 s
+``top_cover_host``             129 s
+``top_cover_reset_phases``     90 s
+``top_cover_set_aside``        74 s
 =============================  ==========
 
 6.2 Surplus lag
