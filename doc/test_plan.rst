@@ -642,41 +642,30 @@ Test                           Wall time
 6.2 Surplus lag
 ---------------
 
-The lag figures below were printed by the tests named, the first two in
-``make test`` and the others in ``make test-long``, on the RTL and model
-in which the end of a round started the next at ``max(f[i], v[t])``. Each
-T-CONT limit is the bound that was in force then,
-``max_alloc + HMAX + grain + 3 * (max_alloc + 15) + 0.002 * F``, for the
+The lag figures below were printed on this revision by the tests named, the
+first two in the ``.ci/run`` of section 6.1 and the soak in one run of
+``make build/test/top_full_load_soak/result`` with the settings of
+``make test-long``. Each T-CONT limit is the bound of section 2.3 for the
 T-CONT with the largest lag. Every run reported no set-aside, no varied
-tenant and no fluid words above the T-CONTs' demand. The top-level tests
-compare every map with the model, so these runs have to be repeated with
-RTL that follows the present rules of the Changchun-DBA Interface
-Specification, section 13, before their figures stand for this revision.
+tenant and no fluid words above the T-CONTs' demand, and compared every map
+with the model.
 
 ==========================  =====  ================  ==================  ==================================
 Test                        Maps   Tenant lag        T-CONT lag          T-CONT with the largest lag
                                    (limit 1,072)     (limit)
 ==========================  =====  ================  ==================  ==================================
-``top_full_load``           60     67.9              1,149.4 (4,255.3)   port 4, tenant 14, T-CONT 78
-``top_weight_raise``        66     170.1             1,577.7 (4,262.3)   port 0, tenant 0, T-CONT 368
-``top_full_load_long``      540    74.4              3,140.6 (4,268.5)   port 4, tenant 13, T-CONT 29
-``top_weight_raise_long``   162    170.1             1,962.3 (4,277.4)   port 0, tenant 0, T-CONT 304
-``top_full_load_soak``      1,628  103.1             4,710.8 (4,307.9)   port 4, tenant 1, T-CONT 753
+``top_full_load``           59     59.5              1,150.3 (6,062.7)   port 5, tenant 14, T-CONT 142
+``top_weight_raise``        66     189.9             1,678.4 (5,353.4)   port 0, tenant 0, T-CONT 32
+``top_full_load_soak``      1,627  96.8              2,739.3 (5,940.8)   port 5, tenant 10, T-CONT 506
 ==========================  =====  ================  ==================  ==================================
 
-The largest lag of the long run is three rounds, well above the one round of
-exact WF2Q+, and it came at frame 71, near the end of the run. The same test
-over 200 frames, ``top_full_load_soak``, exceeds the T-CONT bound in 59
-checks, the largest at frame 212, with no set-aside, no varied tenant and
-every map equal to the model, and is listed as a known failure. Insertion
-order inside a calendar bucket delays heavy T-CONTs, and the start tag rule
-of that revision (the larger of the finish tag and the tenant virtual time)
-forgave the service they were owed, so their lag grew. The present rule
-keeps that service owed (section 6.3). On RTL with the present rule, a run
-with the plusargs of ``top_full_load_soak``, made outside make, compared
-1,690 maps equal to the model and gave a largest T-CONT lag of 2,958.9 words
-(port 5, tenant 10, T-CONT 1018, frame 103) against a bound of 5,937.4, and
-a largest tenant lag of 98.4 words.
+On release 1.0, whose end of a round started the next at
+``max(f[i], v[t])``, ``top_full_load_soak`` exceeded the T-CONT bound of
+that time, with a largest lag of 4,710.8 words that grew with the run. The
+present rule keeps the service owed (Interface Specification, section
+13.3), and the soak now stays within the bound over 200 frames.
+``top_full_load_long`` and ``top_weight_raise_long`` were not run on this
+revision.
 
 6.3 Surplus lag of the reference model
 --------------------------------------
