@@ -95,31 +95,21 @@ package ccd_sched_model_pkg;
       place(tcont);
     endfunction
 
-    function bit remove(int tcont);
-      foreach (bucket[b]) begin
-        foreach (bucket[b][n]) begin
-          if (bucket[b][n] == tcont) begin
-            bucket[b].delete(n);
-            key.delete(tcont);
-            return 1;
-          end
-        end
-      end
-      foreach (late[n]) begin
-        if (late[n] == tcont) begin
-          late.delete(n);
-          key.delete(tcont);
-          return 1;
-        end
-      end
-      foreach (overflow[n]) begin
-        if (overflow[n] == tcont) begin
-          overflow.delete(n);
+    function bit take_out(ref int list[$], input int tcont);
+      foreach (list[n]) begin
+        if (list[n] == tcont) begin
+          list.delete(n);
           key.delete(tcont);
           return 1;
         end
       end
       return 0;
+    endfunction
+
+    function bit remove(int tcont);
+      foreach (bucket[b]) if (take_out(bucket[b], tcont)) return 1;
+      if (take_out(late, tcont)) return 1;
+      return take_out(overflow, tcont);
     endfunction
 
     // Moves cb to the first entry unless the late list holds one; returns 0
