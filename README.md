@@ -194,7 +194,7 @@ figures of the use cases of the requirements.
 | Three, fronthaul | timely hints granted in full, late hints counted | every hint | 223 timely in full, 56 late counted | `make test-long` (`top_fronthaul_long`) |
 | Four, occupancy | no grant beyond the report less grants since it plus fixed | every grant | 79,248 grants checked, 16,216 at the bound, 2,720 polls (release 1.0) | `make test-long` (`top_occupancy_bound_long`, 100 frames) |
 | Five, quiet windows | window placed, or deferred and flagged | every request | 1 placed at the largest gap, 2 deferred and flagged, 186 maps equal to the model | `make test-long` (`top_quiet_window_long`, 24 frames) |
-| Corner | calendar wrap, tags on both sides of the horizon | reached and checked | 4 overflow insertions, 45 bucket wraps, 4 tag wraps (release 1.0) | `make test-long` (`top_calendar_wrap_long`, 120 frames) |
+| Corner | calendar wrap, tags on both sides of the horizon | reached and checked | 29 overflow insertions, 12 bucket wraps, 4 tag wraps, 953 maps equal to the model | `make test-long` (`top_calendar_wrap_long`, 120 frames) |
 | Corner | tenant deleted with T-CONTs in the calendar | reached and checked | 64 queued at the deletion, no word while deleted, 18,944 after its return, 233 maps equal to the model | `make test-long` (`top_tenant_delete_long`, 30 frames) |
 | Corner | report in the frame its T-CONT moves | reached and checked | 564 words before, none after, 4 stale, 185 maps equal to the model | `make test-long` (`top_move_report_long`) |
 | Corner | merged burst that would cross the frame end | reached and checked | 108 words least room, 10 splits, 185 maps equal to the model | `make test-long` (`top_merge_frame_end_long`) |
@@ -221,10 +221,11 @@ In the same run, `top_worst_case_long`, `top_all_granted_long` and
 `top_full_load_soak` passed, and `top_all_granted_w32` failed as listed in
 section 7, and the two model-only lag runs gave the figures of the Test
 Plan, section 6.3. A later run on this revision passed
-`top_fronthaul_long`, `top_quiet_window_long`, `top_tenant_delete_long`,
+`top_calendar_wrap_long`, `top_fronthaul_long`, `top_quiet_window_long`,
+`top_tenant_delete_long`,
 `top_move_report_long`, `top_merge_frame_end_long`, `top_weight_raise_long`
 and `top_stats_snapshot_stall_long`, each with every map equal to the
-model, and their figures above are from it. The other 12 full-length runs of
+model, and their figures above are from it. The other 11 full-length runs of
 `make test-long` were not run on this revision. On release 1.0 the 22
 full-length runs other than the sweep were run once, and 19 of 22 passed
 with every map equal to the model, `top_reconfig_long` with 1,697 maps and
