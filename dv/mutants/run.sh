@@ -105,3 +105,12 @@ case $verdict in
   "FAIL no result") echo "$id: no result, not a kill ($test)" ;;
   *) echo "$id: killed by $test" ;;
 esac > "$dir/verdict"
+
+# Each copy holds a whole build of several hundred megabytes. Keep the test's
+# logs and the verdict, and drop the rest, so that the mutants together need
+# little disk.
+for log in build.log run.log; do
+  [[ -f $dir/build/test/$test/$log ]] && mv "$dir/build/test/$test/$log" "$dir/test_$log"
+done
+find "$dir" -mindepth 1 -maxdepth 1 ! -name verdict ! -name make.log \
+  ! -name time.log ! -name 'test_*.log' -exec rm -rf {} +
