@@ -783,15 +783,27 @@ Selection. Selecting a T-CONT for tenant ``t`` is done as follows:
    ready calendar is empty, no T-CONT is selected.
 
 Taking a T-CONT. When tenant ``t`` has no current T-CONT, a T-CONT is taken
-as follows. The tenant's next T-CONT is taken if it has one, which clears
-the next T-CONT, and otherwise one is selected. If none is found, the tenant
-sits out for the rest of the phase. If the T-CONT has no allocation in this
-frame and the budget ``B`` is zero, it is set aside for the rest of the
-phase and another is taken. A T-CONT set aside is in no calendar, so its
-``wc[i]`` leaves ``W[t]`` until it is filed again at the end of the phase. If
-it has no allocation and ``B`` is above zero,
-``B`` falls by one, which reserves its allocation. The T-CONT becomes
-current.
+by the steps below.
+
+1. If the budget ``B`` is zero, the tenant has no next T-CONT that holds an
+   allocation in this frame, and no T-CONT in its calendars holds one, the
+   tenant sits out for the rest of the phase. Its next T-CONT, if it has
+   one, stays its next T-CONT.
+2. The tenant's next T-CONT is taken if it has one, which clears the next
+   T-CONT, and otherwise one is selected. If none is found, the tenant sits
+   out for the rest of the phase.
+3. If the T-CONT has no allocation in this frame and ``B`` is zero, it is
+   set aside for the rest of the phase and the take starts again at step 1.
+   A T-CONT set aside is in no calendar, so its ``wc[i]`` leaves ``W[t]``
+   until it is filed again at the end of the phase.
+4. If it has no allocation and ``B`` is above zero, ``B`` falls by one,
+   which reserves its allocation. The T-CONT becomes current.
+
+A T-CONT holds an allocation in this frame when the pass gave it a
+guaranteed allocation (a poll included) or a surplus dispatch gave it words.
+Step 1 keeps a tenant whose T-CONTs can no longer receive words from setting
+each of them aside. They stay where they are in its calendars, so the owed
+ones come first in the next frame.
 
 Rounds. When a T-CONT becomes current, or continues as current, its round
 is ``R = L[i]`` at weight ``wr = wc[i]`` with ``served = 0``. Then, if the

@@ -124,12 +124,21 @@ Work                               Count                   Port turns
 =================================  ======================  ===================================
 dispatches                         ``D <= C / 32 + A``     one each
 round end that does not continue   at most ``D``           two calendar steps (insert, select)
-set-asides once the budget is      ``S <= 1,024 - A``      one calendar step each, inside the
+set-asides once the budget is      ``S``, below            one calendar step each, inside the
 spent                                                      select of the take (section 5.3)
 moves and overflow filings         section 5.4             one step each
 close                              ``32 + S`` inserts      one step each, during the packing
                                                            phase
 =================================  ======================  ===================================
+
+Once the budget is spent, a take of a tenant none of whose calendar entries
+holds an allocation ends at once with the tenant sitting out (Interface
+Specification, section 13.3, step 1), and nothing is set aside. A select
+therefore sets aside only T-CONTs that lie ahead of an entry with an
+allocation in their calendars, so ``S`` is at most the number of entries
+without an allocation that come before the last entry with one. The
+allocation count of section 3.7 gives the T-CONT scheduler this rule
+without a calendar step.
 
 At a round of 1,024 words or more a round spans several dispatches, so its
 two calendar steps run in turns in which the tenant dispatches, and the
@@ -140,8 +149,10 @@ its select does not stop the port, which goes on with other tenants, so the
 turns of a build are about ``D`` plus the calendar steps of the tenants that
 are waiting when no other tenant can dispatch. With ``C = 38,880`` and
 ``A = 256`` the round ends need up to 2,942 calendar steps and a set-aside
-chain of ``S`` T-CONTs ``S`` steps. The close files the next and the
-set-aside T-CONTs after the surplus done, while the packing phase runs, and
+chain of ``S`` T-CONTs ``S`` steps. A tenant that has no entry with an
+allocation left sits out in the turn of its take, so a port whose tenants
+have no guaranteed allocations spends no turn on set-asides. The close files
+the next and the set-aside T-CONTs after the surplus done, while the packing phase runs, and
 must end before the boundary work of the next build (section 2.2). The
 latest last record of each setting, measured at full load with a commit in
 every frame, is in the README.
@@ -198,6 +209,13 @@ carries out each such answer as a set-aside of its own. The tenant waits only
 for the final answer. A select made for a take while the budget is sure to be
 spent carries ``spent`` as well, and so does the select of a take that a round
 end carries when it sets aside or selects.
+
+A take made while the budget is sure to be spent first looks at the
+tenant's allocation count (section 3.7). When the count is zero and the take
+would set aside the next T-CONT or select, the T-CONT scheduler answers at
+once that no T-CONT was found, sends nothing to the calendar and keeps the
+next T-CONT, and the tenant sits out. A take of a next T-CONT that holds an
+allocation is a promotion and does not look at the count.
 
 A select is queued behind the port's earlier calendar requests, which the
 calendar carries out in order, so its answer is final. A T-CONT found is
@@ -347,7 +365,9 @@ drives the calendar, through the signals below.
 Signal                                 From         Meaning
 =====================================  ===========  ===========================================
 ``sla_tcs_op_valid``, ``_ready``       sla, tcs     ``pass_op_t``
-``sla_tcs_op``                         sla          one per visited T-CONT
+``sla_tcs_op``                         sla          one per visited T-CONT, ``alloc`` set
+                                                    when the visit made a guaranteed
+                                                    allocation
 ``sla_tns_pass_valid``                 sla          per T-CONT with a grant or surplus
 ``sla_tns_pass_port``                  sla          port
 ``sla_tns_pass_tenant``                sla          tenant
@@ -508,10 +528,13 @@ round end that continues          the look-ahead select, when the tenant has
                                   no next T-CONT
 round end that does not continue  the insert when 16 words or more remain,
                                   then the select of the take it carries,
-                                  spent for a set-aside or select take
+                                  spent for a set-aside or select take, or
+                                  none when spent and the count is zero
 promote                           the look-ahead select
-set aside                         the select, spent
-select                            the select, spent when the command says so
+set aside                         the select, spent, or none when the
+                                  allocation count is zero
+select                            the select, spent when the command says so,
+                                  or none when spent and the count is zero
 set-aside answer                  none
 close of a surplus phase          one insert per next or set-aside T-CONT,
                                   and per current one with 16 words or more
@@ -531,6 +554,39 @@ A round end that keeps its T-CONT writes the finish tag of the round as the
 new start tag, and the new finish tag is formed at stage 6. The continue
 test compares the new start tag with the charged ``v[t]`` at stage 6 and
 the new finish tag with that of the next T-CONT at stage 7.
+
+The T-CONT scheduler keeps an allocation count ``N[p][t]`` per port and
+tenant, the number of the tenant's calendar entries that hold an allocation
+in the build. The allocation flags of a port are all cleared at its boundary,
+so the count of every tenant of the port is cleared in the boundary phase.
+The operations below change it at stage 7, and no other operation does.
+
+================================  ===========================================
+Operation                         Change of ``N[p][t]``
+================================  ===========================================
+pass update                       +1 for the tenant that holds the T-CONT in
+                                  a calendar after the update, when ``alloc``
+                                  is set
+round end that does not continue  +1 when the T-CONT is inserted
+found answer of a select          -1 when the answer's ``has`` is set
+================================  ===========================================
+
+A T-CONT visited by the pass held no allocation before its visit, because
+the flags were cleared at the boundary, so a removal by a pass update never
+lowers the count. An entry with an allocation gets it in the pass or in a
+round, and a round ends only at a dispatch, so a round end that inserts its
+T-CONT always adds one. No allocation flag of a calendar entry changes during
+the surplus phase, since only a current T-CONT receives words.
+
+A set-aside command, a select command with ``spent`` set, and the take of a
+round end that would set aside or select with ``spent`` set read the count of
+their tenant. The round end reads it after adding its own insert. When it is
+zero, the operation pushes no request, sets nothing aside, keeps the next
+T-CONT, and gives the tenant scheduler a final empty answer for the take in
+the cycle after stage 7, as the calendar's answer of an empty select would.
+The tenant scheduler sends such a take only when no round end or select of
+the tenant is in flight, so no change of the count is pending for the tenant
+when it is read.
 
 The sizes of a queue are given below.
 
@@ -710,7 +766,9 @@ final, empty  0          0            the tenant has no T-CONT to take
 ============  =========  ===========  ==========================================
 
 Every answer carries the ``v[t]`` of the select, raised when a wait move of
-the select raised it. Requests of the port that were taken after a select
+the select raised it. A found answer also carries ``has``, the allocation
+flag of its T-CONT as the ``POP`` read it, which the T-CONT scheduler uses
+for its allocation count (section 3.7). Requests of the port that were taken after a select
 wait until its final answer.
 
 ``pck_cal_tcont_has`` is the grant table's register of the T-CONTs that hold
