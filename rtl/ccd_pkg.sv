@@ -294,6 +294,7 @@ package ccd_pkg;
     logic                  leave;
     logic                  tenant_changed;
     logic                  weight_changed;
+    logic                  alloc;         // the visit made a guaranteed allocation
     logic [ONU_W-1:0]      onu;
     logic [PROFILE_W-1:0]  profile;
     logic [ALLOC_ID_W-1:0] alloc_id;
@@ -369,6 +370,7 @@ package ccd_pkg;
     tag_t                key_finish;
     tag_t                vtime;
     logic                aside;       // set aside, the select goes on
+    logic                has;         // the T-CONT found holds an allocation
   } cal_resp_t;
 
 endpackage

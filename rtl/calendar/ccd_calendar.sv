@@ -472,6 +472,7 @@ module ccd_calendar
         stage_s4_next.response.key_start  = stage_s3.info.key_start;
         stage_s4_next.response.key_finish = stage_s3.info.key_finish;
         stage_s4_next.response.aside      = aside_s3;
+        stage_s4_next.response.has        = stage_s3.allocated;
       end
       default: begin
         stage_s4_next.response.found      = 1'b0;

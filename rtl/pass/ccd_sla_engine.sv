@@ -617,6 +617,7 @@ module ccd_sla_engine
   sla_entry_t                     entry_next_s14;
   pass_op_t                       op_s14;
   alloc_req_t                     alloc_s14;
+  logic                           pass_live_s14;
 
   assign ctx_s14 = ctx_q[LastStage-1];
   assign port_cfg_s14 = cfg_all_port[ctx_s14.port];
@@ -671,6 +672,7 @@ module ccd_sla_engine
     op_s14.leave          = !surplus_kept_s14;
     op_s14.tenant_changed = ctx_s14.tenant_changed;
     op_s14.weight_changed = ctx_s14.weight_changed;
+    op_s14.alloc          = pass_live_s14 && (grant_s14 != '0);
     op_s14.onu            = ctx_s14.onu;
     op_s14.profile        = ctx_s14.profile;
     op_s14.alloc_id       = ctx_s14.alloc_id;
@@ -707,8 +709,6 @@ module ccd_sla_engine
   // grant table and the tenant sums, and count in that build. A sync in the
   // cycle of the decision is seen one cycle late, so such a beat can go out
   // in the abort cycle, where the packer drops it.
-  logic pass_live_s14;
-
   assign pass_live_s14 = (pass_state[ctx_s14.port] inside {PASS_RUN, PASS_DRAIN})
       && !seq_all_abort[ctx_s14.port];
 
