@@ -533,3 +533,99 @@ The table lists what both found.
        weight-32 plan is kept as a known failure.
      - ``make test``: ``top_all_granted``. ``make test-long``:
        ``top_all_granted_w32`` (known failure)
+
+7. Review of the allocation count
+=================================
+
+A measurement of the surplus phase at a round and grain of 32 words showed
+where the turns of a late build went. With 1,024 T-CONTs of one tenant that
+each drain in one round and a budget of 256, one select with the budget
+spent set aside 766 T-CONTs, one per port turn, and the close filed 768 back
+while the next frame's boundary waited. In the mixed sweep at the same
+setting 653 of 3,122 calendar steps of the late build were set-asides. A
+tenant none of whose calendar entries holds an allocation now sits out at
+once when the budget is spent (Interface Specification, section 13.3, step
+1), which the T-CONT scheduler decides from an allocation count per tenant
+(Microarchitecture, section 3.7). A reviewer who had seen neither RTL nor
+testbench worked cases through the specification and the plan before the RTL
+was written. The table lists what was found.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 9 35 30 20
+
+   * - ID
+     - Severity
+     - Failing case
+     - Fix
+     - Test or run
+   * - DR-42
+     - major
+     - With a budget of one and a reservation of tenant 0 not yet settled,
+       tenant 1, with no allocation in its calendars, selects without
+       ``spent`` and takes its first entry X out of the calendar. Tenant 0's
+       reservation then spends the budget, and tenant 1 sits out keeping X,
+       which the close files behind the rest. The specification has tenant 1
+       sit out with X in place and ``v[t]`` unchanged.
+     - A select for a tenant whose allocation count is zero, as a command or
+       as the take of a round end, is sent only once the budget is sure to
+       be left or spent. Such a round end comes without a take otherwise.
+     - ``make test``: ``tenant_sched``, a directed case with an unsettled
+       reservation
+   * - DR-43
+     - major
+     - A list holds A, C, D and E, of which only C holds an allocation, and
+       the budget is spent. The take sets A aside and takes C, the
+       look-ahead select makes D the next T-CONT, C drains and the tenant
+       sits out keeping D. The close files D and A behind E, so A, the most
+       owed, is served third in the next frame, where the old rule served it
+       first.
+     - The specification now states that a kept next T-CONT and earlier
+       set-asides are filed at the end of the phase behind the entries that
+       stayed. Filing them at the head of their lists, or into the late list,
+       would restore the old order and is listed as an open question with
+       DR-41.
+     - ``make test``: the directed top-level case of set-asides made before
+       the count reaches zero, every map compared with the model.
+       ``make test-long``: the model's lag runs
+   * - DR-44
+     - major
+     - Clearing the count at the boundary lets a round end that is in the
+       pipeline when an overrun arrives, or a visit of a cut pass, add one
+       after the clear, so the count stays above zero with no entry holding
+       an allocation, and the tenant sets aside where it should sit out.
+     - The count of a port is cleared when its pass phase starts, after the
+       close of the cut phase, and the pass clears ``alloc`` of a visit whose
+       allocation it drops after an abort.
+     - Checker assertion that the count is never read while it differs from
+       the allocation flags of the tenant's calendar entries, in every
+       simulation
+   * - DR-45
+     - minor
+     - The plan claimed that a port without guaranteed allocations spends
+       no turn on set-asides. With T-CONTs of weight 64 holding 64 surplus
+       words at a 32-word round, each T-CONT served goes back to the wait
+       calendar with an allocation, and the next spent select sets aside
+       every ready entry before reaching one.
+     - The bound ``S <= 1,024 - A`` stays in the budget of section 2.1, and
+       the claim is limited to ports whose served T-CONTs leave at the end
+       of their round.
+     - ``make test``: a directed top-level case at that setting, with its
+       last record reported
+   * - DR-46
+     - minor
+     - A select that set every T-CONT aside also raised ``v[t]`` through the
+       wait calendar, and the close filed them into the ready calendar.
+       Under step 1 they stay in the wait calendar and ``v[t]`` is not
+       raised, which the specification did not say.
+     - The specification states that step 1 raises no ``v[t]``.
+     - None, a statement of the rule
+   * - DR-47
+     - minor
+     - The plan did not give the count's width, its second update path for
+       a found answer of another tenant in the cycle of a stage-7 write, the
+       turns of a take answered on a zero count, that this answer is
+       outstanding until given, or that the pass updates of a port are
+       applied before its first take.
+     - Section 3.7 gives each of them, and section 2.2 the turns.
+     - ``make test``: ``tcont_sched``, ``tenant_sched``

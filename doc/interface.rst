@@ -802,8 +802,10 @@ by the steps below.
 A T-CONT holds an allocation in this frame when the pass gave it a
 guaranteed allocation (a poll included) or a surplus dispatch gave it words.
 Step 1 keeps a tenant whose T-CONTs can no longer receive words from setting
-each of them aside. They stay where they are in its calendars, so the owed
-ones come first in the next frame.
+each of them aside. Its calendar entries stay where they are, and it raises
+no ``v[t]``. The next T-CONT that it keeps and the T-CONTs that it set aside
+before step 1 applied are filed at the end of the phase (section 13.5),
+behind the entries that stayed.
 
 Rounds. When a T-CONT becomes current, or continues as current, its round
 is ``R = L[i]`` at weight ``wr = wc[i]`` with ``served = 0``. Then, if the

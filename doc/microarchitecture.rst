@@ -124,7 +124,7 @@ Work                               Count                   Port turns
 =================================  ======================  ===================================
 dispatches                         ``D <= C / 32 + A``     one each
 round end that does not continue   at most ``D``           two calendar steps (insert, select)
-set-asides once the budget is      ``S``, below            one calendar step each, inside the
+set-asides once the budget is      ``S <= 1,024 - A``      one calendar step each, inside the
 spent                                                      select of the take (section 5.3)
 moves and overflow filings         section 5.4             one step each
 close                              ``32 + S`` inserts      one step each, during the packing
@@ -134,11 +134,13 @@ close                              ``32 + S`` inserts      one step each, during
 Once the budget is spent, a take of a tenant none of whose calendar entries
 holds an allocation ends at once with the tenant sitting out (Interface
 Specification, section 13.3, step 1), and nothing is set aside. A select
-therefore sets aside only T-CONTs that lie ahead of an entry with an
-allocation in their calendars, so ``S`` is at most the number of entries
-without an allocation that come before the last entry with one. The
-allocation count of section 3.7 gives the T-CONT scheduler this rule
-without a calendar step.
+therefore sets aside only T-CONTs that it meets before an entry with an
+allocation, and the allocation count of section 3.7 gives the T-CONT
+scheduler this rule without a calendar step. ``S`` is still ``1,024 - A`` at
+worst. With T-CONTs of weight 64 that hold 64 surplus words each at a round
+of 32 words, every T-CONT served in its first round goes back to the wait
+calendar with an allocation, and the next select with the budget spent sets
+aside every ready entry before it reaches one of them.
 
 At a round of 1,024 words or more a round spans several dispatches, so its
 two calendar steps run in turns in which the tenant dispatches, and the
@@ -150,8 +152,9 @@ turns of a build are about ``D`` plus the calendar steps of the tenants that
 are waiting when no other tenant can dispatch. With ``C = 38,880`` and
 ``A = 256`` the round ends need up to 2,942 calendar steps and a set-aside
 chain of ``S`` T-CONTs ``S`` steps. A tenant that has no entry with an
-allocation left sits out in the turn of its take, so a port whose tenants
-have no guaranteed allocations spends no turn on set-asides. The close files
+allocation left sits out in the turn of its take, so a port in which every
+T-CONT that receives surplus words leaves at the end of its round spends no
+turn on set-asides. The close files
 the next and the set-aside T-CONTs after the surplus done, while the packing phase runs, and
 must end before the boundary work of the next build (section 2.2). The
 latest last record of each setting, measured at full load with a commit in
@@ -187,7 +190,9 @@ Take the next T-CONT   the tenant has a known next T-CONT, the command slot is
                        spent
 Sit out                the tenant's select has answered that no T-CONT was
                        found, or the tenant has no T-CONT left
-Select                 the command slot is free
+Select                 the command slot is free, and the budget is sure to be
+                       left or sure to be spent or the tenant's allocation
+                       count is not zero
 =====================  =========================================================
 
 The take of a round end belongs to that round end, but a take sent with the
@@ -209,6 +214,16 @@ carries out each such answer as a set-aside of its own. The tenant waits only
 for the final answer. A select made for a take while the budget is sure to be
 spent carries ``spent`` as well, and so does the select of a take that a round
 end carries when it sets aside or selects.
+
+A select, whether a command of its own or the take of a round end, is sent
+for a tenant whose allocation count is zero only once the budget is sure to
+be left or sure to be spent, because step 1 of the take depends on the
+budget for such a tenant and a select made earlier would take a T-CONT out
+of its calendar that the specification leaves in place. A round end of such a
+tenant that comes while the budget is not sure is sent without a take. The
+count of a tenant can change only through its own round ends and selects,
+which the rules above keep in order, so the count that the tenant scheduler
+sees for a tenant with no round end or select in flight is final.
 
 A take made while the budget is sure to be spent first looks at the
 tenant's allocation count (section 3.7). When the count is zero and the take
@@ -246,6 +261,8 @@ set-aside or select, T-CONT found             ``A + k + 3``, the last one
                                               being the promotion
 set-aside or select, no T-CONT found          ``A + k + 3``, the last one
                                               being the sit-out
+set-aside or select, allocation count zero    3, the last one being the
+                                              sit-out
 round end sent without a take                 until the port is idle, and one
                                               more
 ============================================  ===============================
@@ -557,9 +574,16 @@ the new finish tag with that of the next T-CONT at stage 7.
 
 The T-CONT scheduler keeps an allocation count ``N[p][t]`` per port and
 tenant, the number of the tenant's calendar entries that hold an allocation
-in the build. The allocation flags of a port are all cleared at its boundary,
-so the count of every tenant of the port is cleared in the boundary phase.
-The operations below change it at stage 7, and no other operation does.
+in the build, in 11 bits. The allocation flags of a port are all cleared at
+its boundary, and the counts of the port are cleared when its pass phase
+starts. By then the close of the previous surplus phase has ended, because
+the boundary work waits for it, and every operation of a cut pass has left
+the pipeline, so no change from the previous build can land after the clear.
+The pass sets ``alloc`` only for a visit whose allocation it sends to the
+grant table, and clears it for a visit whose allocation it drops after an
+abort. The operations below change the count at stage 7, and a found answer
+can change the count of another tenant of the same port in the same cycle,
+so the count has two update paths.
 
 ================================  ===========================================
 Operation                         Change of ``N[p][t]``
@@ -584,6 +608,9 @@ their tenant. The round end reads it after adding its own insert. When it is
 zero, the operation pushes no request, sets nothing aside, keeps the next
 T-CONT, and gives the tenant scheduler a final empty answer for the take in
 the cycle after stage 7, as the calendar's answer of an empty select would.
+Until that answer is given it counts as an answer outstanding, for the idle
+report and for the close. No take of a surplus phase may read the count before
+every pass update of the port has been applied at stage 7.
 The tenant scheduler sends such a take only when no round end or select of
 the tenant is in flight, so no change of the count is pending for the tenant
 when it is read.
