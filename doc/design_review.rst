@@ -359,10 +359,15 @@ with the model.
        tenant pushes a removal and an insertion per visit. The port's
        request queue fills, and because pass updates of all ports arrive in
        one queue, every port's pass slows to one visit per two turns.
-     - Open in this revision (see the known issues). An insertion already
-       unlinks a linked node, so a move needs one request, and the pass
-       updates need a queue per port.
-     - None yet
+     - An insertion already unlinks a linked node, whatever tenant's list
+       holds it, so a move is one insert under the new tenant. With at most
+       one request per pass update and one visit per port turn, a port's
+       request queue cannot fill in the pass phase, and the shared queue of
+       pass updates is never held (Microarchitecture, section 3.7).
+     - ``make test``: ``calendar`` (an insert of a node linked under another
+       tenant), ``tcont_sched``, and a top-level commit that moves every
+       backlogged T-CONT of one port to another tenant, with the pass time
+       of every port checked
    * - DR-29
      - major
      - The plan's allocation bit had no write path for a T-CONT that gets a

@@ -538,8 +538,10 @@ issue cycle of the port and neither waits for another operation.
 ================================  ===========================================
 Operation                         Requests, in order
 ================================  ===========================================
-pass update, tenant changed       remove from the old tenant, insert under the
-                                  new tenant
+pass update, tenant changed       one insert under the new tenant, which
+                                  unlinks the node from the old tenant's
+                                  calendar, or a remove from the old tenant
+                                  when no surplus demand is left
 pass update, otherwise            one insert, reinsert or remove, or none
 round end that continues          the look-ahead select, when the tenant has
                                   no next T-CONT
@@ -565,7 +567,7 @@ of the window are formed at stage 3 and compared with the start tag at stage
 4, and a moved start tag receives its new finish tag at stage 5 like any
 other. An update that would otherwise push no request then pushes one
 insert, which the calendar carries out as a removal and a new filing
-(section 5.3). No pass update pushes more than two requests.
+(section 5.3). No pass update pushes more than one request.
 
 A round end that keeps its T-CONT writes the finish tag of the round as the
 new start tag, and the new finish tag is formed at stage 6. The continue
@@ -669,9 +671,17 @@ The commands, set-aside answers, set-aside lists, phase-end sequences and
 request counts are all held per port, so no state of one port waits on
 another. Two shared
 paths remain. The pass updates arrive from the pass in one queue in wheel
-order, and a pass update that finds its port's request queue full holds
-that queue head, which delays the pass updates of every port by one wheel
-turn. The calendar answers one request per cycle over all ports.
+order, and a pass update that found its port's request queue full would hold
+that queue head and delay the pass updates of every port by one wheel turn.
+This cannot happen. A pass update pushes at most one request, the pass gives
+a port at most one update per turn of the port, and in the pass phase the
+calendar takes a request of the port in every turn in which one is queued,
+since no select, set-aside answer or close of the port runs then. The queue
+of a port therefore holds at most two requests in the pass phase, and the
+room check never fails. A tenant move costs one request for this reason: an
+insert unlinks a linked node from whatever list holds it, that of another
+tenant included (section 5.3). The calendar answers one request per cycle
+over all ports.
 
 4. Memories
 ===========
