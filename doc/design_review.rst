@@ -634,3 +634,48 @@ was written. The table lists what was found.
        applied before its first take.
      - Section 3.7 gives each of them, and section 2.2 the turns.
      - ``make test``: ``tcont_sched``, ``tenant_sched``
+
+8. Review of the tenant move
+============================
+
+A tenant move was planned as one calendar insert under the new tenant in
+place of a removal and an insertion, so that a pass update pushes at most one
+request (DR-28). A reviewer who had seen neither RTL nor testbench worked
+cases through the specification and the plan before the RTL was changed. The
+table lists what was found.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 9 35 30 20
+
+   * - ID
+     - Severity
+     - Failing case
+     - Fix
+     - Test or run
+   * - DR-48
+     - major
+     - The plan did not say where an unlink finds the tenant and calendar of
+       its node. T-CONT 7 is alone in bucket 5 of tenant 2's ready calendar
+       and moves to tenant 3, whose ready calendar holds only X in bucket 5.
+       A same-list or empty-calendar test that compares only the bucket
+       would take the same-list path, lose X, reset tenant 3's base and
+       leave tenant 2's bucket pointing at node 7.
+     - The node entry holds the tenant and calendar of its node, the unlink
+       takes them from it, the same-list and empty-calendar tests compare
+       them, and such a step writes the registers of two calendars
+       (Microarchitecture, section 5.3).
+     - ``make test``: ``calendar``, directed moves of the head, tail, middle
+       and only node of a bucket, late list and overflow list to another
+       tenant whose calendar is empty or holds the same bucket
+   * - DR-49
+     - minor
+     - If the close of a surplus phase gave its phase done while its last
+       inserts were still queued, the port's request queue could hold four
+       requests when the next pass starts. In the pass one request arrives
+       and one leaves per turn, so the backlog never drains and the first
+       pass updates fail the room check and hold the shared queue.
+     - The close gives its phase done only when every request it pushed has
+       been answered (Microarchitecture, section 3.7).
+     - Checker assertion that a pass update never fails the room check, in
+       every simulation

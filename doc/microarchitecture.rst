@@ -665,7 +665,9 @@ command, no operation between stages 0 and 7, no request unanswered and no
 set-aside answer, and only then ends the rounds, files the next T-CONTs and
 drains the set-aside list. A held command is not replaced by the close
 command. The T-CONT scheduler reports the port idle to the tenant scheduler
-only when all of these are clear and no close is running.
+only when all of these are clear and no close is running. The close gives its
+phase done only when every request that it pushed has been answered, so the
+request queue of the port is empty when the next pass starts.
 
 The commands, set-aside answers, set-aside lists, phase-end sequences and
 request counts are all held per port, so no state of one port waits on
@@ -724,7 +726,8 @@ Each calendar has 66 lists, which are the 64 buckets, the late list and the
 overflow list. A list is doubly linked through the node links, and its list
 word holds its head and tail. A list word is read only while its list is
 marked occupied, so the list word bank needs no initialization. The node
-entry names the list of its node by a bucket number, a late bit and an
+entry holds the tenant and calendar of its node, and names its list by a
+bucket number, a late bit and an
 overflow bit, of which at most one bit is set. The lists of tenant ``t`` and
 calendar ``c`` (0 for ready, 1 for wait) of one port are placed as given
 below.
@@ -893,8 +896,13 @@ Step           Effect                                                Answer
 ``EMPTY``      answers that no T-CONT was found                      none
 =============  ====================================================  ======
 
-An ``INSERT``, a ``MOVE`` and a ``WALK`` file their node by its key ``x``
-in the calendar as it stands after the node is unlinked. The list is chosen
+An unlink takes the tenant, calendar and list of the node from its node
+entry, so an ``INSERT`` under one tenant of a node linked under another
+unlinks it from the other tenant's list, and the same-list and empty-calendar
+tests compare the tenant and calendar as well as the list. Such a step writes
+the registers of two calendars in cycle 4. An ``INSERT``, a ``MOVE`` and a
+``WALK`` file their node by its key ``x`` in the calendar as it stands after
+the node is unlinked. The list is chosen
 as given below, and the node is appended at the tail of that list.
 
 ===============================================  =================  ===================
