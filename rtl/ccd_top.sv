@@ -430,6 +430,7 @@ module ccd_top
   logic          [PORTS-1:0][TENANTS-1:0][TCONT_W-1:0] tcs_tns_next_tcont;
   logic          [PORTS-1:0][TENANTS-1:0]              tcs_tns_select_pending;
   logic          [PORTS-1:0][TENANTS-1:0]              tcs_tns_backlogged;
+  logic          [PORTS-1:0][TENANTS-1:0]              tcs_tns_count_zero;
   logic          [PORTS-1:0]                           tcs_tns_idle;
   logic          [PORTS-1:0]                           tcs_tns_phase_done;
 
@@ -452,6 +453,8 @@ module ccd_top
       .clk                   (clk),
       .rst_n                 (sync_rst_n),
       .seq_wheel_port        (seq_wheel_port),
+      .seq_all_phase         (seq_all_phase),
+      .seq_all_phase_start   (seq_all_phase_start),
       .cfg_all_port          (cfg_all_port),
       .sla_tcs_op_valid      (sla_tcs_op_valid),
       .tcs_sla_op_ready      (tcs_sla_op_ready),
@@ -472,6 +475,7 @@ module ccd_top
       .tcs_tns_next_tcont    (tcs_tns_next_tcont),
       .tcs_tns_select_pending(tcs_tns_select_pending),
       .tcs_tns_backlogged    (tcs_tns_backlogged),
+      .tcs_tns_count_zero    (tcs_tns_count_zero),
       .tcs_tns_idle          (tcs_tns_idle),
       .tcs_tns_phase_done    (tcs_tns_phase_done),
       .tcs_seq_init_done     (tcs_seq_init_done)
@@ -527,6 +531,7 @@ module ccd_top
       .tcs_tns_next_tcont     (tcs_tns_next_tcont),
       .tcs_tns_select_pending (tcs_tns_select_pending),
       .tcs_tns_backlogged     (tcs_tns_backlogged),
+      .tcs_tns_count_zero     (tcs_tns_count_zero),
       .tcs_tns_idle           (tcs_tns_idle),
       .tcs_tns_phase_done     (tcs_tns_phase_done),
       .tns_sts_stat_valid     (tns_sts_stat_valid),

@@ -32,6 +32,7 @@ module ccd_tenant_sched_formal
     input logic          [   PORTS-1:0][     TENANTS-1:0][TCONT_W-1:0] tcs_tns_next_tcont,
     input logic          [   PORTS-1:0][     TENANTS-1:0]              tcs_tns_select_pending,
     input logic          [   PORTS-1:0][     TENANTS-1:0]              tcs_tns_backlogged,
+    input logic          [   PORTS-1:0][     TENANTS-1:0]              tcs_tns_count_zero,
     input logic          [   PORTS-1:0]                                tcs_tns_idle,
     input logic          [   PORTS-1:0]                                tcs_tns_phase_done
 );
@@ -120,6 +121,7 @@ module ccd_tenant_sched_formal
       .tcs_tns_next_tcont     (tcs_tns_next_tcont),
       .tcs_tns_select_pending (tcs_tns_select_pending),
       .tcs_tns_backlogged     (tcs_tns_backlogged),
+      .tcs_tns_count_zero     (tcs_tns_count_zero),
       .tcs_tns_idle           (tcs_tns_idle),
       .tcs_tns_phase_done     (tcs_tns_phase_done),
       .tns_sts_stat_valid     (tns_sts_stat_valid),

@@ -168,7 +168,7 @@ module ccd_tcont_decide
       end
 
       OP_SET_ASIDE: begin
-        decision_s2.sub_valid  = 1'b1;
+        decision_s2.sub_valid  = !op_s2.empty;
         decision_s2.sub_tenant = op_s2.tenant;
         decision_s2.sub_weight = weight_recorded_s2;
       end

@@ -13,6 +13,7 @@ module ccd_tcont_inject
     input  logic                                               tcs_inject_pass_valid_s0,
     input  pass_op_t                                           tcs_inject_pass_s0,
     input  logic       [ PORTS-1:0]                            tcs_inject_cmd_pending,
+    input  logic       [ PORTS-1:0]                            tcs_inject_cmd_empty,
     input  sched_cmd_t [ PORTS-1:0]                            tcs_inject_cmd_held,
     input  round_t     [ PORTS-1:0]                            tcs_inject_cmd_round,
     input  phase_end_e [ PORTS-1:0]                            tcs_inject_phase_state,
@@ -124,10 +125,12 @@ module ccd_tcont_inject
             op_s0.op    = OP_SET_ASIDE;
             op_s0.tcont = next_cmd_s0;
             op_s0.spent = 1'b1;
+            op_s0.empty = tcs_inject_cmd_empty[port_s0];
           end
           default: begin
             op_s0.op    = OP_SELECT;
             op_s0.spent = cmd_s0.spent;
+            op_s0.empty = tcs_inject_cmd_empty[port_s0];
           end
         endcase
       end else if (tcs_inject_pass_valid_s0 && tcs_inject_pass_s0.port == port_s0) begin

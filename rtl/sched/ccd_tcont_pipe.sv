@@ -19,6 +19,7 @@ module ccd_tcont_pipe
     input  logic         [       PORTS-1:0][TENANTS-1:0]             tcs_pipe_next_valid,
     input  tag_t         [       PORTS-1:0][TENANTS-1:0]             tcs_pipe_next_finish,
     input  logic         [       PORTS-1:0][TENANTS-1:0]             tcs_pipe_select_pending,
+    input  logic         [       PORTS-1:0][TENANTS-1:0]             tcs_pipe_count_zero,
     input  logic         [       PORTS-1:0]                          tcs_pipe_cal_ready,
     output logic         [       PORTS-1:0]                          pipe_tcs_cal_valid,
     output cal_req_t     [       PORTS-1:0]                          pipe_tcs_cal_req,
@@ -41,6 +42,8 @@ module ccd_tcont_pipe
     output logic                                                     pipe_tcs_select_push_s7,
     output logic                                                     pipe_tcs_select_raise_s7,
     output logic                                                     pipe_tcs_follow_s7,
+    output logic                                                     pipe_tcs_take_read_s7,
+    output logic                                                     pipe_tcs_take_empty_s7,
     output round_t                                                   pipe_tcs_take_round_s7,
     output logic                                                     pipe_tcs_round_end_s7,
     output logic                                                     pipe_tcs_continue_s7,
@@ -166,7 +169,7 @@ module ccd_tcont_pipe
     logic aside_command_s1;
 
     assign own_s0 = tcs_pipe_valid_s0 && op_s[0].port == PORT_W'(port);
-    assign aside_command_s1 = valid_s[1] && op_s[1].port == PORT_W'(port) &&
+    assign aside_command_s1 = valid_s[1] && op_s[1].port == PORT_W'(port) && !op_s[1].empty &&
                               (op_s[1].op == OP_SET_ASIDE || op_s[1].op == OP_ASIDE);
 
     ccd_tcont_bank u_bank (
@@ -480,9 +483,18 @@ module ccd_tcont_pipe
   // A round end that does not continue carries out its take here and queues
   // the take's select behind its insertion, so the calendar can carry out
   // both in one turn of the port.
+  logic take_read_s7;
+  logic take_empty_s7;
+
   assign follow_s7       = round_end_s7 && !continue_s7 && op_s[7].take != TAKE_NONE;
   assign follow_raise_s7 = op_s[7].take != TAKE_PROMOTE;
-  assign aside_take_s7   = follow_s7 && op_s[7].take == TAKE_SET_ASIDE;
+
+  // A set-aside or select take reads the allocation count with the round
+  // end's own insert added, which only a T-CONT that leaves does not make
+  assign take_read_s7  = follow_s7 && op_s[7].take != TAKE_PROMOTE;
+  assign take_empty_s7 = take_read_s7 && !decision_s7.keep &&
+                         tcs_pipe_count_zero[port_s7][tenant_s7];
+  assign aside_take_s7 = follow_s7 && op_s[7].take == TAKE_SET_ASIDE && !take_empty_s7;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -534,7 +546,8 @@ module ccd_tcont_pipe
     end
 
     // Insertion under the new tenant of a pass update, or the take's select
-    second_push_s7 = follow_s7 || (op_s[7].op == OP_PASS && decision_s7.second_valid);
+    second_push_s7 = (follow_s7 && !take_empty_s7) ||
+                     (op_s[7].op == OP_PASS && decision_s7.second_valid);
 
     second_req_s7 = '0;
     second_req_s7.port = port_s7;
@@ -579,8 +592,9 @@ module ccd_tcont_pipe
   logic        command_select_s1;
   queued_req_t command_entry_s1;
 
-  assign command_select_s1 = valid_s[1] && (op_s[1].op == OP_PROMOTE ||
-                                            op_s[1].op == OP_SET_ASIDE || op_s[1].op == OP_SELECT);
+  assign command_select_s1 = valid_s[1] && !op_s[1].empty &&
+                             (op_s[1].op == OP_PROMOTE || op_s[1].op == OP_SET_ASIDE ||
+                              op_s[1].op == OP_SELECT);
 
   always_comb begin
     command_entry_s1                = '0;
@@ -643,6 +657,8 @@ module ccd_tcont_pipe
   assign pipe_tcs_select_push_s7  = select_push_s7;
   assign pipe_tcs_select_raise_s7 = select_raise_s7;
   assign pipe_tcs_follow_s7       = follow_s7;
+  assign pipe_tcs_take_read_s7    = take_read_s7;
+  assign pipe_tcs_take_empty_s7   = take_empty_s7;
   assign pipe_tcs_take_round_s7   = take_round_s7;
   assign pipe_tcs_round_end_s7    = round_end_s7;
   assign pipe_tcs_continue_s7     = continue_s7;

@@ -19,6 +19,7 @@ package ccd_tcont_pkg;
   localparam int unsigned TCS_ASIDE_COUNT_W = TCONT_W + 1;
   localparam int unsigned TCS_ANSWER_DEPTH = 4;
   localparam int unsigned TCS_ANSWER_W = $clog2(TCS_ANSWER_DEPTH + 1);
+  localparam int unsigned TCS_ALLOC_COUNT_W = 11;
 
   typedef logic [TCS_STAGES-1:1] stage_valid_t;
   typedef logic [TCS_CAL_COUNT_W-1:0] cal_count_t;
@@ -26,6 +27,7 @@ package ccd_tcont_pkg;
   typedef logic [TCS_OUTSTANDING_W-1:0] outstanding_t;
   typedef logic [TCS_ASIDE_COUNT_W-1:0] aside_count_t;
   typedef logic [TCS_ANSWER_W-1:0] answer_count_t;
+  typedef logic [TCS_ALLOC_COUNT_W-1:0] alloc_count_t;
 
   // ==========================================================================
   // Tag table entry and round state
@@ -102,6 +104,7 @@ package ccd_tcont_pkg;
     logic                closing;
     sched_take_e         take;
     logic                spent;
+    logic                empty;        // take answered at once on a zero allocation count
     pass_op_t            pass;
     round_t              round;
   } op_t;

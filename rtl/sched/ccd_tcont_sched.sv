@@ -10,6 +10,8 @@ module ccd_tcont_sched
     input  logic                                                 clk,
     input  logic                                                 rst_n,
     input  logic          [PORT_W-1:0]                           seq_wheel_port,
+    input  phase_e        [ PORTS-1:0]                           seq_all_phase,
+    input  logic          [ PORTS-1:0]                           seq_all_phase_start,
     input  port_cfg_t     [ PORTS-1:0]                           cfg_all_port,
     input  logic                                                 sla_tcs_op_valid,
     output logic                                                 tcs_sla_op_ready,
@@ -30,6 +32,7 @@ module ccd_tcont_sched
     output logic          [ PORTS-1:0][TENANTS-1:0][TCONT_W-1:0] tcs_tns_next_tcont,
     output logic          [ PORTS-1:0][TENANTS-1:0]              tcs_tns_select_pending,
     output logic          [ PORTS-1:0][TENANTS-1:0]              tcs_tns_backlogged,
+    output logic          [ PORTS-1:0][TENANTS-1:0]              tcs_tns_count_zero,
     output logic          [ PORTS-1:0]                           tcs_tns_idle,
     output logic          [ PORTS-1:0]                           tcs_tns_phase_done,
     output logic                                                 tcs_seq_init_done
@@ -176,6 +179,12 @@ module ccd_tcont_sched
   logic         [       PORTS-1:0]                            port_idle;
   logic         [       PORTS-1:0]                            port_quiet;
   logic         [       PORTS-1:0]                            in_flight;
+  logic         [       PORTS-1:0]                            pass_start;
+  logic         [       PORTS-1:0]                            cmd_empty;
+  alloc_count_t [       PORTS-1:0][ TENANTS-1:0]              alloc_count;
+  logic         [       PORTS-1:0][ TENANTS-1:0]              count_zero;
+  logic         [       PORTS-1:0][ TENANTS-1:0]              count_add;
+  logic         [       PORTS-1:0][ TENANTS-1:0]              count_sub;
 
   // Stage 0
   logic                                                       valid_s0;
@@ -202,12 +211,22 @@ module ccd_tcont_sched
   logic         [       PORTS-1:0][         1:0]              cal_pushes;
   logic                                                       select_raise_s7;
   logic                                                       follow_s7;
+  logic                                                       take_read_s7;
+  logic                                                       take_empty_s7;
   round_t                                                     take_round_s7;
   logic                                                       round_end_s7;
   logic                                                       continue_s7;
   logic                                                       lookahead_s7;
   logic         [     ROUND_W-1:0]                            length_s7;
   logic         [WEIGHT_VAL_W-1:0]                            weight_s7;
+
+  // ==========================================================================
+  // Pass phase start, which clears the allocation counts of the port
+  // ==========================================================================
+
+  for (genvar port = 0; port < PORTS; port++) begin : g_pass_start
+    assign pass_start[port] = seq_all_phase_start[port] && seq_all_phase[port] == PHASE_PASS;
+  end
 
   // ==========================================================================
   // Stage 0
@@ -220,6 +239,7 @@ module ccd_tcont_sched
       .tcs_inject_pass_valid_s0    (sla_tcs_op_valid),
       .tcs_inject_pass_s0          (sla_tcs_op),
       .tcs_inject_cmd_pending      (cmd_pending),
+      .tcs_inject_cmd_empty        (cmd_empty),
       .tcs_inject_cmd_held         (cmd_held),
       .tcs_inject_cmd_round        (cmd_round),
       .tcs_inject_phase_state      (phase_end_state),
@@ -278,6 +298,7 @@ module ccd_tcont_sched
       .tcs_pipe_next_valid     (next_valid),
       .tcs_pipe_next_finish    (next_finish),
       .tcs_pipe_select_pending (select_pending),
+      .tcs_pipe_count_zero     (count_zero),
       .tcs_pipe_cal_ready      (cal_tcs_req_ready),
       .pipe_tcs_cal_valid      (tcs_cal_req_valid),
       .pipe_tcs_cal_req        (tcs_cal_req),
@@ -300,6 +321,8 @@ module ccd_tcont_sched
       .pipe_tcs_select_push_s7 (select_push_s7),
       .pipe_tcs_select_raise_s7(select_raise_s7),
       .pipe_tcs_follow_s7      (follow_s7),
+      .pipe_tcs_take_read_s7   (take_read_s7),
+      .pipe_tcs_take_empty_s7  (take_empty_s7),
       .pipe_tcs_take_round_s7  (take_round_s7),
       .pipe_tcs_round_end_s7   (round_end_s7),
       .pipe_tcs_continue_s7    (continue_s7),
@@ -346,6 +369,8 @@ module ccd_tcont_sched
       .tcs_state_resp_valid     (resp_valid_r),
       .tcs_state_resp           (resp_r),
       .tcs_state_in_flight      (in_flight),
+      .tcs_state_pass_start     (pass_start),
+      .tcs_state_take_empty_s7  (take_empty_s7),
       .state_tcs_vtime          (vtime),
       .state_tcs_weight_sum     (weight_sum),
       .state_tcs_select_raise   (select_raise),
@@ -361,7 +386,12 @@ module ccd_tcont_sched
       .state_tcs_cmd_held       (cmd_held),
       .state_tcs_cmd_round      (cmd_round),
       .state_tcs_outstanding    (outstanding),
-      .state_tcs_port_idle      (port_idle)
+      .state_tcs_port_idle      (port_idle),
+      .state_tcs_alloc_count    (alloc_count),
+      .state_tcs_count_zero     (count_zero),
+      .state_tcs_count_add      (count_add),
+      .state_tcs_count_sub      (count_sub),
+      .state_tcs_cmd_empty      (cmd_empty)
   );
 
   // ==========================================================================
@@ -378,9 +408,11 @@ module ccd_tcont_sched
   assign tcs_tns_next_valid     = next_valid;
   assign tcs_tns_next_tcont     = next_tcont;
   assign tcs_tns_select_pending = select_pending;
+  assign tcs_tns_count_zero     = count_zero;
 
   // Read only by the bound checker
   logic unused_checked;
-  assign unused_checked = ^{cal_queue_count, select_raise, outstanding, push_s7};
+  assign unused_checked = ^{cal_queue_count, select_raise, outstanding, push_s7, alloc_count,
+                           count_add, count_sub, take_read_s7};
 
 endmodule

@@ -40,6 +40,8 @@ module ccd_tcont_state
     input  logic                                                       tcs_state_resp_valid,
     input  cal_resp_t                                                  tcs_state_resp,
     input  logic          [       PORTS-1:0]                           tcs_state_in_flight,
+    input  logic          [       PORTS-1:0]                           tcs_state_pass_start,
+    input  logic                                                       tcs_state_take_empty_s7,
     output tag_t          [       PORTS-1:0][TENANTS-1:0]              state_tcs_vtime,
     output logic          [       PORTS-1:0][TENANTS-1:0][ WSUM_W-1:0] state_tcs_weight_sum,
     output logic          [       PORTS-1:0][TENANTS-1:0]              state_tcs_select_raise,
@@ -55,7 +57,12 @@ module ccd_tcont_state
     output sched_cmd_t    [       PORTS-1:0]                           state_tcs_cmd_held,
     output round_t        [       PORTS-1:0]                           state_tcs_cmd_round,
     output outstanding_t  [       PORTS-1:0]                           state_tcs_outstanding,
-    output logic          [       PORTS-1:0]                           state_tcs_port_idle
+    output logic          [       PORTS-1:0]                           state_tcs_port_idle,
+    output alloc_count_t  [       PORTS-1:0][TENANTS-1:0]              state_tcs_alloc_count,
+    output logic          [       PORTS-1:0][TENANTS-1:0]              state_tcs_count_zero,
+    output logic          [       PORTS-1:0][TENANTS-1:0]              state_tcs_count_add,
+    output logic          [       PORTS-1:0][TENANTS-1:0]              state_tcs_count_sub,
+    output logic          [       PORTS-1:0]                           state_tcs_cmd_empty
 );
 
   // ==========================================================================
@@ -75,6 +82,14 @@ module ccd_tcont_state
   assign op_s7       = tcs_state_op_s7;
   assign decision_s7 = tcs_state_decision_s7;
   assign resp_r      = tcs_state_resp;
+
+  // A pass update that leaves an allocated T-CONT in a calendar, or a round
+  // end that inserts its T-CONT, adds one to the allocation count
+  logic count_add_s7;
+
+  assign count_add_s7 = (op_s7.op == OP_PASS && op_s7.pass.alloc && decision_s7.entry.scheduled) ||
+                        (tcs_state_round_end_s7 && !tcs_state_continue_s7 &&
+                         decision_s7.keep && !op_s7.closing);
 
   // ==========================================================================
   // Per port state
@@ -135,13 +150,48 @@ module ccd_tcont_state
       end
     end
 
+    // A take that would set aside or select with the budget spent reads the
+    // allocation count of its tenant when it arrives. The tenant scheduler
+    // sends it with no round end or select of the tenant in flight, so the
+    // count cannot change before the take reaches stage 0.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        state_tcs_cmd_empty[port] <= 1'b0;
+      end else if (command_here && tcs_state_cmd.op != SCHED_END_PHASE) begin
+        state_tcs_cmd_empty[port] <= (tcs_state_cmd.op == SCHED_SET_ASIDE ||
+                                      (tcs_state_cmd.op == SCHED_SELECT && tcs_state_cmd.spent)) &&
+                                     state_tcs_count_zero[port][tcs_state_cmd.tenant];
+      end
+    end
+
     // Take carried out by a round end that did not continue
     logic follow_here;
     logic take_promote_here;
     logic take_aside_here;
     assign follow_here       = own_s7 && tcs_state_follow_s7;
     assign take_promote_here = follow_here && op_s7.take == TAKE_PROMOTE;
-    assign take_aside_here   = follow_here && op_s7.take == TAKE_SET_ASIDE;
+    assign take_aside_here   = follow_here && op_s7.take == TAKE_SET_ASIDE &&
+                               !tcs_state_take_empty_s7;
+
+    // Empty answer of a take on a zero count, given the cycle after stage 7
+    logic                empty_answer_s8;
+    logic [TENANT_W-1:0] empty_tenant_s8;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        empty_answer_s8 <= 1'b0;
+      end else begin
+        empty_answer_s8 <= own_s7 && (op_s7.empty || tcs_state_take_empty_s7);
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        empty_tenant_s8 <= '0;
+      end else if (own_s7) begin
+        empty_tenant_s8 <= op_s7.tenant;
+      end
+    end
 
     // Requests in flight
     always_ff @(posedge clk or negedge rst_n) begin
@@ -194,7 +244,7 @@ module ccd_tcont_state
     // A port is idle when nothing of it is held, in flight or unanswered
     assign state_tcs_port_idle[port] = !(own_s0 || tcs_state_in_flight[port] ||
                                          state_tcs_cmd_pending[port] ||
-                                         weight_write_s8 ||
+                                         weight_write_s8 || empty_answer_s8 ||
                                          state_tcs_outstanding[port] != '0);
 
     // ========================================================================
@@ -207,6 +257,7 @@ module ccd_tcont_state
       logic              select_here;
       logic              lookahead_here;
       logic              follow_tenant_here;
+      logic              empty_here;
       logic [WSUM_W-1:0] weight_add;
       logic [WSUM_W-1:0] weight_sub;
 
@@ -216,6 +267,7 @@ module ccd_tcont_state
                               resp_r.tenant == TENANT_W'(tenant);
       assign lookahead_here = own_s7 && tcs_state_lookahead_s7 && op_s7.tenant == TENANT_W'(tenant);
       assign follow_tenant_here = follow_here && op_s7.tenant == TENANT_W'(tenant);
+      assign empty_here = empty_answer_s8 && empty_tenant_s8 == TENANT_W'(tenant);
 
       // Tenant virtual time: charges and the raise of a selection. A raising
       // selection is made only without a current T-CONT, so no charge of the
@@ -265,7 +317,7 @@ module ccd_tcont_state
                                         op_s0.op == OP_SELECT)) ||
                      lookahead_here || follow_tenant_here) begin
           state_tcs_select_pending[port][tenant] <= 1'b1;
-        end else if (select_here) begin
+        end else if (select_here || empty_here) begin
           state_tcs_select_pending[port][tenant] <= 1'b0;
         end
       end
@@ -276,9 +328,10 @@ module ccd_tcont_state
           state_tcs_next_valid[port][tenant] <= 1'b0;
         end else if (select_here) begin
           state_tcs_next_valid[port][tenant] <= resp_r.found;
-        end else if ((own_tenant_s0 && (op_s0.op == OP_PROMOTE || op_s0.op == OP_SET_ASIDE ||
-                                        op_s0.op == OP_RETURN)) ||
-                     (follow_tenant_here && op_s7.take != TAKE_SELECT)) begin
+        end else if ((own_tenant_s0 && (op_s0.op == OP_PROMOTE || op_s0.op == OP_RETURN ||
+                                        (op_s0.op == OP_SET_ASIDE && !op_s0.empty))) ||
+                     (follow_tenant_here && op_s7.take != TAKE_SELECT &&
+                      !tcs_state_take_empty_s7)) begin
           state_tcs_next_valid[port][tenant] <= 1'b0;
         end
       end
@@ -350,6 +403,34 @@ module ccd_tcont_state
           state_tcs_round[port][tenant] <= tcs_state_round_after_s0;
         end
       end
+
+      // Allocation count: calendar entries of the tenant that hold an
+      // allocation in this build. A found answer of this tenant can land in
+      // the cycle of a stage-7 write of another tenant of the port.
+      logic         count_add_here;
+      logic         count_sub_here;
+      alloc_count_t count_next;
+
+      assign count_add_here = own_s7 && count_add_s7 && op_s7.tenant == TENANT_W'(tenant);
+      assign count_sub_here = select_here && resp_r.found && resp_r.has;
+      assign count_next     = state_tcs_alloc_count[port][tenant] +
+                              alloc_count_t'(count_add_here) - alloc_count_t'(count_sub_here);
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          state_tcs_alloc_count[port][tenant] <= '0;
+          state_tcs_count_zero[port][tenant]  <= 1'b1;
+        end else if (tcs_state_pass_start[port]) begin
+          state_tcs_alloc_count[port][tenant] <= '0;
+          state_tcs_count_zero[port][tenant]  <= 1'b1;
+        end else if (count_add_here || count_sub_here) begin
+          state_tcs_alloc_count[port][tenant] <= count_next;
+          state_tcs_count_zero[port][tenant]  <= count_next == '0;
+        end
+      end
+
+      assign state_tcs_count_add[port][tenant] = count_add_here;
+      assign state_tcs_count_sub[port][tenant] = count_sub_here;
 
       // Exports
       assign state_tcs_current[port][tenant] = '{

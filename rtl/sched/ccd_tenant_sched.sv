@@ -42,6 +42,7 @@ module ccd_tenant_sched
     input  logic          [   PORTS-1:0][     TENANTS-1:0][TCONT_W-1:0] tcs_tns_next_tcont,
     input  logic          [   PORTS-1:0][     TENANTS-1:0]              tcs_tns_select_pending,
     input  logic          [   PORTS-1:0][     TENANTS-1:0]              tcs_tns_backlogged,
+    input  logic          [   PORTS-1:0][     TENANTS-1:0]              tcs_tns_count_zero,
     input  logic          [   PORTS-1:0]                                tcs_tns_idle,
     input  logic          [   PORTS-1:0]                                tcs_tns_phase_done,
     output logic                                                        tns_sts_stat_valid,
@@ -72,6 +73,7 @@ module ccd_tenant_sched
   logic       [   PORTS-1:0]                               take_pending;
   logic       [   PORTS-1:0]                               held_by_round_end;
   logic       [   PORTS-1:0]                               take_asked;
+  logic       [   PORTS-1:0]                               take_empty;
   logic       [   PORTS-1:0]                               close_running;
   logic       [TENANT_W-1:0]                               take_tenant       [PORTS];
   logic       [   PORTS-1:0]                               boundary_request;
@@ -180,6 +182,7 @@ module ccd_tenant_sched
   logic                            take_pending_s3;
   logic                            held_by_round_end_s3;
   logic                            take_asked_s3;
+  logic                            take_empty_s3;
   logic [TENANT_W-1:0]             take_tenant_s3;
   logic [ TENANTS-1:0][WORD_W-1:0] port_tokens_s3;
   logic                            take_owed_s2;
@@ -213,6 +216,7 @@ module ccd_tenant_sched
       take_pending_s3             <= 1'b0;
       held_by_round_end_s3        <= 1'b0;
       take_asked_s3               <= 1'b0;
+      take_empty_s3               <= 1'b0;
       take_tenant_s3              <= '0;
       port_tokens_s3              <= '0;
       take_owed_s3                <= 1'b0;
@@ -228,6 +232,7 @@ module ccd_tenant_sched
       take_pending_s3      <= take_pending[port_s2];
       held_by_round_end_s3 <= held_by_round_end[port_s2];
       take_asked_s3        <= take_asked[port_s2];
+      take_empty_s3        <= take_empty[port_s2];
       take_tenant_s3       <= take_tenant[port_s2];
       port_tokens_s3       <= tokens[port_s2];
       take_owed_s3         <= take_owed_s2;
@@ -328,6 +333,10 @@ module ccd_tenant_sched
             continued_s3 = 1'b1;
           end else if (round_end_open_s3 || take_queued_s3 || settling_s3) begin
             turn_s3.turn = TURN_NONE;
+          end else if (take_pending_s3 && take_asked_s3 && take_empty_s3) begin
+            // Answered at once on a zero allocation count. The next T-CONT,
+            // if any, was kept and is filed at the close.
+            sit_out_s3 = 1'b1;
           end else if (tcs_tns_next_valid[port_s3][tenant_s3]) begin
             if (tcs_tns_cmd_ready[port_s3] && !budget_unsure_s3) turn_s3.turn = TURN_TAKE_NEXT;
           end else if ((take_pending_s3 && take_asked_s3) ||
@@ -335,7 +344,10 @@ module ccd_tenant_sched
             // The take's select is answered in order behind every earlier
             // request of the port, so finding nothing is final
             sit_out_s3 = 1'b1;
-          end else if (tcs_tns_cmd_ready[port_s3]) begin
+          end else if (tcs_tns_cmd_ready[port_s3] &&
+                       (!budget_unsure_s3 || !tcs_tns_count_zero[port_s3][tenant_s3])) begin
+            // With a zero count the take sits out when the budget is spent
+            // and selects when it is left, so it waits until one is sure
             turn_s3.turn = TURN_SELECT;
           end
           turn_s3.write_vtime = selected_s3 && !take_pending_s3;
@@ -566,7 +578,8 @@ module ccd_tenant_sched
           surplus_request[port] <= 1'b1;
         end else if (seq_all_abort[port] ||
                      (seq_all_phase_start[port] && seq_all_phase[port] == PHASE_BOUNDARY) ||
-                     (own_s3 && state[port] == TNS_WAIT && !boundary_request[port])) begin
+                     (own_s3 && state[port] == TNS_WAIT && !boundary_request[port] &&
+                      tcs_tns_idle[port])) begin
           surplus_request[port] <= 1'b0;
         end
         if (seq_all_abort[port]) begin
@@ -587,6 +600,7 @@ module ccd_tenant_sched
         take_pending[port]      <= 1'b0;
         held_by_round_end[port] <= 1'b0;
         take_asked[port]        <= 1'b0;
+        take_empty[port]        <= 1'b0;
         take_tenant[port]       <= '0;
       end else begin
         if (tcs_tns_phase_done[port]) close_running[port] <= 1'b0;
@@ -598,7 +612,10 @@ module ccd_tenant_sched
               if (boundary_request[port] && !close_running[port]) begin
                 state[port]      <= TNS_BOUNDARY;
                 step_index[port] <= '0;
-              end else if (state[port] == TNS_WAIT && surplus_request[port]) begin
+              end else if (state[port] == TNS_WAIT && surplus_request[port] &&
+                           tcs_tns_idle[port]) begin
+                // The first take must read allocation counts to which every
+                // pass update of the port has been added
                 state[port] <= TNS_SURPLUS_START;
               end
             end
@@ -662,6 +679,11 @@ module ccd_tenant_sched
             held_by_round_end[port] <= 1'b0;
             take_asked[port] <= 1'b1;
             take_tenant[port] <= charge_s5.tenant;
+            // The T-CONT scheduler reads the same count flag in this cycle
+            take_empty[port] <= ((charge_s5.turn == TURN_TAKE_NEXT &&
+                                  charge_s5.take_op == SCHED_SET_ASIDE) ||
+                                 (charge_s5.turn == TURN_SELECT && budget_empty[port])) &&
+                                tcs_tns_count_zero[port][charge_s5.tenant];
           end else if (charge_s5.dispatch && charge_s5.end_round &&
                        charge_s5.follow == TAKE_NONE) begin
             take_pending[port] <= 1'b1;
