@@ -10,3 +10,4 @@ rtl/sva/ccd_packer_sva.sv
 rtl/sva/ccd_map_writer_sva.sv
 rtl/sva/ccd_map_order_sva.sv
 rtl/sva/ccd_build_bound_sva.sv
+rtl/sva/ccd_alloc_count_bind.sv

@@ -40,7 +40,12 @@ module ccd_tcont_sched_sva
     input decision_t                                decision_s7,
     input tag_t         [   PORTS-1:0][TENANTS-1:0] vtime,
     input logic         [   PORTS-1:0]              tcs_tns_idle,
-    input answer_count_t [  PORTS-1:0]              answer_count
+    input answer_count_t [  PORTS-1:0]              answer_count,
+    input alloc_count_t [   PORTS-1:0][TENANTS-1:0] alloc_count,
+    input logic         [   PORTS-1:0][TENANTS-1:0] count_zero,
+    input logic         [   PORTS-1:0][TENANTS-1:0] count_add,
+    input logic         [   PORTS-1:0][TENANTS-1:0] count_sub,
+    input logic                                     take_empty_s7
 );
 
   // ==========================================================================
@@ -188,6 +193,32 @@ module ccd_tcont_sched_sva
     cal_tcs_resp_valid && cal_tcs_resp.aside |-> cal_tcs_resp.op == CAL_SELECT &&
       cal_tcs_resp.found && !tcs_tns_current_valid[cal_tcs_resp.port][cal_tcs_resp.tenant]);
 
+  // ==========================================================================
+  // Allocation counts
+  // ==========================================================================
+
+  for (genvar port = 0; port < PORTS; port++) begin : g_count
+    for (genvar tenant = 0; tenant < TENANTS; tenant++) begin : g_tenant
+      count_no_underflow_a :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        count_sub[port][tenant] && !count_add[port][tenant] |-> alloc_count[port][tenant] != '0);
+
+      count_no_overflow_a :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        count_add[port][tenant] && !count_sub[port][tenant] |->
+          alloc_count[port][tenant] < alloc_count_t'(TCONTS));
+
+      count_zero_flag_a :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        count_zero[port][tenant] == (alloc_count[port][tenant] == '0));
+    end
+  end
+
+  // A round-end take answered on a zero count belongs to a T-CONT that left
+  take_empty_after_leave_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    take_empty_s7 |-> follow_s7 && !decision_s7.keep);
+
   local_wheel_a :
   assert property (@(posedge clk) disable iff (!rst_n) port_s0 == seq_wheel_port);
 
@@ -235,5 +266,10 @@ bind ccd_tcont_sched ccd_tcont_sched_sva u_ccd_tcont_sched_sva (
     .decision_s7           (decision_s7),
     .vtime                 (vtime),
     .tcs_tns_idle          (tcs_tns_idle),
-    .answer_count          (answer_count)
+    .answer_count          (answer_count),
+    .alloc_count           (alloc_count),
+    .count_zero            (count_zero),
+    .count_add             (count_add),
+    .count_sub             (count_sub),
+    .take_empty_s7         (take_empty_s7)
 );
