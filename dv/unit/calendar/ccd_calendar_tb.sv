@@ -140,6 +140,8 @@ module ccd_calendar_tb #(
     entry.response.key_finish = result.key_finish;
     entry.response.vtime      = result.vtime;
     entry.response.aside      = result.aside;
+    entry.response.has        = request.op == CAL_SELECT && result.found &&
+                                model.allocated[port][result.tcont];
     for (int tenant = 0; tenant < TENANTS; tenant++) begin
       entry.occupied[tenant] = model.occupied(port, tenant);
     end
@@ -208,6 +210,7 @@ module ccd_calendar_tb #(
                 longint'(entry.response.key_finish));
     check_field("vtime", port, longint'(cal_tcs_resp.vtime), longint'(entry.response.vtime));
     check_field("aside", port, longint'(cal_tcs_resp.aside), longint'(entry.response.aside));
+    check_field("has", port, longint'(cal_tcs_resp.has), longint'(entry.response.has));
     check_field("occupied", port, longint'(cal_tcs_occupied[port]), longint'(entry.occupied));
     answers[port].push_back('{cal_tcs_resp, cycle});
     if (cal_tcs_resp.aside) begin

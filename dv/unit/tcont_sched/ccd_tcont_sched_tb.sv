@@ -40,6 +40,8 @@ module ccd_tcont_sched_tb;
   // Design under test
   // ==========================================================================
 
+  phase_e        [PORTS-1:0]                           seq_all_phase;
+  logic          [PORTS-1:0]                           seq_all_phase_start;
   port_cfg_t     [PORTS-1:0]                           cfg_all_port;
   logic                                                sla_tcs_op_valid;
   logic                                                tcs_sla_op_ready;
@@ -60,6 +62,7 @@ module ccd_tcont_sched_tb;
   logic          [PORTS-1:0][TENANTS-1:0][TCONT_W-1:0] tcs_tns_next_tcont;
   logic          [PORTS-1:0][TENANTS-1:0]              tcs_tns_select_pending;
   logic          [PORTS-1:0][TENANTS-1:0]              tcs_tns_backlogged;
+  logic          [PORTS-1:0][TENANTS-1:0]              tcs_tns_count_zero;
   logic          [PORTS-1:0]                           tcs_tns_idle;
   logic          [PORTS-1:0]                           tcs_tns_phase_done;
   logic                                                tcs_seq_init_done;
@@ -68,6 +71,8 @@ module ccd_tcont_sched_tb;
       .clk                   (clk),
       .rst_n                 (rst_n),
       .seq_wheel_port        (seq_wheel_port),
+      .seq_all_phase         (seq_all_phase),
+      .seq_all_phase_start   (seq_all_phase_start),
       .cfg_all_port          (cfg_all_port),
       .sla_tcs_op_valid      (sla_tcs_op_valid),
       .tcs_sla_op_ready      (tcs_sla_op_ready),
@@ -88,9 +93,39 @@ module ccd_tcont_sched_tb;
       .tcs_tns_next_tcont    (tcs_tns_next_tcont),
       .tcs_tns_select_pending(tcs_tns_select_pending),
       .tcs_tns_backlogged    (tcs_tns_backlogged),
+      .tcs_tns_count_zero    (tcs_tns_count_zero),
       .tcs_tns_idle          (tcs_tns_idle),
       .tcs_tns_phase_done    (tcs_tns_phase_done),
       .tcs_seq_init_done     (tcs_seq_init_done)
+  );
+
+  // ==========================================================================
+  // Allocation counts against the calendar entries of each read
+  // ==========================================================================
+
+  logic [PORTS-1:0][TCONTS-1:0] has_flags;
+
+  always_comb begin
+    has_flags = '0;
+    for (int i = 0; i < TCONTS; i++) has_flags[Port][i] = tcont_has[i];
+  end
+
+  ccd_alloc_count_sva u_alloc_count_sva (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .seq_all_phase     (seq_all_phase),
+      .tcont_has         (has_flags),
+      .tcs_cal_req_valid (tcs_cal_req_valid),
+      .cal_tcs_req_ready (cal_tcs_req_ready),
+      .tcs_cal_req       (tcs_cal_req),
+      .cal_tcs_resp_valid(cal_tcs_resp_valid),
+      .cal_tcs_resp      (cal_tcs_resp),
+      .tns_tcs_cmd_valid (tns_tcs_cmd_valid),
+      .tns_tcs_cmd       (tns_tcs_cmd),
+      .take_read_s7      (u_dut.take_read_s7),
+      .port_s7           (u_dut.op_s7.port),
+      .tenant_s7         (u_dut.op_s7.tenant),
+      .alloc_count       (u_dut.alloc_count)
   );
 
   // ==========================================================================
@@ -190,6 +225,7 @@ module ccd_tcont_sched_tb;
           end
           answer.vtime = vtime_value;
           answer.aside = request.spent && chosen >= 0 && !tcont_has[chosen];
+          answer.has   = chosen >= 0 && tcont_has[chosen];
           if (!answer.aside) break;
           aside_answers++;
           due += $urandom_range(12, 8);
@@ -263,7 +299,8 @@ module ccd_tcont_sched_tb;
     bit leave;
   } pass_plan_t;
 
-  task automatic send_pass(int i, pass_plan_t entry);
+  // A visit with alloc set gave its T-CONT a guaranteed allocation
+  task automatic send_pass(int i, pass_plan_t entry, bit alloc = 1'b0);
     pass_op_t op;
     int taken;
     op = '0;
@@ -278,6 +315,8 @@ module ccd_tcont_sched_tb;
     op.onu = ONU_W'(i % 7);
     op.profile = PROFILE_W'(i % 4);
     op.alloc_id = ALLOC_ID_W'(i);
+    op.alloc = alloc;
+    if (alloc) tcont_has[i] = 1'b1;
     model.pass(i, entry.leave, entry.tenant, entry.na, entry.be, entry.weight_na, entry.weight_be,
                i % 7, i % 4);
     @(negedge clk);
@@ -307,6 +346,16 @@ module ccd_tcont_sched_tb;
     @(negedge clk);
     tns_tcs_cmd_valid = 1'b0;
     repeat (2) @(negedge clk);
+  endtask
+
+  // Start of a pass phase: the allocation flags and counts of the port clear
+  task automatic pass_start();
+    @(negedge clk);
+    foreach (tcont_has[i]) tcont_has[i] = 1'b0;
+    seq_all_phase[Port] = PHASE_PASS;
+    seq_all_phase_start[Port] = 1'b1;
+    @(negedge clk);
+    seq_all_phase_start[Port] = 1'b0;
   endtask
 
   task automatic wait_quiet();
@@ -359,6 +408,7 @@ module ccd_tcont_sched_tb;
     model.served[t] += q;
     model.round_left[t] -= q;
     model.v[t] = model.v[t] + model_inc(q, model.total_weight[t]);
+    tcont_has[i] = 1'b1;
     if (end_round) model.end_round(t, 0);
   endfunction
 
@@ -379,11 +429,12 @@ module ccd_tcont_sched_tb;
     end
   endfunction
 
-  pass_plan_t plan[Tconts];
+  pass_plan_t plan      [Tconts];
+  bit         plan_alloc[Tconts];
 
   function automatic void plan_pass(int pass_index);
     for (int i = 0; i < Tconts; i++) begin
-      tcont_has[i] = $urandom_range(2, 0) != 0;
+      plan_alloc[i] = $urandom_range(2, 0) == 0;
       if (pass_index == 0) begin
         plan[i] = '{
             tenant: $urandom_range(3, 0),
@@ -435,10 +486,44 @@ module ccd_tcont_sched_tb;
     endcase
   endfunction
 
+  // Calendar entries of tenant t that hold an allocation, as the allocation
+  // count of the T-CONT scheduler should give them
+  function automatic int model_count(int t);
+    int entries;
+    entries = 0;
+    foreach (model.cal[t].ready.key[i]) if (tcont_has[i]) entries++;
+    foreach (model.cal[t].waiting.key[i]) if (tcont_has[i]) entries++;
+    return entries;
+  endfunction
+
+  int zero_answers;
+  int zero_kept;
+  int zero_after_aside;
+
+  // A set-aside or spent select on a zero count is answered at once: nothing
+  // is set aside, nothing is asked of the calendar and the next T-CONT stays
+  function automatic bit model_zero(int t);
+    if (model_count(t) != 0) return 1'b0;
+    zero_answers++;
+    if (model.next[t] >= 0) zero_kept++;
+    if (model.aside[t].size() != 0) zero_after_aside++;
+    return 1'b1;
+  endfunction
+
+  // Set-aside of the next T-CONT and the spent select after it
+  function automatic void model_set_aside(int t);
+    if (model_zero(t)) return;
+    model.aside[t].push_back(model.next[t]);
+    model.total_weight[t] -= model.wc(model.next[t]);
+    model.next[t] = -1;
+    model.next[t] = model_spent_select(t);
+  endfunction
+
   // One select with the budget spent: each T-CONT without an allocation on
   // its way is set aside, and the first with one is the answer
   function automatic int model_spent_select(int t);
     int i;
+    if (model_zero(t)) return -1;
     i = model.select_next(t);
     while (i >= 0 && !tcont_has[i]) begin
       model.aside[t].push_back(i);
@@ -452,12 +537,7 @@ module ccd_tcont_sched_tb;
     if (model.current[t] >= 0) return;
     unique case (take)
       TAKE_PROMOTE: model_promote(t);
-      TAKE_SET_ASIDE: begin
-        model.aside[t].push_back(model.next[t]);
-        model.total_weight[t] -= model.wc(model.next[t]);
-        model.next[t] = -1;
-        model.next[t] = model_spent_select(t);
-      end
+      TAKE_SET_ASIDE: model_set_aside(t);
       TAKE_SELECT: model.next[t] = model_spent_select(t);
       default: ;
     endcase
@@ -482,10 +562,7 @@ module ccd_tcont_sched_tb;
           if (model.next[t] < 0) return;
         end
         if ($urandom_range(5, 0) == 0) begin
-          model.aside[t].push_back(model.next[t]);
-          model.total_weight[t] -= model.wc(model.next[t]);
-          model.next[t] = -1;
-          model.next[t] = model_spent_select(t);
+          model_set_aside(t);
           sync_spent(1'b1);
           send_command(SCHED_SET_ASIDE, t, 0, 0);
           wait_quiet();
@@ -547,11 +624,11 @@ module ccd_tcont_sched_tb;
     model.max_alloc = 1000;
     // The set-aside's select is made with the budget spent, so 101 must hold
     // an allocation to be found rather than set aside
-    tcont_has[101] = 1'b1;
+    pass_start();
     entry = '{tenant: 5, weight_na: 63, weight_be: 63, na: 600, be: 0, leave: 0};
     send_pass(100, entry);
     entry = '{tenant: 5, weight_na: 0, weight_be: 0, na: 5000, be: 0, leave: 0};
-    send_pass(101, entry);
+    send_pass(101, entry, 1'b1);
     entry = '{tenant: 6, weight_na: 0, weight_be: 63, na: 1000, be: 400, leave: 0};
     send_pass(110, entry);
     entry = '{tenant: 6, weight_na: 63, weight_be: 63, na: 5000, be: 0, leave: 0};
@@ -560,13 +637,11 @@ module ccd_tcont_sched_tb;
     check_state("window setup");
 
     // Tenant 5: select 100, set it aside, run 101
+    seq_all_phase[Port] = PHASE_SURPLUS;
     model.next[5] = model.select_next(5);
     send_command(SCHED_SELECT, 5, 0, 0);
     wait_quiet();
-    model.aside[5].push_back(model.next[5]);
-    model.total_weight[5] -= model.wc(model.next[5]);
-    model.next[5] = -1;
-    model.next[5] = model_spent_select(5);
+    model_set_aside(5);
     sync_spent(1'b1);
     send_command(SCHED_SET_ASIDE, 5, 0, 0);
     wait_quiet();
@@ -604,6 +679,7 @@ module ccd_tcont_sched_tb;
 
     low_before = model.count_window_low;
     high_before = model.count_window_high;
+    pass_start();
     entry = '{tenant: 5, weight_na: 63, weight_be: 63, na: 600, be: 0, leave: 0};
     send_pass(100, entry);
     entry = '{tenant: 6, weight_na: 0, weight_be: 63, na: 0, be: 400, leave: 0};
@@ -638,6 +714,8 @@ module ccd_tcont_sched_tb;
     sla_tcs_op = '0;
     tns_tcs_cmd_valid = 1'b0;
     tns_tcs_cmd = '0;
+    seq_all_phase = '{default: PHASE_IDLE};
+    seq_all_phase_start = '0;
     cfg_all_port = '0;
     cfg_all_port[Port] = '{
         poll_budget: 4,
@@ -654,7 +732,8 @@ module ccd_tcont_sched_tb;
 
     for (int pass_index = 0; pass_index < Passes; pass_index++) begin
       plan_pass(pass_index);
-      for (int i = 0; i < Tconts; i++) send_pass(i, plan[i]);
+      pass_start();
+      for (int i = 0; i < Tconts; i++) send_pass(i, plan[i], plan_alloc[i]);
       wait_quiet();
       check_state("pass");
 
@@ -678,6 +757,7 @@ module ccd_tcont_sched_tb;
         end
       end
 
+      seq_all_phase[Port] = PHASE_SURPLUS;
       for (int t = 0; t < 4; t++) run_rounds(t, $urandom_range(6, 1));
       previous = phase_done_count;
       model_end_phase();
@@ -716,6 +796,16 @@ module ccd_tcont_sched_tb;
       errors++;
     end
     $display("set-aside answers %0d", aside_answers);
+
+    // Takes answered at once on a zero allocation count
+    checks++;
+    if (zero_answers == 0 || zero_kept == 0 || zero_answers == zero_kept || zero_after_aside == 0) begin
+      $display("ERROR: zero-count answers %0d, with a next T-CONT kept %0d, after set-asides %0d",
+               zero_answers, zero_kept, zero_after_aside);
+      errors++;
+    end
+    $display("zero-count answers %0d, next T-CONT kept %0d, after set-asides of the phase %0d",
+             zero_answers, zero_kept, zero_after_aside);
 
     $display("%0d checks, %0d errors, %0d calendar requests", checks, errors, request_index);
     if (errors == 0 && checks > 0 && request_index > 100) begin

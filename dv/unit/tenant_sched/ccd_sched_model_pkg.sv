@@ -294,6 +294,9 @@ package ccd_sched_model_pkg;
     // Event counts, so that a scenario can show what it reached
     int                   count_aside;
     int                   count_sit_out;
+    int                   count_zero_sit_out;
+    int                   count_zero_kept;
+    int                   count_aside_before_zero;
     int                   count_min_win;
     int                   count_clamp;
     int                   count_tail_whole;
@@ -490,10 +493,33 @@ package ccd_sched_model_pkg;
       if (next[t] < 0) next[t] = select_next(t);
     endfunction
 
+    // Calendar entries of tenant t that hold an allocation in this frame
+    function int alloc_count(int t);
+      int entries;
+      entries = 0;
+      foreach (cal[t].ready.key[i]) if (tcont_has[i]) entries++;
+      foreach (cal[t].waiting.key[i]) if (tcont_has[i]) entries++;
+      return entries;
+    endfunction
+
+    // With the budget spent, a tenant with nothing left that can receive
+    // words sits out and keeps its next T-CONT
+    function bit nothing_to_grant(int t);
+      return budget == 0 && !(next[t] >= 0 && tcont_has[next[t]]) && alloc_count(t) == 0;
+    endfunction
+
     // Takes a T-CONT for tenant t; returns 0 when none can be made current
     function bit take(int t);
       int candidate;
+      int set_aside;
+      set_aside = 0;
       forever begin
+        if (nothing_to_grant(t)) begin
+          count_zero_sit_out++;
+          if (next[t] >= 0) count_zero_kept++;
+          if (set_aside != 0) count_aside_before_zero++;
+          return 0;
+        end
         if (next[t] >= 0) begin
           candidate = next[t];
           next[t]   = -1;
@@ -509,6 +535,7 @@ package ccd_sched_model_pkg;
         end
         aside[t].push_back(candidate);
         count_aside++;
+        set_aside++;
         total_weight[t] -= wc(candidate);
       end
       current[t] = candidate;

@@ -85,6 +85,7 @@ module ccd_tenant_sched_tb;
   logic          [   PORTS-1:0][     TENANTS-1:0][TCONT_W-1:0] tcs_tns_next_tcont;
   logic          [   PORTS-1:0][     TENANTS-1:0]              tcs_tns_select_pending;
   logic          [   PORTS-1:0][     TENANTS-1:0]              tcs_tns_backlogged;
+  logic          [   PORTS-1:0][     TENANTS-1:0]              tcs_tns_count_zero;
   logic          [   PORTS-1:0]                                tcs_tns_idle;
   logic          [   PORTS-1:0]                                tcs_tns_phase_done;
   logic                                                        tns_sts_stat_valid;
@@ -107,6 +108,8 @@ module ccd_tenant_sched_tb;
       .clk                   (clk),
       .rst_n                 (rst_n),
       .seq_wheel_port        (seq_wheel_port),
+      .seq_all_phase         (seq_all_phase),
+      .seq_all_phase_start   (seq_all_phase_start),
       .cfg_all_port          (cfg_all_port),
       .sla_tcs_op_valid      (sla_tcs_op_valid),
       .tcs_sla_op_ready      (tcs_sla_op_ready),
@@ -127,6 +130,7 @@ module ccd_tenant_sched_tb;
       .tcs_tns_next_tcont    (tcs_tns_next_tcont),
       .tcs_tns_select_pending(tcs_tns_select_pending),
       .tcs_tns_backlogged    (tcs_tns_backlogged),
+      .tcs_tns_count_zero    (tcs_tns_count_zero),
       .tcs_tns_idle          (tcs_tns_idle),
       .tcs_tns_phase_done    (tcs_tns_phase_done),
       .tcs_seq_init_done     (tcs_seq_init_done)
@@ -168,6 +172,7 @@ module ccd_tenant_sched_tb;
       .tcs_tns_next_tcont     (tcs_tns_next_tcont),
       .tcs_tns_select_pending (tcs_tns_select_pending),
       .tcs_tns_backlogged     (tcs_tns_backlogged),
+      .tcs_tns_count_zero     (tcs_tns_count_zero),
       .tcs_tns_idle           (tcs_tns_idle),
       .tcs_tns_phase_done     (tcs_tns_phase_done),
       .tns_sts_stat_valid     (tns_sts_stat_valid),
@@ -179,6 +184,36 @@ module ccd_tenant_sched_tb;
   bit              packer_tcont_has[PORTS][TCONTS];
   bit              packer_onu_has  [PORTS][  ONUS];
   model_dispatch_t seen            [PORTS][     $];
+
+  // ==========================================================================
+  // Allocation counts against the calendar entries of each read
+  // ==========================================================================
+
+  logic [PORTS-1:0][TCONTS-1:0] has_flags;
+
+  always_comb begin
+    for (int p = 0; p < PORTS; p++) begin
+      for (int i = 0; i < TCONTS; i++) has_flags[p][i] = packer_tcont_has[p][i];
+    end
+  end
+
+  ccd_alloc_count_sva u_alloc_count_sva (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .seq_all_phase     (seq_all_phase),
+      .tcont_has         (has_flags),
+      .tcs_cal_req_valid (tcs_cal_req_valid),
+      .cal_tcs_req_ready (cal_tcs_req_ready),
+      .tcs_cal_req       (tcs_cal_req),
+      .cal_tcs_resp_valid(cal_tcs_resp_valid),
+      .cal_tcs_resp      (cal_tcs_resp),
+      .tns_tcs_cmd_valid (tns_tcs_cmd_valid),
+      .tns_tcs_cmd       (tns_tcs_cmd),
+      .take_read_s7      (u_tcs.take_read_s7),
+      .port_s7           (u_tcs.op_s7.port),
+      .tenant_s7         (u_tcs.op_s7.tenant),
+      .alloc_count       (u_tcs.alloc_count)
+  );
 
   // ==========================================================================
   // Behavioural calendar
@@ -279,6 +314,7 @@ module ccd_tenant_sched_tb;
           end
           answer.vtime = vtime_value;
           answer.aside = request.spent && chosen >= 0 && !packer_tcont_has[port][chosen];
+          answer.has   = chosen >= 0 && packer_tcont_has[port][chosen];
           if (!answer.aside) break;
           aside_answers++;
           queue_answer(port, answer, 8);
@@ -436,6 +472,7 @@ module ccd_tenant_sched_tb;
     op.onu = ONU_W'(entry.onu);
     op.profile = PROFILE_W'(entry.profile);
     op.alloc_id = ALLOC_ID_W'(tcont + 100);
+    op.alloc = entry.guaranteed && !entry.leave;
     model[port].pass(tcont, entry.leave, entry.tenant, entry.na, entry.be, entry.weight_na,
                      entry.weight_be, entry.onu, entry.profile);
     @(negedge clk);
@@ -473,7 +510,7 @@ module ccd_tenant_sched_tb;
     if (verbose) $display("%0d: port %0d pass", cycle, port);
     pass_lock.get(1);
     if (verbose) $display("%0d: port %0d pass locked", cycle, port);
-    seq_all_phase[port] = PHASE_PASS;
+    phase_start(port, PHASE_PASS);
     for (int i = 0; i < TCONTS; i++) packer_tcont_has[port][i] = 0;
     for (int n = 0; n < ONUS; n++) packer_onu_has[port][n] = 0;
     for (int i = 0; i < ActiveTconts; i++) begin
