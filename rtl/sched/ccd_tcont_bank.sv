@@ -101,17 +101,37 @@ module ccd_tcont_bank
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      aside_head  <= '0;
-      aside_tail  <= '0;
-      aside_count <= '0;
+      aside_head <= '0;
+      aside_tail <= '0;
     end else if (aside_enable) begin
       if (pipe_bank_aside_push) begin
-        aside_tail  <= aside_tail + 1'b1;
-        aside_count <= aside_count + 1'b1;
+        aside_tail <= aside_tail + 1'b1;
       end else begin
-        aside_head  <= aside_head + 1'b1;
-        aside_count <= aside_count - 1'b1;
+        aside_head <= aside_head + 1'b1;
       end
+    end
+  end
+
+  // The count falls a cycle after the pop, which keeps the stage-0 slot
+  // decode off its carry chain. The port reads it again only at its next
+  // slot, and no push comes while the list drains.
+  logic aside_popped;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aside_popped <= 1'b0;
+    end else begin
+      aside_popped <= pipe_bank_aside_pop_s0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aside_count <= '0;
+    end else if (pipe_bank_aside_push) begin
+      aside_count <= aside_count + 1'b1;
+    end else if (aside_popped) begin
+      aside_count <= aside_count - 1'b1;
     end
   end
 
