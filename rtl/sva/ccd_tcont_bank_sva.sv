@@ -23,6 +23,15 @@ module ccd_tcont_bank_sva
   assert property (@(posedge clk) disable iff (!rst_n)
     pipe_bank_aside_pop_s0 |-> aside_count != '0);
 
+  // The count falls a cycle after a pop, so the next pop must not follow at once
+  pops_apart_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pipe_bank_aside_pop_s0 |=> !pipe_bank_aside_pop_s0);
+
+  push_after_pop_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pipe_bank_aside_pop_s0 |=> !pipe_bank_aside_push);
+
   // A T-CONT is set aside at most once in a phase
   no_push_when_full_a :
   assert property (@(posedge clk) disable iff (!rst_n)

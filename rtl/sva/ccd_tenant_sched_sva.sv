@@ -24,6 +24,9 @@ module ccd_tenant_sched_sva
     input logic         [ PORTS-1:0][       CAP_W-1:0] capacity,
     input logic         [ PORTS-1:0][RECORD_CNT_W-1:0] budget,
     input logic         [ PORTS-1:0][RECORD_CNT_W-1:0] budget_spent,
+    input logic         [ PORTS-1:0]                   budget_free,
+    input logic         [ PORTS-1:0]                   budget_empty,
+    input logic         [ PORTS-1:0][     TENANTS-1:0] tcs_tns_count_zero,
     input logic         [ CAP_W-1:0]                   charge_overhead_s5,
     input logic         [PORT_W-1:0]                   port_s0,
     input logic         [PORT_W-1:0]                   port_s3,
@@ -218,6 +221,20 @@ module ccd_tenant_sched_sva
 
 
 `ifndef FORMAL
+  // A select of a tenant with a zero count waits for a sure budget, because
+  // it takes an entry out that the rule leaves in place once the budget is
+  // spent
+  zero_count_select_sure_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tns_tcs_cmd_valid && tns_tcs_cmd.op == SCHED_SELECT &&
+      tcs_tns_count_zero[tns_tcs_cmd.port][tns_tcs_cmd.tenant] |->
+      budget_free[tns_tcs_cmd.port] || budget_empty[tns_tcs_cmd.port]);
+
+  zero_count_take_sure_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tns_tcs_cmd_valid && tns_tcs_cmd.op == SCHED_DISPATCH && tns_tcs_cmd.end_round &&
+      tns_tcs_cmd.take == TAKE_SELECT |-> budget_empty[tns_tcs_cmd.port]);
+
   surplus_not_guaranteed_a :
   assert property (@(posedge clk) disable iff (!rst_n)
     tns_pck_alloc_valid |-> !tns_pck_alloc.guaranteed);
@@ -334,6 +351,9 @@ bind ccd_tenant_sched ccd_tenant_sched_sva u_ccd_tenant_sched_sva (
     .capacity              (capacity),
     .budget                (budget),
     .budget_spent          (budget_spent),
+    .budget_free           (budget_free),
+    .budget_empty          (budget_empty),
+    .tcs_tns_count_zero    (tcs_tns_count_zero),
     .charge_overhead_s5    (charge_s5.overhead),
     .port_s0               (port_s0),
     .port_s3               (port_s3),
