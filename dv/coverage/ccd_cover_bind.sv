@@ -63,7 +63,8 @@ bind ccd_top ccd_cover_tcont u_ccd_cover_tcont (
     .op_s0         (u_tcont_sched.op_s0),
     .phase_step_s0 (u_tcont_sched.take_phase_end_s0),
     .op_valid_s7   (u_tcont_sched.valid_s7),
-    .op_s7         (u_tcont_sched.op_s7)
+    .op_s7         (u_tcont_sched.op_s7),
+    .take_empty_s7 (u_tcont_sched.take_empty_s7)
 );
 
 bind ccd_tcont_bank ccd_cover_aside u_ccd_cover_aside (

@@ -1,5 +1,5 @@
 // ============================================================================
-// ccd_cover_tcont.sv  Surplus close against takes still queued
+// ccd_cover_tcont.sv  Surplus close and takes on a zero count
 // ============================================================================
 
 module ccd_cover_tcont
@@ -19,7 +19,8 @@ module ccd_cover_tcont
     input op_t                                 op_s0,
     input logic                                phase_step_s0,
     input logic                                op_valid_s7,
-    input op_t                                 op_s7
+    input op_t                                 op_s7,
+    input logic                                take_empty_s7
 );
 
   // ==========================================================================
@@ -115,5 +116,23 @@ module ccd_cover_tcont
 
   cover_close_after_take :
   cover property (@(posedge clk) rst_n && step_after_take && !aborted_at_close[op_s0.port]);
+
+  // ==========================================================================
+  // Takes answered at once on a zero allocation count
+  // ==========================================================================
+
+  logic zero_next_kept;
+  logic zero_no_next;
+
+  assign zero_next_kept = op_valid_s7 &&
+      ((op_s7.empty && op_s7.op == OP_SET_ASIDE) || (take_empty_s7 && op_s7.take == TAKE_SET_ASIDE));
+  assign zero_no_next = op_valid_s7 &&
+      ((op_s7.empty && op_s7.op == OP_SELECT) || (take_empty_s7 && op_s7.take == TAKE_SELECT));
+
+  cover_zero_count_next_kept :
+  cover property (@(posedge clk) rst_n && zero_next_kept);
+
+  cover_zero_count_no_next :
+  cover property (@(posedge clk) rst_n && zero_no_next);
 
 endmodule

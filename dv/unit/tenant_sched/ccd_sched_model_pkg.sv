@@ -511,13 +511,11 @@ package ccd_sched_model_pkg;
     // Takes a T-CONT for tenant t; returns 0 when none can be made current
     function bit take(int t);
       int candidate;
-      int set_aside;
-      set_aside = 0;
       forever begin
         if (nothing_to_grant(t)) begin
           count_zero_sit_out++;
           if (next[t] >= 0) count_zero_kept++;
-          if (set_aside != 0) count_aside_before_zero++;
+          if (aside[t].size() != 0) count_aside_before_zero++;
           return 0;
         end
         if (next[t] >= 0) begin
@@ -535,7 +533,6 @@ package ccd_sched_model_pkg;
         end
         aside[t].push_back(candidate);
         count_aside++;
-        set_aside++;
         total_weight[t] -= wc(candidate);
       end
       current[t] = candidate;

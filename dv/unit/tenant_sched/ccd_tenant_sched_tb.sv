@@ -763,6 +763,9 @@ module ccd_tenant_sched_tb;
   int     reach_select_wait;
   int     reach_continue;
   int     reach_lookahead_hold;
+  int     reach_zero_sit_out;
+  int     reach_zero_kept;
+  int     reach_aside_before_zero;
   longint surplus_cycles;
 
   // Takes sent with a round end, by kind
@@ -801,6 +804,9 @@ module ccd_tenant_sched_tb;
         reach_tail_short += model[p].count_tail_short;
         reach_continue += model[p].count_continue;
         reach_lookahead_hold += model[p].count_lookahead_hold;
+        reach_zero_sit_out += model[p].count_zero_sit_out;
+        reach_zero_kept += model[p].count_zero_kept;
+        reach_aside_before_zero += model[p].count_aside_before_zero;
       end
     end
   endfunction
@@ -1263,6 +1269,166 @@ module ccd_tenant_sched_tb;
     end
   endtask
 
+  // ==========================================================================
+  // Takes on a zero allocation count
+  // ==========================================================================
+
+  // Answers of the T-CONT scheduler on a zero count, with the next T-CONT
+  // kept or without one, and tenants that waited for a sure budget
+  int rtl_zero_kept;
+  int rtl_zero_no_next;
+  int reach_unsure_wait;
+
+  always @(posedge clk) begin
+    if (u_tcs.valid_s7 && (u_tcs.op_s7.empty || u_tcs.take_empty_s7)) begin
+      if (u_tcs.op_s7.op == ccd_tcont_pkg::OP_SET_ASIDE || u_tcs.op_s7.take == TAKE_SET_ASIDE) begin
+        rtl_zero_kept++;
+      end else begin
+        rtl_zero_no_next++;
+      end
+    end
+    if (u_tns.state_s3 == ccd_tenant_pkg::TNS_SURPLUS && u_tns.take_s3 &&
+        u_tns.turn_s3.turn == ccd_tenant_pkg::TURN_NONE && u_tns.budget_unsure_s3 &&
+        tcs_tns_count_zero[u_tns.port_s3][u_tns.tenant_s3] &&
+        !tcs_tns_current_valid[u_tns.port_s3][u_tns.tenant_s3] &&
+        !tcs_tns_next_valid[u_tns.port_s3][u_tns.tenant_s3] && !u_tns.settling_s3 &&
+        tcs_tns_cmd_ready[u_tns.port_s3] && tcs_tns_backlogged[u_tns.port_s3][u_tns.tenant_s3]) begin
+      reach_unsure_wait++;
+    end
+  end
+
+  // One T-CONT of one 32-word round each, weights of one
+  function automatic void plan_one_round(int i, int tenant, bit guaranteed);
+    plan[0][i] = '{
+        tenant: tenant,
+        onu: i % 12,
+        profile: 0,
+        weight_na: 0,
+        weight_be: 0,
+        na: 32,
+        be: 0,
+        guaranteed: guaranteed,
+        leave: 0
+    };
+  endfunction
+
+  function automatic void plan_clear();
+    for (int i = 0; i < ActiveTconts; i++) begin
+      plan[0][i] = '{
+          tenant: 0,
+          onu: i % 12,
+          profile: 0,
+          weight_na: 0,
+          weight_be: 0,
+          na: 0,
+          be: 0,
+          guaranteed: 0,
+          leave: 0
+      };
+    end
+  endfunction
+
+  task automatic configure_even(int tenants_used);
+    configure_port(0, tenants_used, 32, 32);
+    for (int t = 0; t < tenants_used; t++) cfg_all_tenant[0][t].weight = '0;
+    sync_model(0);
+  endtask
+
+  // With the budget spent, tenant 0 sets T-CONTs 0 to 2 aside on its way to
+  // 3, the first that holds an allocation, and 4 to 6 on its way to 7. Its
+  // count is then zero, and its take of 8 sits out keeping 8. Tenant 1 holds
+  // no allocation and sits out on its first select. The next frames compare
+  // the filing order of the close.
+  task automatic scenario_zero_count(int frames);
+    int kept_before;
+    int no_next_before;
+    reset_all();
+    configure_even(2);
+    kept_before = rtl_zero_kept;
+    no_next_before = rtl_zero_no_next;
+    for (int frame = 0; frame < frames; frame++) begin
+      plan_clear();
+      for (int i = 0; i < 10; i++) plan_one_round(i, 0, i == 3 || i == 7);
+      for (int i = 20; i < 24; i++) plan_one_round(i, 1, 1'b0);
+      run_frame(0, 38000, 0);
+    end
+    require(rtl_zero_kept > kept_before, "a set-aside take answered on a zero count");
+    require(rtl_zero_no_next > no_next_before, "a select take answered on a zero count");
+  endtask
+
+  // With a budget of one, tenant 0's round end reserves the allocation of its
+  // next T-CONT. Until that reservation settles tenant 1, whose count is
+  // zero, must not select, because its first entry stays in place if the
+  // reservation takes the budget.
+  task automatic scenario_unsure_select(int frames);
+    int waits_before;
+    reset_all();
+    configure_even(2);
+    waits_before = reach_unsure_wait;
+    for (int frame = 0; frame < frames; frame++) begin
+      plan_clear();
+      plan_one_round(0, 0, 1'b1);
+      plan_one_round(1, 0, 1'b0);
+      plan_one_round(20, 1, 1'b0);
+      plan_one_round(21, 1, 1'b0);
+      run_frame(0, 38000, 1);
+    end
+    require(reach_unsure_wait > waits_before, "a zero-count select held for a sure budget");
+  endtask
+
+  // Aborts against the clear of the counts: a surplus phase cut with a round
+  // end and its take in flight, then a pass cut with a visit in flight, then
+  // a whole build whose reads are checked against the calendar entries.
+  task automatic cut_pass(int port);
+    int previous;
+    pass_lock.get(1);
+    phase_start(port, PHASE_PASS);
+    for (int i = 0; i < TCONTS; i++) packer_tcont_has[port][i] = 0;
+    for (int i = 0; i < ActiveTconts / 2; i++) begin
+      send_pass(port, i);
+      if (plan[port][i].guaranteed && !plan[port][i].leave) packer_tcont_has[port][i] = 1;
+    end
+    pass_lock.put(1);
+
+    // The sync lands while the last visit is in the pipeline
+    checks++;
+    if (!u_tcs.in_flight[port]) begin
+      $display("ERROR: port %0d: no visit in flight at the cut of the pass", port);
+      errors++;
+    end
+    previous = done_count[port];
+    for (int i = 0; i < TCONTS; i++) packer_tcont_has[port][i] = 0;
+    seq_all_abort[port] = 1'b1;
+    seq_all_phase[port] = PHASE_BOUNDARY;
+    seq_all_phase_start[port] = 1'b1;
+    @(negedge clk);
+    seq_all_abort[port] = 1'b0;
+    seq_all_phase_start[port] = 1'b0;
+    wait_done(port, previous);
+  endtask
+
+  task automatic scenario_count_abort(int frames);
+    int reads_before;
+    reset_all();
+    configure_port(0, 16, 16, 16);
+    plan_reserve(0, 1);
+    run_frame(0, 38000, 4);
+
+    // The model cannot follow a cut build, so every build after the first
+    // is a cut one or the one after a cut
+    for (int frame = 0; frame < frames; frame++) begin
+      plan_reserve(0, 1);
+      run_frame(0, 38000, 200, .cut(1));
+      plan_reserve(0, 1);
+      model[0].boundary();
+      cut_pass(0);
+      reads_before = u_alloc_count_sva.reads;
+      plan_reserve(0, 1);
+      run_frame(0, 38000, frame % 3, .after_cut(1));
+      require(u_alloc_count_sva.reads > reads_before, "count reads in the build after a cut pass");
+    end
+  endtask
+
   // Turns per dispatch on a full frame
   task automatic scenario_rate(int max_alloc);
     longint cycles_before;
@@ -1329,6 +1495,9 @@ module ccd_tenant_sched_tb;
     end
     if (scenario == "all" || scenario == "abort") scenario_abort();
     if (scenario == "all" || scenario == "reserve_end") scenario_reserve_end(10);
+    if (scenario == "all" || scenario == "zero_count") scenario_zero_count(3);
+    if (scenario == "all" || scenario == "unsure_select") scenario_unsure_select(3);
+    if (scenario == "all" || scenario == "count_abort") scenario_count_abort(4);
     collect_reach();
     $display("reach: aside %0d sit-out %0d min-rate %0d clamp %0d tail-whole %0d tail-end %0d",
              reach_aside, reach_sit_out, reach_min_win, reach_clamp, reach_tail_whole,
@@ -1351,6 +1520,15 @@ module ccd_tenant_sched_tb;
     $display("reach: capacity gone with a reservation open, %0d cycles", reach_capacity_held);
     $display("reach: set-aside answers of spent selects %0d", aside_answers);
     $display("reach: surplus done with the close still running %0d", reach_background_close);
+    $display("reach: zero-count sit-outs %0d, next kept %0d, after set-asides %0d",
+             reach_zero_sit_out, reach_zero_kept, reach_aside_before_zero);
+    $display("reach: zero-count answers with the next kept %0d, without a next %0d",
+             rtl_zero_kept, rtl_zero_no_next);
+    $display("reach: zero-count selects held for a sure budget %0d", reach_unsure_wait);
+    if (scenario == "all" || scenario == "zero_count") begin
+      require(reach_zero_kept > 0, "a zero-count sit-out keeping the next T-CONT");
+      require(reach_aside_before_zero > 0, "set-asides before the count reached zero");
+    end
     if (scenario == "all" || scenario == "random") begin
       require(reach_background_close > 0, "a surplus done given while the close ran");
     end
