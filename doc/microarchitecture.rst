@@ -185,6 +185,8 @@ Wait                   the tenant's round end or select is not yet answered,
                        its take still sits in the command slot, or a round end
                        sent without a take holds the port and the T-CONT
                        scheduler is not yet idle for the port
+Sit out, zero count    the tenant's take was sent on a zero allocation count
+                       and has been answered, its next T-CONT kept
 Take the next T-CONT   the tenant has a known next T-CONT, the command slot is
                        free and the budget is sure to be left or sure to be
                        spent
@@ -230,7 +232,15 @@ tenant's allocation count (section 3.7). When the count is zero and the take
 would set aside the next T-CONT or select, the T-CONT scheduler answers at
 once that no T-CONT was found, sends nothing to the calendar and keeps the
 next T-CONT, and the tenant sits out. A take of a next T-CONT that holds an
-allocation is a promotion and does not look at the count.
+allocation is a promotion and does not look at the count. The tenant
+scheduler records the zero flag of the take when it sends it, because a
+kept next T-CONT would otherwise look like one still to be taken.
+
+A surplus phase starts its first turn only once the T-CONT scheduler is idle
+for the port, so that every pass update of the port has reached the counts
+(section 3.7). This wait is part of the phase and costs a few turns at most,
+because the pass is done once its last visit has entered the T-CONT
+scheduler.
 
 A select is queued behind the port's earlier calendar requests, which the
 calendar carries out in order, so its answer is final. A T-CONT found is
@@ -591,7 +601,8 @@ Operation                         Change of ``N[p][t]``
 pass update                       +1 for the tenant that holds the T-CONT in
                                   a calendar after the update, when ``alloc``
                                   is set
-round end that does not continue  +1 when the T-CONT is inserted
+round end that does not continue  +1 when the T-CONT is inserted, except at
+                                  the close
 found answer of a select          -1 when the answer's ``has`` is set
 ================================  ===========================================
 
@@ -600,20 +611,34 @@ the flags were cleared at the boundary, so a removal by a pass update never
 lowers the count. An entry with an allocation gets it in the pass or in a
 round, and a round ends only at a dispatch, so a round end that inserts its
 T-CONT always adds one. No allocation flag of a calendar entry changes during
-the surplus phase, since only a current T-CONT receives words.
+the surplus phase, since only a current T-CONT receives words. The filings of
+the close change no count, because no take reads a count between the close
+and the clear at the next pass. Each count keeps a registered zero flag,
+which the take reads and which goes to the tenant scheduler as
+``tcs_tns_count_zero[p][t]``.
 
 A set-aside command, a select command with ``spent`` set, and the take of a
 round end that would set aside or select with ``spent`` set read the count of
-their tenant. The round end reads it after adding its own insert. When it is
-zero, the operation pushes no request, sets nothing aside, keeps the next
-T-CONT, and gives the tenant scheduler a final empty answer for the take in
-the cycle after stage 7, as the calendar's answer of an empty select would.
-Until that answer is given it counts as an answer outstanding, for the idle
-report and for the close. No take of a surplus phase may read the count before
-every pass update of the port has been applied at stage 7.
-The tenant scheduler sends such a take only when no round end or select of
-the tenant is in flight, so no change of the count is pending for the tenant
-when it is read.
+their tenant. A command reads it in the cycle it enters the command slot, and
+the tenant scheduler records the same flag in that cycle, so that it sits the
+tenant out when the answer comes. The round end reads it at stage 7 after
+adding its own insert, so only a round end whose T-CONT leaves the scheduler
+can read zero. When it is zero, the operation pushes no request, sets nothing
+aside, keeps the next T-CONT, and gives the tenant scheduler a final empty
+answer for the take in the cycle after stage 7, as the calendar's answer of an
+empty select would. Until that answer is given it counts as an answer
+outstanding, for the idle report and for the close.
+
+No take of a surplus phase may read the count before every pass update of the
+port has been applied at stage 7. The pass gives its done only once the
+T-CONT scheduler has taken its last visit at stage 0, which is seven cycles
+short of stage 7, and only the capacity step of the placer lies between the
+two phases. The tenant scheduler therefore leaves its wait for the surplus
+phase only once the T-CONT scheduler reports the port idle, which also means
+that the calendar has carried out every request of the pass. The tenant
+scheduler sends a take that reads the count only when no round end or select
+of the tenant is in flight, so no change of the count is pending for the
+tenant when it is read.
 
 The sizes of a queue are given below.
 
