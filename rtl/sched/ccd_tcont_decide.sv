@@ -95,19 +95,19 @@ module ccd_tcont_decide
             decision_s2.sub_tenant = entry_s2.tenant;
             decision_s2.sub_weight = weight_recorded_s2;
           end
+          // The calendar unlinks a linked node from the old tenant's list
+          // before it files it, so a move with demand left is one insert.
           if (entry_s2.tenant != pass_s2.tenant) begin
             decision_s2.mode = REBASE_FRESH;
             if (!demand_s2) rebase_words_s2 = '0;
-            if (entry_s2.scheduled) begin
-              decision_s2.first_valid   = 1'b1;
-              decision_s2.first_op      = CAL_REMOVE;
-              decision_s2.first_tenant  = entry_s2.tenant;
-              decision_s2.second_valid  = demand_s2;
-              decision_s2.second_tenant = pass_s2.tenant;
-            end else begin
-              decision_s2.first_valid  = demand_s2;
+            if (demand_s2) begin
+              decision_s2.first_valid  = 1'b1;
               decision_s2.first_op     = CAL_INSERT;
               decision_s2.first_tenant = pass_s2.tenant;
+            end else if (entry_s2.scheduled) begin
+              decision_s2.first_valid  = 1'b1;
+              decision_s2.first_op     = CAL_REMOVE;
+              decision_s2.first_tenant = entry_s2.tenant;
             end
           end else if (entry_s2.scheduled) begin
             decision_s2.first_tenant = pass_s2.tenant;

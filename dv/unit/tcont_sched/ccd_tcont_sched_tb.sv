@@ -170,9 +170,12 @@ module ccd_tcont_sched_tb;
     answer.tcont  = request.tcont;
     answer.vtime  = request.vtime;
     case (request.op)
-      CAL_INSERT:
-      calendar[request.tenant].insert(int'(request.tcont), request.key_start, request.key_finish,
-                                      request.vtime);
+      // An insert unlinks the T-CONT from whatever tenant's calendar holds it
+      CAL_INSERT: begin
+        foreach (calendar[tenant]) void'(calendar[tenant].remove(int'(request.tcont)));
+        calendar[request.tenant].insert(int'(request.tcont), request.key_start,
+                                        request.key_finish, request.vtime);
+      end
       CAL_REMOVE: void'(calendar[request.tenant].remove(int'(request.tcont)));
       CAL_REINSERT: begin
         void'(calendar[request.tenant].remove(int'(request.tcont)));

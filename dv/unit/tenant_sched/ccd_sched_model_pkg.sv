@@ -382,10 +382,13 @@ package ccd_sched_model_pkg;
         f[i] = mmax(f[i], v[recorded]);
         return;
       end
+      // A move with demand left is one insert, which unlinks the T-CONT from
+      // the old tenant's calendar
       if (recorded != t) begin
         if (scheduled[i]) begin
           total_weight[recorded] -= recorded_wc;
-          remove(i, recorded);
+          if (demand) void'(cal[recorded].remove(i));
+          else remove(i, recorded);
         end
         tenant_of[i] = t;
         weight_na[i] = new_wna;

@@ -248,7 +248,9 @@ module ccd_tenant_sched_tb;
     answer.tcont = request.tcont;
     answer.vtime = request.vtime;
     case (request.op)
+      // An insert unlinks the T-CONT from whatever tenant's calendar holds it
       CAL_INSERT: begin
+        foreach (calendar[port][tenant]) void'(calendar[port][tenant].remove(int'(request.tcont)));
         calendar[port][request.tenant].insert(int'(request.tcont), request.key_start,
                                               request.key_finish, request.vtime);
       end
