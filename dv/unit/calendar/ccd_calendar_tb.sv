@@ -112,6 +112,7 @@ module ccd_calendar_tb #(
   int                chain_length   [PORTS];
   int                longest_chain;
   int                random_left;
+  int                random_moves;
   int                refused_offers;
 
   function automatic void error(string message);
@@ -377,6 +378,12 @@ module ccd_calendar_tb #(
       #0.2;
       for (int port = 0; port < PORTS; port++) begin
         if (offer_valid[port] && cal_tcs_req_ready[port]) begin
+          if (flags_random && (offer[port].request.op inside {CAL_INSERT, CAL_REINSERT}) &&
+              model.linked[port][offer[port].request.tcont] &&
+              (model.node_tenant[port][offer[port].request.tcont] !=
+               int'(offer[port].request.tenant))) begin
+            random_moves++;
+          end
           predict(offer[port]);
           if (offer[port].request.op == CAL_SELECT) begin
             tenant_vtime[port][offer[port].request.tenant] = expected[port][$].response.vtime;
@@ -404,6 +411,8 @@ module ccd_calendar_tb #(
   int late_heads;
   int late_checks;
   int late_merges;
+  int cross_moves;
+  int cross_same_lists;
 
   always @(posedge clk) begin
     if (rst_n && u_dut.valid_s3) begin
@@ -416,6 +425,11 @@ module ccd_calendar_tb #(
                                                     ccd_calendar_pkg::UOP_POP}));
       late_checks += int'(u_dut.uop_s3.wait_check && u_dut.uop_s3.wait_list.late);
       late_merges += int'(u_dut.merge_s3 && u_dut.old_list_s3.late);
+      cross_moves += int'(u_dut.unlink_s3 && u_dut.insert_s3 &&
+                          (u_dut.old_tenant_s3 != u_dut.uop_s3.tenant));
+      cross_same_lists += int'(u_dut.unlink_s3 && u_dut.insert_s3 &&
+                               (u_dut.old_tenant_s3 != u_dut.uop_s3.tenant) &&
+                               (u_dut.old_list_s3 == u_dut.target_list_s3));
     end
   end
 
@@ -1011,6 +1025,205 @@ module ccd_calendar_tb #(
     end
   endtask
 
+  // Calendar registers of both calendars of a tenant against the model. The
+  // base of an empty calendar is not compared, because it is set again by the
+  // next insert.
+  function automatic void check_registers(int port, int tenant, string label);
+    ccd_calendar_pkg::cal_state_t state;
+    logic [BUCKETS-1:0]            map;
+    for (int calendar = 0; calendar < 2; calendar++) begin
+      state = u_dut.u_state.tenant_state[port][tenant][calendar];
+      for (int bucket = 0; bucket < BUCKETS; bucket++) begin
+        map[bucket] = model.bucket_list[port][tenant][calendar][bucket].size() != 0;
+      end
+      check_field($sformatf("%s tenant %0d calendar %0d map", label, tenant, calendar), port,
+                  longint'(state.map), longint'(map));
+      check_field($sformatf("%s tenant %0d calendar %0d late", label, tenant, calendar), port,
+                  longint'(state.late),
+                  longint'(model.late_list[port][tenant][calendar].size() != 0));
+      check_field($sformatf("%s tenant %0d calendar %0d overflow", label, tenant, calendar), port,
+                  longint'(state.overflow),
+                  longint'(model.overflow_list[port][tenant][calendar].size() != 0));
+      if (!model.empty(port, tenant, calendar)) begin
+        check_field($sformatf("%s tenant %0d calendar %0d base", label, tenant, calendar), port,
+                    longint'(state.base),
+                    longint'(model.base[port][tenant][calendar][TAG_W-1:BUCKET_SHIFT]));
+      end
+    end
+    check_field($sformatf("%s tenant %0d occupied", label, tenant), port,
+                longint'(cal_tcs_occupied[port][tenant]), longint'(model.occupied(port, tenant)));
+  endfunction
+
+  // Lists of a move case
+  typedef enum int {
+    MOVE_BUCKET,
+    MOVE_LATE,
+    MOVE_OVERFLOW
+  } move_list_e;
+
+  // Position of the moved node in its list. Alone means that the node is
+  // the only entry of its whole calendar, which the move leaves empty.
+  typedef enum int {
+    MOVE_HEAD,
+    MOVE_MIDDLE,
+    MOVE_TAIL,
+    MOVE_ONLY,
+    MOVE_ALONE
+  } move_position_e;
+
+  // A node of tenant 14 moves to tenant 15 with one insert. Tenant 14 holds
+  // the node in a bucket, its late list or its overflow list, with or
+  // without neighbours there. Tenant 15 is empty, or holds one entry Y in
+  // the list that has the same list number as the old one, and the node is
+  // keyed to follow Y there. With into_wait set the node goes to the wait
+  // calendar of tenant 15, which holds Y in the same bucket in both
+  // calendars. Both tenants are then emptied by selects whose order is
+  // worked out here and compared on top of the model.
+  task automatic test_move_case(move_list_e kind, move_position_e position, bit target_empty,
+                                bit into_wait = 1'b0);
+    int   port = 5;
+    int   from = 14;
+    int   to = 15;
+    int   first_node = 960;
+    int   anchor = 970;
+    int   other = 971;
+    int   blocker = 972;
+    int   other_wait = 973;
+    tag_t vtime = 32'h3800_0000;
+    tag_t start = vtime - 32'h20;
+    tag_t base_key = vtime + 5 * Bucket;
+    tag_t late_key = vtime + 2 * Bucket;
+    tag_t far_key = base_key + Horizon + 3 * Bucket;
+    tag_t list_key;
+    tag_t new_start;
+    tag_t new_finish;
+    int   nodes;
+    int   moved;
+    int   left_order[$];
+    int   to_order[$];
+    cal_resp_t response;
+    string label;
+
+    label = $sformatf("move %s %s into %s%s", kind.name(), position.name(),
+                      target_empty ? "an empty calendar" : "the same list",
+                      into_wait ? ", wait" : "");
+    nodes = (position inside {MOVE_ONLY, MOVE_ALONE}) ? 1 : 3;
+    moved = first_node + ((position == MOVE_MIDDLE) ? 1 : (position == MOVE_TAIL) ? 2 : 0);
+    unique case (kind)
+      MOVE_LATE:     list_key = late_key;
+      MOVE_OVERFLOW: list_key = far_key;
+      default:       list_key = base_key;
+    endcase
+
+    // Old tenant. A late or overflow list needs an entry in a bucket to hold
+    // the base, and a bucket list gets one in bucket 7 unless the node is
+    // alone.
+    if (kind != MOVE_BUCKET) begin
+      insert(port, from, anchor, start, base_key + 32'h10, vtime);
+    end
+    for (int node = 0; node < nodes; node++) begin
+      insert(port, from, first_node + node, start, list_key + tag_t'(32'h10 * node), vtime);
+    end
+    if (kind == MOVE_BUCKET && position != MOVE_ALONE) begin
+      insert(port, from, anchor, start, vtime + 7 * Bucket + 32'h10, vtime);
+    end
+
+    // New tenant, holding Y alone in the list that matches the old one. A late
+    // or overflow list is left alone by removing the entry that set the base.
+    if (!target_empty) begin
+      unique case (kind)
+        MOVE_LATE: begin
+          insert(port, to, blocker, start, vtime + 8 * Bucket, vtime);
+          insert(port, to, other, start, late_key + 32'h80, vtime);
+          remove(port, blocker, 1'b1);
+        end
+        MOVE_OVERFLOW: begin
+          insert(port, to, blocker, start, base_key, vtime);
+          insert(port, to, other, start, far_key + 32'h80, vtime);
+          remove(port, blocker, 1'b1);
+        end
+        default: begin
+          insert(port, to, other, start, base_key + 32'h80, vtime);
+          if (into_wait) begin
+            insert(port, to, other_wait, vtime + 5 * Bucket + 32'h40, base_key + 32'h200, vtime);
+          end
+        end
+      endcase
+    end
+    check_registers(port, from, {label, ", before"});
+    check_registers(port, to, {label, ", before"});
+
+    // The move
+    if (into_wait) begin
+      new_start  = vtime + 5 * Bucket + 32'h50;
+      new_finish = base_key + 32'h300;
+    end else begin
+      new_start  = start;
+      new_finish = target_empty ? vtime + 9 * Bucket + 32'h40 : list_key + 32'h90;
+    end
+    run(make(CAL_INSERT, port, to, moved, new_start, new_finish, vtime), response);
+    checks++;
+    if (!response.found || int'(response.tenant) != to) begin
+      error($sformatf("%s: insert answered found %0d tenant %0d", label, response.found,
+                      response.tenant));
+    end
+    check_registers(port, from, {label, ", after"});
+    check_registers(port, to, {label, ", after"});
+
+    // Old tenant: late entries first, then the buckets from the base, then the
+    // overflow entries, each list in filing order
+    if (kind == MOVE_OVERFLOW) left_order.push_back(anchor);
+    for (int node = 0; node < nodes; node++) begin
+      if (first_node + node != moved) left_order.push_back(first_node + node);
+    end
+    if (kind != MOVE_OVERFLOW && position != MOVE_ALONE) left_order.push_back(anchor);
+    foreach (left_order[index]) begin
+      expect_select(port, from, vtime, 1'b1, 1'b1, left_order[index], vtime);
+    end
+    expect_select(port, from, vtime, 1'b1, 1'b0, 0, vtime);
+    check_registers(port, from, {label, ", drained"});
+
+    // New tenant: Y ahead of the node. In the wait case the node and the
+    // wait Y come to the ready calendar when v[t] reaches them.
+    if (into_wait) begin
+      expect_select(port, to, vtime, 1'b0, 1'b1, other, vtime);
+      to_order = '{other_wait, moved};
+      foreach (to_order[index]) begin
+        expect_select(port, to, vtime + 6 * Bucket, 1'b0, 1'b1, to_order[index],
+                      vtime + 6 * Bucket);
+      end
+      expect_select(port, to, vtime + 6 * Bucket, 1'b1, 1'b0, 0, vtime + 6 * Bucket);
+    end else begin
+      if (!target_empty) to_order.push_back(other);
+      to_order.push_back(moved);
+      foreach (to_order[index]) begin
+        expect_select(port, to, vtime, 1'b1, 1'b1, to_order[index], vtime);
+      end
+      expect_select(port, to, vtime, 1'b1, 1'b0, 0, vtime);
+    end
+    check_registers(port, to, {label, ", drained"});
+  endtask
+
+  // Every position of every list into both kinds of target calendar
+  task automatic test_moves();
+    int first_checks = checks;
+    int first_errors = errors;
+    move_list_e     kinds[3] = '{MOVE_BUCKET, MOVE_LATE, MOVE_OVERFLOW};
+    move_position_e positions[4] = '{MOVE_HEAD, MOVE_MIDDLE, MOVE_TAIL, MOVE_ONLY};
+    foreach (kinds[kind]) begin
+      foreach (positions[position]) begin
+        test_move_case(kinds[kind], positions[position], 1'b1);
+        test_move_case(kinds[kind], positions[position], 1'b0);
+      end
+    end
+    test_move_case(MOVE_BUCKET, MOVE_ALONE, 1'b1);
+    test_move_case(MOVE_BUCKET, MOVE_ALONE, 1'b0);
+    test_move_case(MOVE_BUCKET, MOVE_MIDDLE, 1'b0, 1'b1);
+    test_move_case(MOVE_BUCKET, MOVE_ALONE, 1'b0, 1'b1);
+    $display("tenant moves: 28 cases, %0d checks, %0d errors", checks - first_checks,
+             errors - first_errors);
+  endtask
+
   // ===========================================================================
   // Sequence
   // ===========================================================================
@@ -1074,6 +1287,7 @@ module ccd_calendar_tb #(
     test_chain_asides();
     test_chain_raise();
     test_chain_behind_insert();
+    test_moves();
     drain();
     $display("directed cases done, %0d checks, %0d errors, %0d late filings by a walk", checks,
              errors, model.late_walk_filed);
@@ -1104,11 +1318,15 @@ module ccd_calendar_tb #(
              late_heads, late_checks, late_merges);
     $display("set-asides: %0d answers, %0d chains with one or more, %0d of them ended empty, longest %0d",
              aside_answers, chains_aside, chains_empty, longest_chain);
+    $display("tenant moves: %0d unlinked from another tenant, %0d into a list of that number,",
+             cross_moves, cross_same_lists);
+    $display("tenant moves: %0d in the random stream", random_moves);
     if (errors == 0 && checks > 8 * operations && model.walk_returns > 0 && refused_offers > 0 &&
         model.late_filed > 0 && model.late_walk_filed > 0 && late_heads > 0 && late_checks > 0 &&
         late_merges > 0 && model.vtime_raises > 0 && most_queued_ports > 1 &&
         based_steps > 0 && checked_steps > 0 && cancelled_steps > 0 && chains_aside > 0 &&
-        chains_empty > 0 && chains_aside > chains_empty && longest_chain > 2) begin
+        chains_empty > 0 && chains_aside > chains_empty && longest_chain > 2 &&
+        cross_same_lists > 0 && random_moves > 0) begin
       $display("TEST PASSED: %0d checks in %0d cycles", checks, cycle);
     end else begin
       $display("ERROR: %0d errors, %0d checks", errors, checks);
