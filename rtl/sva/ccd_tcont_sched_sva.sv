@@ -237,3 +237,35 @@ bind ccd_tcont_sched ccd_tcont_sched_sva u_ccd_tcont_sched_sva (
     .tcs_tns_idle          (tcs_tns_idle),
     .answer_count          (answer_count)
 );
+
+// ============================================================================
+// Room of a pass update
+// ============================================================================
+
+// Pass updates of every port share one queue, so a pass update held for want
+// of room in its port's request queue would stall the pass of every port.
+module ccd_tcont_pass_room_sva
+  import ccd_pkg::*;
+(
+    input logic              clk,
+    input logic              rst_n,
+    input logic              pass_valid,
+    input logic [PORT_W-1:0] pass_port,
+    input logic [PORT_W-1:0] port_s0,
+    input logic              room_s0
+);
+
+  pass_finds_room_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pass_valid && pass_port == port_s0 |-> room_s0);
+
+endmodule
+
+bind ccd_tcont_sched ccd_tcont_pass_room_sva u_ccd_tcont_pass_room_sva (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .pass_valid(sla_tcs_op_valid),
+    .pass_port (sla_tcs_op.port),
+    .port_s0   (port_s0),
+    .room_s0   (u_inject.queue_room_s0)
+);

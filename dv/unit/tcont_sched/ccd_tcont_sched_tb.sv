@@ -156,6 +156,7 @@ module ccd_tcont_sched_tb;
   bit        tcont_has   [2**TCONT_W];
   int        aside_answers;
   bit        spent_expected[$];
+  bit        passes_sent;
 
   function automatic void carry_out(cal_req_t request, bit may_raise);
     cal_resp_t answer;
@@ -232,10 +233,12 @@ module ccd_tcont_sched_tb;
 
       // Ready is drawn per port and never looks at valid. Stalls of up to
       // 60 cycles fill the port's queue, so that its operations must wait.
+      // While pass updates are sent, ready stays high, because the calendar
+      // runs no select of the port then and takes its requests as they come.
       if (ready_stall > 0) ready_stall--;
       else if ($urandom_range(199, 0) == 0) ready_stall = $urandom_range(60, 10);
       for (int port = 0; port < PORTS; port++) begin
-        cal_tcs_req_ready[port] <= ready_stall == 0 && $urandom_range(2, 0) != 0;
+        cal_tcs_req_ready[port] <= passes_sent || (ready_stall == 0 && $urandom_range(2, 0) != 0);
       end
       cal_tcs_occupied <= '0;
       for (int t = 0; t < TENANTS; t++) cal_tcs_occupied[Port][t] <= calendar[t].occupied();
@@ -284,6 +287,7 @@ module ccd_tcont_sched_tb;
     model.pass(i, entry.leave, entry.tenant, entry.na, entry.be, entry.weight_na, entry.weight_be,
                i % 7, i % 4);
     @(negedge clk);
+    passes_sent = 1'b1;
     taken = pass_taken;
     sla_tcs_op_valid = 1'b1;
     sla_tcs_op = op;
@@ -315,6 +319,7 @@ module ccd_tcont_sched_tb;
   task automatic wait_quiet();
     repeat (4) @(negedge clk);
     while (!tcs_tns_idle[Port]) @(negedge clk);
+    passes_sent = 1'b0;
   endtask
 
   task automatic check_state(string where);
@@ -704,10 +709,10 @@ module ccd_tcont_sched_tb;
     $display("continued rounds %0d, look-ahead selections that could not raise v %0d",
              model.count_continue, model.count_lookahead_hold);
 
-    // Pass updates held back by a full calendar request queue
+    // A pass update pushes at most one request, so none waits for room
     checks++;
-    if (queue_full_slots == 0) begin
-      $display("ERROR: no pass update waited for room in the calendar request queue");
+    if (queue_full_slots != 0) begin
+      $display("ERROR: pass updates waited for room in the calendar request queue");
       errors++;
     end
     $display("pass slots refused for queue room %0d", queue_full_slots);
