@@ -589,6 +589,41 @@ module ccd_calendar_sva
   map_bit_iff_list_occupied_a :
   assert property (@(posedge clk) disable iff (!rst_n) updated_s5 |-> map_consistent_s5);
 
+  // ===========================================================================
+  // Unlink from another calendar
+  // ===========================================================================
+
+  // An insert of a node linked under another tenant or calendar clears the
+  // old list's bit there and leaves that calendar's base alone.
+  logic              foreign_clear_s4;
+  logic              foreign_clear_s5;
+  logic [BASE_W-1:0] foreign_base_s5;
+
+  assign foreign_clear_s4 = pipe_state_update_s4.valid && pipe_state_update_s4.clear &&
+      !((pipe_state_update_s4.clear_tenant == pipe_state_update_s4.target_tenant) &&
+        ((pipe_state_update_s4.clear_calendar == pipe_state_update_s4.target_calendar) ||
+         (pipe_state_update_s4.rebase &&
+          (pipe_state_update_s4.clear_calendar == pipe_state_update_s4.rebase_calendar))));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      foreign_clear_s5 <= 1'b0;
+    end else begin
+      foreign_clear_s5 <= foreign_clear_s4;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    foreign_base_s5 <= tenant_state[pipe_state_update_s4.port][pipe_state_update_s4.clear_tenant]
+                                   [pipe_state_update_s4.clear_calendar].base;
+  end
+
+  foreign_unlink_keeps_base_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    foreign_clear_s5 |->
+        (tenant_state[updated_port_s5][updated_tenant_s5[0]][updated_calendar_s5[0]].base ==
+         foreign_base_s5));
+
   // Unused
   logic unused_fields;
   assign unused_fields = ^{tcs_cal_req, plan_issue_uop_s0, uop_s3, info_s3, pipe_state_update_s4,
