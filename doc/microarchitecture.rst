@@ -900,9 +900,18 @@ An unlink takes the tenant, calendar and list of the node from its node
 entry, so an ``INSERT`` under one tenant of a node linked under another
 unlinks it from the other tenant's list, and the same-list and empty-calendar
 tests compare the tenant and calendar as well as the list. Such a step writes
-the registers of two calendars in cycle 4. An ``INSERT``, a ``MOVE`` and a
-``WALK`` file their node by its key ``x`` in the calendar as it stands after
-the node is unlinked. The list is chosen
+the registers of two calendars in cycle 4. Its answer names the new tenant,
+and ``found`` is set because the node was linked. The calendar checker
+asserts that the step leaves the base of the calendar it unlinks from
+(``foreign_unlink_keeps_base_a``), and its list checks compare the maps and
+flags of both calendars. The unit testbench moves the head, a middle node,
+the tail and the only node of a bucket, a late list and an overflow list to
+a tenant whose calendar is empty or holds one entry in the list of the same
+number, and compares the registers of both tenants and their select order
+with its model.
+
+An ``INSERT``, a ``MOVE`` and a ``WALK`` file their node by its key ``x`` in
+the calendar as it stands after the node is unlinked. The list is chosen
 as given below, and the node is appended at the tail of that list.
 
 ===============================================  =================  ===================
