@@ -205,6 +205,12 @@ package ccd_model_pkg;
     int ev_aside;
     int ev_dispatch;
     int ev_clamp;
+    int ev_hold;
+
+    // set-asides, holds and the T-CONTs kept at the last hold, by tenant
+    int aside_tenant[TENANTS];
+    int hold_tenant[TENANTS];
+    int hold_left[TENANTS];
 
     // last build
     int last_surplus[TENANTS];
@@ -247,6 +253,9 @@ package ccd_model_pkg;
         unmet[t]         = 0;
         starved[t]       = 0;
         last_surplus[t]  = 0;
+        aside_tenant[t]  = 0;
+        hold_tenant[t]   = 0;
+        hold_left[t]     = 0;
       end
       foreach (cal_base[c]) begin
         cal_base[c]  = '0;
@@ -263,6 +272,7 @@ package ccd_model_pkg;
       ev_aside       = 0;
       ev_dispatch    = 0;
       ev_clamp       = 0;
+      ev_hold        = 0;
       last_capacity  = 0;
       last_budget    = 0;
       last_hmax      = 0;
@@ -505,7 +515,8 @@ package ccd_model_pkg;
       be = port_model[port].st.tc[tcont].offer_be;
     endfunction
 
-    // Scheduler events since reset: overflow, base_wrap, tag_wrap, aside, dispatch, clamp
+    // Scheduler events since reset: overflow, base_wrap, tag_wrap, aside, dispatch, clamp,
+    // hold
     function int events(int port, string name);
       if (!port_ok(port)) return 0;
       case (name)
@@ -515,7 +526,21 @@ package ccd_model_pkg;
         "aside":     return port_model[port].st.ev_aside;
         "dispatch":  return port_model[port].st.ev_dispatch;
         "clamp":     return port_model[port].st.ev_clamp;
+        "hold":      return port_model[port].st.ev_hold;
         default:     $fatal(1, "model: no event named %s", name);
+      endcase
+      return 0;
+    endfunction
+
+    // Events of one tenant since reset: aside, hold, and held, the T-CONTs
+    // left in its calendars or as its next T-CONT at its last hold
+    function int tenant_events(int port, int tenant, string name);
+      if (!port_ok(port) || tenant < 0 || tenant >= TENANTS) return 0;
+      case (name)
+        "aside": return port_model[port].st.aside_tenant[tenant];
+        "hold":  return port_model[port].st.hold_tenant[tenant];
+        "held":  return port_model[port].st.hold_left[tenant];
+        default: $fatal(1, "model: no tenant event named %s", name);
       endcase
       return 0;
     endfunction

@@ -204,12 +204,41 @@
     end
   endfunction
 
+  // Only the pass and the surplus dispatches fill alloc_words, so a reserved
+  // allocation without words does not count. Such a T-CONT is current and in
+  // no calendar until its first dispatch.
+  local function bit holds_allocation(int t);
+    if (st.next[t] >= 0 && alloc_words[st.next[t]] > 0) return 1'b1;
+    for (int c = 2 * t; c < 2 * t + 2; c++) begin
+      for (int list = 0; list < CalLists; list++) begin
+        foreach (st.cal_q[c*CalLists+list][n])
+        if (alloc_words[st.cal_q[c*CalLists+list][n]] > 0) return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  local function void record_hold(int t);
+    int left;
+    left = st.cal_count[2*t+CalReady] + st.cal_count[2*t+CalWait] + ((st.next[t] >= 0) ? 1 : 0);
+    if (left == 0) return;
+    st.ev_hold++;
+    st.hold_tenant[t]++;
+    st.hold_left[t] = left;
+  endfunction
+
   // The budget is taken when a T-CONT without an allocation becomes current,
   // so the dispatches of all tenants together never create more allocations
   // than the budget allows.
   local function bit take_tcont(int t);
     int x;
     forever begin
+      // spent budget, nothing left that can receive words
+      if (cur_budget == 0 && !holds_allocation(t)) begin
+        record_hold(t);
+        return 1'b0;
+      end
+
       if (st.next[t] >= 0) begin
         x = st.next[t];
         st.next[t] = -1;
@@ -228,6 +257,7 @@
       // return at the end of the phase.
       st.aside[t].push_back(x);
       st.ev_aside++;
+      st.aside_tenant[t]++;
       st.tc[x].place = PLACE_ASIDE;
       st.weight_sum[t] -= st.tc[x].weight_in;
       st.tc[x].weight_in = 0;

@@ -48,6 +48,7 @@ module ccd_model_lag_tb;
   real window_max;
   string window_where;
   int aside_base[PORTS];
+  int hold_base[PORTS];
   int clamp_base[PORTS];
 
   function automatic void fail(string text);
@@ -277,6 +278,7 @@ module ccd_model_lag_tb;
     int grain;
     int last;
     int asides;
+    int holds;
     int clamps;
     int varied;
     int tenant_limit;
@@ -330,6 +332,7 @@ module ccd_model_lag_tb;
         respond(p, frame, recs);
         if (frame == from_frame) begin
           aside_base[p] = model.events(p, "aside");
+          hold_base[p]  = model.events(p, "hold");
           clamp_base[p] = model.events(p, "clamp");
         end
         if (frame >= from_frame) lag(p, frame, recs);
@@ -345,10 +348,12 @@ module ccd_model_lag_tb;
 
     // Figures
     asides = 0;
+    holds  = 0;
     clamps = 0;
     varied = 0;
     for (int p = 0; p < PORTS; p++) begin
       asides += model.events(p, "aside") - aside_base[p];
+      holds += model.events(p, "hold") - hold_base[p];
       clamps += model.events(p, "clamp") - clamp_base[p];
       for (int t = 0; t < TENANTS; t++) if (!gps.tenant_steady(p, t)) varied++;
     end
@@ -363,8 +368,8 @@ module ccd_model_lag_tb;
     $display("FIGURE model_lag_r%0d_g%0d_margin: least margin %0.1f words at %s",
              plan.port.max_alloc, plan.port.grain, -tcont_excess_max, tcont_excess_where);
     $display(
-        "FIGURE model_lag_r%0d_g%0d_conditions: %0d set-asides, %0d window clamps, %0d tenants with varied T-CONT weights or demand",
-        plan.port.max_alloc, plan.port.grain, asides, clamps, varied);
+        "FIGURE model_lag_r%0d_g%0d_conditions: %0d set-asides, %0d holds with T-CONTs kept, %0d window clamps, %0d tenants with varied T-CONT weights or demand",
+        plan.port.max_alloc, plan.port.grain, asides, holds, clamps, varied);
     if (first_fail_frame >= 0)
       $display("first T-CONT over the bound in frame %0d", first_fail_frame);
     $display("%0d errors", errors);

@@ -516,6 +516,63 @@ module ccd_model_tb;
   endfunction
 
   // ===========================================================================
+  // Case 4f2: hold at zero budget
+  // ===========================================================================
+
+  // The plan of case 4f with T-CONT 255 (ONU 0, tenant 0) added, which has no
+  // allocation and reports 2,000 words. Its round is 1,024 words, so its
+  // finish tag INC(1024, 1) is behind those of T-CONTs 0 and 1.
+  //
+  // Build 1: the first take sets T-CONT 0 aside and takes T-CONT 1, whose
+  // look-ahead select makes T-CONT 255 the next T-CONT. When T-CONT 1 leaves
+  // after its 1,000 words, the budget is zero, the next T-CONT holds no
+  // allocation and the calendars are empty, so the tenant sits out at once
+  // and keeps T-CONT 255 as its next T-CONT. The map is that of case 4f,
+  // with one set-aside and one hold that kept one T-CONT.
+  function automatic void case_hold();
+    grant_rec_t expected[$];
+    grant_rec_t quiet;
+    fresh();
+    put_ok(4, TABLE_PORT, 0, {16'd1024, 16'd64}, {16'd0, 8'd0, 8'd16});
+    put_tenant(4, 0, 1, 0, 65535);
+    put_tenant(4, 2, 1, 0, 0);
+    put_tcont(4, 0, 0, 0, 0, 1000, 700, 0, 0, 1'b1);
+    put_tcont(4, 1, 16, 0, 0, 1000, 701, 0, 0, 1'b1);
+    for (int i = 2; i < 255; i++) put_tcont(4, i, 16, 0, 0, 0, 700 + i, i, 2, 1'b1);
+    put_tcont(4, 255, 0, 0, 0, 2000, 955, 0, 0, 1'b1);
+    model.report(4, occupancy(0, 0, 1000), model.frame_count(4));
+    model.report(4, occupancy(1, 0, 1000), model.frame_count(4));
+    model.report(4, occupancy(255, 0, 2000), model.frame_count(4));
+    model.qw_set(2, 64, 99);
+    check(model.command(4, CMD_QUIET, model.frame_count(4)) == RESULT_OK,
+          "hold: quiet request refused");
+    commit(4);
+    model.sync(4);
+    model.copy_done(4);
+    quiet          = '0;
+    quiet.kind     = GRANT_QUIET;
+    quiet.port     = 3'd4;
+    quiet.alloc_id = 14'd99;
+    quiet.start    = 16'd0;
+    quiet.size     = 16'd64;
+    expected.push_back(quiet);
+    expected.push_back(grant(4, 0, 1, 701, 64, 1016, 1'b1));
+    for (int i = 2; i < 255; i++) begin
+      expected.push_back(grant(4, 0, i, 700 + i, 1080 + 16 * (i - 2), 16, 1'b1));
+    end
+    check_map("hold, build 1", 4, 2, expected);
+    check(model.budget(4) == 0, $sformatf("hold: budget %0d after the window", model.budget(4)));
+    check(model.tenant_events(4, 0, "aside") == 1,
+          $sformatf("hold: %0d set-asides, 1 expected", model.tenant_events(4, 0, "aside")));
+    check(model.tenant_events(4, 0, "hold") == 1 && model.events(4, "hold") == 1,
+          $sformatf("hold: %0d holds, 1 expected", model.tenant_events(4, 0, "hold")));
+    check(model.tenant_events(4, 0, "held") == 1,
+          $sformatf("hold: %0d T-CONTs kept, 1 expected", model.tenant_events(4, 0, "held")));
+    check(model.tcont_surplus(4, 255) == 0, "hold: T-CONT 255 got surplus words");
+    check(model.errors() == 0, "hold: model errors");
+  endfunction
+
+  // ===========================================================================
   // Case 4g: move mark
   // ===========================================================================
 
@@ -1151,6 +1208,7 @@ module ccd_model_tb;
       case_share_rounds();
       case_overflow();
       case_aside();
+      case_hold();
       case_move();
       case_wrap();
       case_polls();
