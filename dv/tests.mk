@@ -38,6 +38,7 @@ TEST.top_review_chain_budget  := ccd_tb_top dv/tb/ccd_tb.f +test=review_chain_bu
 TEST.top_review_chain_budget_aligned := ccd_tb_top dv/tb/ccd_tb.f +test=review_chain_budget +seed=1 +aligned +frames=6
 TEST.top_review_late_drain    := ccd_tb_top dv/tb/ccd_tb.f +test=review_late_drain +seed=1 +frames=8
 TEST.top_review_late_owed     := ccd_tb_top dv/tb/ccd_tb.f +test=review_late_owed +seed=1 +frames=2
+TEST.top_review_spent_hold    := ccd_tb_top dv/tb/ccd_tb.f +test=review_spent_hold +seed=1 +frames=6
 
 # Full load at six settings of the sweep, a commit in every frame. The other
 # settings run only at full length, to keep CI within its two-core budget.

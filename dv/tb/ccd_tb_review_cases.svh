@@ -39,9 +39,14 @@
   endtask
 
   // Words of each T-CONT in each map as the model predicted it, by the same
-  // key, and the allocation budget of the build that made the map
+  // key, and the allocation budget of the build that made the map. The
+  // set-asides and holds of tenant 0 since reset, and the T-CONTs it kept at
+  // its last hold, are sampled with the budget, by frame.
   int review_model_words[PORTS][int];
   int review_budget     [PORTS][int];
+  int review_asides     [PORTS][int];
+  int review_holds      [PORTS][int];
+  int review_kept       [PORTS][int];
 
   function automatic int review_model_tcont_words(int p, int frame, int i);
     int key;
@@ -61,6 +66,9 @@
           e = ccd_tb_top.u_checker.expq[p][$];
           if (review_budget[p].exists(e.frame)) continue;
           review_budget[p][e.frame] = model.budget(p);
+          review_asides[p][e.frame] = model.tenant_events(p, 0, "aside");
+          review_holds[p][e.frame]  = model.tenant_events(p, 0, "hold");
+          review_kept[p][e.frame]   = model.tenant_events(p, 0, "held");
           foreach (e.recs[n])
           if (e.recs[n].kind == GRANT_ALLOC) begin
             int key;
@@ -73,6 +81,20 @@
       end
     join_none
   endtask
+
+  // Set-asides and holds of tenant 0 in the build of one map, and the T-CONTs
+  // kept at its hold. The build before must have been sampled as well.
+  function automatic bit review_build_events(int p, int frame, output int asides,
+                                             output int holds, output int kept);
+    asides = 0;
+    holds  = 0;
+    kept   = 0;
+    if (!review_asides[p].exists(frame) || !review_asides[p].exists(frame - 1)) return 1'b0;
+    asides = review_asides[p][frame] - review_asides[p][frame-1];
+    holds  = review_holds[p][frame] - review_holds[p][frame-1];
+    if (holds > 0) kept = review_kept[p][frame];
+    return 1'b1;
+  endfunction
 
   // Words of T-CONT i in one map, as sent or as predicted
   function automatic int review_map_words(int p, int frame, int i, bit predicted);
@@ -574,11 +596,14 @@
   localparam int ReviewWaitMaps = 8;
 
   // Every T-CONT of the port is in tenant 0, at weight 64 with 32
-  // non-assured words a frame, so that one round of 32 words drains it. With
-  // no guaranteed allocation and no poll the budget of 256 records serves a
-  // quarter of them in a frame. The rest are set aside and filed again at
-  // the close in set-aside order. Filed last set aside first, a quarter to a
-  // half of them would go eight maps or more without a grant.
+  // non-assured words a frame and a round of 32 words. With no guaranteed
+  // allocation and no poll the budget of 256 records serves a quarter of them
+  // in a frame. A T-CONT that saved up two rates keeps 32 words after its
+  // first round and goes back to the calendar holding an allocation, so the
+  // take sets aside every T-CONT ahead of it. Once none of those is left the
+  // tenant sits out and keeps the rest in place. Set-aside T-CONTs are filed
+  // again at the close in set-aside order. Filed last set aside first, a
+  // quarter to a half of them would go eight maps or more without a grant.
   function automatic ccd_port_cfg review_late_drain_plan();
     ccd_port_cfg c;
     c = ccd_plan::common();
@@ -611,20 +636,43 @@
 
   task automatic review_late_drain(output int min_maps);
     int n, checked, late, wait_max, model_wait_max, model_late, asides, cut;
+    int hold_builds, kept_max, unaccounted, unsampled;
     int first[PORTS];
     n = frames(8, ReviewWaitMaps);
     watchdog(longint'(n + 60) * FRAME_CYCLES);
     full_load_start(review_late_drain_plan());
     review_watch();
     review_model_watch();
-    asides = 0;
-    for (int p = 0; p < PORTS; p++) begin
-      first[p] = count(p) + 2;
-      asides -= model.events(p, "aside");
-    end
+    for (int p = 0; p < PORTS; p++) first[p] = count(p) + 2;
     for (int p = 0; p < PORTS; p++)
       while (frame_diff(count(p), first[p] + n) < 0) @(posedge ccd_tb_top.clk);
     quiesce();
+
+    // Every T-CONT the budget did not reach is set aside or kept at the hold
+    asides      = 0;
+    hold_builds = 0;
+    kept_max    = 0;
+    unaccounted = 0;
+    unsampled   = 0;
+    for (int p = 0; p < PORTS; p++)
+    for (int f = first[p]; f < first[p] + n; f++) begin
+      int build_asides, holds, kept, left;
+      if (!review_build_events(p, f, build_asides, holds, kept)) begin
+        unsampled++;
+        continue;
+      end
+      asides += build_asides;
+      if (holds > 0) hold_builds++;
+      if (kept > kept_max) kept_max = kept;
+      left = TCONTS - review_budget[p][f];
+      if (holds > 1 || build_asides + kept != left) begin
+        unaccounted++;
+        if (unaccounted <= 10)
+          $display(
+              "review_late_drain: port %0d build of frame %0d: model set aside %0d and kept %0d T-CONTs in %0d holds, %0d had no budget",
+              p, f, build_asides, kept, holds, left);
+      end
+    end
 
     // Waits in the maps sent, and in the model's maps for the same frames
     checked        = 0;
@@ -636,7 +684,6 @@
     for (int p = 0; p < PORTS; p++) begin
       int last;
       last = first[p] + n - 1;
-      asides += model.events(p, "aside");
       for (int f = first[p]; f <= last; f++) if (review_aborted[p].exists(f)) cut++;
       for (int i = 0; i < TCONTS; i++) begin
         int got_wait, model_wait;
@@ -655,16 +702,151 @@
       end
     end
     $display(
-        "FIGURE review_late_drain: %0d of %0d backlogged T-CONTs granted in every %0d maps running over %0d measured maps a port, longest wait %0d maps (model's maps: %0d late, longest wait %0d), %0d set-asides, %0d maps cut",
-        checked - late, checked, ReviewWaitMaps, n, wait_max, model_late, model_wait_max, asides,
-        cut);
+        "FIGURE review_late_drain: %0d of %0d backlogged T-CONTs granted in every %0d maps running over %0d measured maps a port, longest wait %0d maps (model's maps: %0d late, longest wait %0d), %0d maps cut",
+        checked - late, checked, ReviewWaitMaps, n, wait_max, model_late, model_wait_max, cut);
+    $display(
+        "FIGURE review_late_drain_holds: model's tenant sat out with no allocation left in %0d of %0d measured builds, keeping up to %0d T-CONTs, and set aside %0d T-CONTs",
+        hold_builds, PORTS * n, kept_max, asides);
     if (late > 0)
       fail($sformatf("%0d backlogged T-CONTs waited %0d maps or more", late, ReviewWaitMaps));
     if (checked != PORTS * TCONTS)
       fail($sformatf("%0d backlogged T-CONTs checked, %0d planned", checked, PORTS * TCONTS));
     if (cut > 0) fail($sformatf("%0d measured maps were cut", cut));
-    if (asides == 0) fail("no T-CONT was set aside");
+    if (unsampled > 0) fail($sformatf("%0d measured builds without the model's events", unsampled));
+    if (unaccounted > 0)
+      fail($sformatf("%0d measured builds whose set-asides and kept T-CONTs miss the budget",
+                     unaccounted));
+    if (hold_builds == 0) fail("the model's tenant never sat out with no allocation left");
     void'(build_figure("review_late_drain_last_record", MAX_ALLOC_MIN));
+    final_checks();
+    min_maps = PORTS * (n + 4);
+  endtask
+
+  // ==========================================================================
+  // review_spent_hold
+  // ==========================================================================
+
+  localparam int ReviewHoldAssured = 4;
+  localparam int ReviewHoldMembers = 28;
+  localparam int ReviewHoldFirstFixed = 256;
+  localparam int ReviewHoldFixed = MAX_RECORDS - 2 - ReviewHoldAssured;
+  localparam int ReviewHoldBudget = 2;
+
+  // Tenant 0 holds four T-CONTs with 16 assured and 128 non-assured words at
+  // weight 64, and 24 without assured words and with 64 non-assured words,
+  // at weight 64 and weight 1 in turn, each on its own ONU. Tenant 1 holds
+  // 250 T-CONTs with 16 fixed words, so the guaranteed allocations leave a
+  // budget of 2 records. Every surplus round drains its T-CONT. The two
+  // takes that spend the budget drain two weight-64 T-CONTs, and the four
+  // assured T-CONTs then sit behind the other weight-64 ones, which the
+  // takes set aside, and ahead of the weight-one ones, whose finish tags are
+  // 64 times further out. Once the last assured T-CONT has drained the
+  // tenant has no entry with an allocation left and sits out, keeping the
+  // rest in its calendars.
+  function automatic ccd_port_cfg review_spent_hold_plan();
+    ccd_port_cfg c;
+    c = ccd_plan::common();
+    foreach (c.tenant[t]) c.tenant[t].weight = 6'd7;
+    c.port.grain       = 16'd64;
+    c.port.max_alloc   = 16'd1024;
+    c.port.poll_budget = 8'd0;
+    for (int m = 0; m < ReviewHoldMembers; m++) begin
+      c.tcont[m].enable     = 1'b1;
+      c.tcont[m].reporting  = 1'b1;
+      c.tcont[m].tenant     = 4'd0;
+      c.tcont[m].onu        = 8'(m);
+      c.tcont[m].besteffort = 16'd0;
+      if (m < ReviewHoldAssured) begin
+        c.tcont[m].assured    = 16'(MIN_GRANT);
+        c.tcont[m].nonassured = 16'd128;
+        c.tcont[m].weight_na  = 6'd63;
+      end else begin
+        c.tcont[m].assured    = 16'd0;
+        c.tcont[m].nonassured = 16'd64;
+        c.tcont[m].weight_na  = (m % 2 == 0) ? 6'd63 : 6'd0;
+      end
+    end
+    for (int n = 0; n < ReviewHoldFixed; n++) begin
+      int i;
+      i                    = ReviewHoldFirstFixed + n;
+      c.tcont[i].enable    = 1'b1;
+      c.tcont[i].reporting = 1'b0;
+      c.tcont[i].tenant    = 4'd1;
+      c.tcont[i].onu       = 8'(ReviewHoldMembers + n / 4);
+      c.tcont[i].fixed     = 16'(MIN_GRANT);
+    end
+    return c;
+  endfunction
+
+  // In every measured build the model must spend the budget of 2, set some
+  // T-CONTs aside, and then sit tenant 0 out once with T-CONTs kept, and
+  // each T-CONT without an allocation must be served, set aside or kept.
+  // The maps sent must give every assured T-CONT surplus words and exactly
+  // two others words, and the checker holds every map to the model's.
+  task automatic review_spent_hold(output int min_maps);
+    int n, builds, wrong, asides, asides_min, kept_min, kept_max, unserved;
+    int first[PORTS];
+    n = frames(6, 4);
+    watchdog(longint'(n + 60) * FRAME_CYCLES);
+    full_load_start(review_spent_hold_plan());
+    review_watch();
+    review_model_watch();
+    for (int p = 0; p < PORTS; p++) first[p] = count(p) + 2;
+    for (int p = 0; p < PORTS; p++)
+      while (frame_diff(count(p), first[p] + n) < 0) @(posedge ccd_tb_top.clk);
+    quiesce();
+
+    builds     = 0;
+    wrong      = 0;
+    asides     = 0;
+    asides_min = TCONTS;
+    kept_min   = TCONTS;
+    kept_max   = 0;
+    unserved   = 0;
+    for (int p = 0; p < PORTS; p++)
+    for (int f = first[p]; f < first[p] + n; f++) begin
+      int build_asides, holds, kept, budget, others;
+      string why;
+      why = "";
+      if (!review_build_events(p, f, build_asides, holds, kept)) why = "no model events sampled";
+      else begin
+        budget = review_budget[p][f];
+        if (budget != ReviewHoldBudget) why = $sformatf("budget %0d", budget);
+        else if (build_asides == 0) why = "nothing set aside";
+        else if (holds != 1 || kept == 0) why = $sformatf("%0d holds keeping %0d", holds, kept);
+        else if (build_asides + kept + budget != ReviewHoldMembers - ReviewHoldAssured)
+          why = $sformatf("%0d set aside and %0d kept", build_asides, kept);
+      end
+      if (review_aborted[p].exists(f)) why = "map cut";
+
+      // Maps sent
+      for (int i = 0; i < ReviewHoldAssured; i++)
+      if (review_tcont_words(p, f, i) <= MIN_GRANT) unserved++;
+      others = 0;
+      for (int i = ReviewHoldAssured; i < ReviewHoldMembers; i++)
+      if (review_tcont_words(p, f, i) > 0) others++;
+      if (why == "" && others != ReviewHoldBudget)
+        why = $sformatf("%0d T-CONTs without an allocation granted", others);
+
+      builds++;
+      if (why != "") begin
+        wrong++;
+        if (wrong <= 10)
+          $display("review_spent_hold: port %0d build of frame %0d: %s", p, f, why);
+        continue;
+      end
+      asides += build_asides;
+      if (build_asides < asides_min) asides_min = build_asides;
+      if (kept < kept_min) kept_min = kept;
+      if (kept > kept_max) kept_max = kept;
+    end
+    $display(
+        "FIGURE review_spent_hold: %0d of %0d measured builds held tenant 0 after set-asides, %0d set-asides (at least %0d a build), %0d to %0d T-CONTs kept at the hold, %0d assured T-CONTs without surplus words",
+        builds - wrong, builds, asides, asides_min, kept_min, kept_max, unserved);
+    if (builds != PORTS * n) fail($sformatf("%0d builds checked, %0d planned", builds, PORTS * n));
+    if (wrong > 0) fail($sformatf("%0d builds did not hold tenant 0 as planned", wrong));
+    if (unserved > 0)
+      fail($sformatf("%0d maps left an assured T-CONT without surplus words", unserved));
     final_checks();
     min_maps = PORTS * (n + 4);
   endtask
@@ -881,6 +1063,7 @@
       "review_close_take":   review_close_take(min_maps);
       "review_chain_budget": review_chain_budget(min_maps);
       "review_late_drain":   review_late_drain(min_maps);
+      "review_spent_hold":   review_spent_hold(min_maps);
       "review_late_owed":    review_late_owed(min_maps);
       default:               fail($sformatf("no test named %s", name));
     endcase
