@@ -461,7 +461,7 @@ Test                           Content
                                guaranteed service checked against the model
 ``top_cover_set_aside``        250 T-CONTs with 16 fixed words and 12 backlogged surplus
                                T-CONTs, each in a tenant of its own, so that the budget of 6
-                               records runs out and the other 6 are set aside in every frame
+                               records runs out and the other 6 get no words in every frame
 =============================  ================================================================
 
 The sync-cycle cases time their write, hint or report from the testbench's
@@ -475,7 +475,55 @@ Interface Specification, sections 16 and 17, and are checked both against
 the host model and against the code that the case names for each access.
 The set-aside case counts, in every map from two frames after traffic starts,
 the surplus T-CONTs that received words, and fails unless the count equals
-the budget left by the fixed grants (``MAX_RECORDS`` less 250).
+the budget left by the fixed grants (``MAX_RECORDS`` less 250). A tenant of
+this case whose only T-CONT has no allocation once the budget is spent sits
+out and keeps that T-CONT in its calendar (Interface Specification, section
+13.3, step 1). The case therefore sets a T-CONT aside only on a design
+without that step, and on one with it the set-aside cover point is left to
+``top_review_chain_budget``.
+
+Two review cases follow a tenant after the allocation budget is spent
+(Interface Specification, section 13.3). A take then sets aside the T-CONTs
+without an allocation that come before a calendar entry holding one, and the
+tenant sits out as soon as no entry of its calendars and not its next T-CONT
+holds an allocation, keeping those T-CONTs in place. This sit-out is called
+a hold below. The model counts, for each tenant, its set-asides, its holds
+that kept at least one T-CONT, and the T-CONTs kept at the last hold. Both
+cases sample these counts for tenant 0 with each map the model predicts, so
+every measured build gives its own set-asides, holds and kept T-CONTs. The
+plans and checks are given in the table below.
+
+=========================  ========================================  ========================================
+Test                       Plan                                      Checks in every measured build
+=========================  ========================================  ========================================
+``top_review_spent_hold``  tenant 0 holds 4 T-CONTs with 16 assured  the budget is 2, at least one T-CONT is
+                           and 128 non-assured words at weight 64,   set aside, tenant 0 holds once and keeps
+                           and 24 without assured words with 64      at least one T-CONT, set-asides and kept
+                           non-assured words, at weight 64 and 1 in  T-CONTs add up to 22, every assured
+                           turn, 250 fixed T-CONTs of tenant 1       T-CONT gets surplus words and exactly 2
+                           leave a budget of 2, 6 measured frames    others get words
+``top_review_late_drain``  1,024 T-CONTs of tenant 0 at weight 64    set-asides and kept T-CONTs add up to
+                           with 32 non-assured words, rounds and     the T-CONTs the budget did not reach,
+                           grain of 32 words, no guaranteed          at most one hold, at least one hold over
+                           allocation, 8 measured frames             the run, no T-CONT waits 8 maps or more
+=========================  ========================================  ========================================
+
+In ``top_review_spent_hold`` the two takes that spend the budget drain two
+weight-64 T-CONTs. The assured T-CONTs then sit behind the other weight-64
+T-CONTs, which are set aside, and ahead of the weight-one ones, whose finish
+tags are 64 times further out and which are kept. The maps must also equal
+the model's. On a design that sets the kept T-CONTs aside the budget of the
+next builds reaches other T-CONTs, and the maps differ from the model's.
+
+In ``top_review_late_drain`` a T-CONT that saved up two rates keeps 32 words
+after its first round and returns to its calendar holding an allocation, so
+the takes after it set aside every T-CONT ahead of it. The tenant is held
+only in a build in which no served T-CONT came back, and in the other builds
+all 768 T-CONTs that the budget did not reach are set aside. The case
+therefore checks the sum of the two counts in each build rather than the
+absence of set-asides. Its wait check on the maps sent is unchanged. On the
+present revision the run stops at the deadline check before its measured
+maps (section 6.1), so these checks have not yet been reached.
 
 The sweep tests below run the full load of the first use case of the
 requirements at each round (``max_alloc``) and grain of the sweep, both in
@@ -674,8 +722,11 @@ The figures below were printed by the model-only runs of section 2.4 on
 this revision (``make build/test/model_lag_soak/result`` and
 ``make build/test/model_lag_soak_r32_g32/result``, both part of
 ``make test-long``), with the rules of the Changchun-DBA Interface
-Specification, sections 13.3 to 13.5, the late list included, and the
-bound of section 2.3.
+Specification, sections 13.3 to 13.5, the late list and the hold of a tenant
+with no allocation left included, and the bound of section 2.3. Neither
+run made a hold that kept a T-CONT, because every tenant of the full-load
+plan keeps four assured T-CONTs with 8,192 non-assured words in its
+calendars, and both printed the same figures as without the hold.
 
 ==========================  =====  ================  ==================  =========================  ===========  =============
 Run                         Maps   Tenant lag        T-CONT lag          T-CONT with the            Set-asides   Window moves
