@@ -491,7 +491,9 @@ a hold below. The model counts, for each tenant, its set-asides, its holds
 that kept at least one T-CONT, and the T-CONTs kept at the last hold. Both
 cases sample these counts for tenant 0 with each map the model predicts, so
 every measured build gives its own set-asides, holds and kept T-CONTs. The
-plans and checks are given in the table below.
+late-drain case judges these counts from its second measured build, because
+the map before its first may be sent before the sampling starts. The plans
+and checks are given in the table below.
 
 =========================  ========================================  ========================================
 Test                       Plan                                      Checks in every measured build

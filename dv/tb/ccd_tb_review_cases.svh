@@ -648,14 +648,16 @@
       while (frame_diff(count(p), first[p] + n) < 0) @(posedge ccd_tb_top.clk);
     quiesce();
 
-    // Every T-CONT the budget did not reach is set aside or kept at the hold
+    // Every T-CONT the budget did not reach is set aside or kept at the hold.
+    // The map before the first measured one may have left before the watch
+    // started, so the counts are judged from the second measured build on.
     asides      = 0;
     hold_builds = 0;
     kept_max    = 0;
     unaccounted = 0;
     unsampled   = 0;
     for (int p = 0; p < PORTS; p++)
-    for (int f = first[p]; f < first[p] + n; f++) begin
+    for (int f = first[p] + 1; f < first[p] + n; f++) begin
       int build_asides, holds, kept, left;
       if (!review_build_events(p, f, build_asides, holds, kept)) begin
         unsampled++;
@@ -706,7 +708,7 @@
         checked - late, checked, ReviewWaitMaps, n, wait_max, model_late, model_wait_max, cut);
     $display(
         "FIGURE review_late_drain_holds: model's tenant sat out with no allocation left in %0d of %0d measured builds, keeping up to %0d T-CONTs, and set aside %0d T-CONTs",
-        hold_builds, PORTS * n, kept_max, asides);
+        hold_builds, PORTS * (n - 1), kept_max, asides);
     if (late > 0)
       fail($sformatf("%0d backlogged T-CONTs waited %0d maps or more", late, ReviewWaitMaps));
     if (checked != PORTS * TCONTS)
@@ -791,7 +793,10 @@
     full_load_start(review_spent_hold_plan());
     review_watch();
     review_model_watch();
-    for (int p = 0; p < PORTS; p++) first[p] = count(p) + 2;
+
+    // The map before the first measured one must still be awaited when the
+    // watch starts, so that its build's counts are sampled
+    for (int p = 0; p < PORTS; p++) first[p] = count(p) + 3;
     for (int p = 0; p < PORTS; p++)
       while (frame_diff(count(p), first[p] + n) < 0) @(posedge ccd_tb_top.clk);
     quiesce();
@@ -848,7 +853,7 @@
     if (unserved > 0)
       fail($sformatf("%0d maps left an assured T-CONT without surplus words", unserved));
     final_checks();
-    min_maps = PORTS * (n + 4);
+    min_maps = PORTS * (n + 5);
   endtask
 
   // ==========================================================================
