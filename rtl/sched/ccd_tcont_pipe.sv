@@ -545,25 +545,16 @@ module ccd_tcont_pipe
       first_req_s7.key_finish = decision_s7.old_finish;
     end
 
-    // Insertion under the new tenant of a pass update, or the take's select
-    second_push_s7 = (follow_s7 && !take_empty_s7) ||
-                     (op_s[7].op == OP_PASS && decision_s7.second_valid);
+    // The take's select behind a round end's insert
+    second_push_s7 = follow_s7 && !take_empty_s7;
 
-    second_req_s7 = '0;
-    second_req_s7.port = port_s7;
-    second_req_s7.tcont = op_s[7].tcont;
-    if (follow_s7) begin
-      second_req_s7.op     = CAL_SELECT;
-      second_req_s7.tenant = tenant_s7;
-      second_req_s7.vtime  = vtime_new_s7;
-      second_req_s7.spent  = op_s[7].take != TAKE_PROMOTE;
-    end else begin
-      second_req_s7.op         = CAL_INSERT;
-      second_req_s7.key_start  = write_entry_s7.start;
-      second_req_s7.key_finish = write_entry_s7.finish;
-      second_req_s7.tenant     = decision_s7.second_tenant;
-      second_req_s7.vtime      = tcs_pipe_vtime[port_s7][decision_s7.second_tenant];
-    end
+    second_req_s7        = '0;
+    second_req_s7.op     = CAL_SELECT;
+    second_req_s7.port   = port_s7;
+    second_req_s7.tcont  = op_s[7].tcont;
+    second_req_s7.tenant = tenant_s7;
+    second_req_s7.vtime  = vtime_new_s7;
+    second_req_s7.spent  = op_s[7].take != TAKE_PROMOTE;
   end
 
   // ==========================================================================

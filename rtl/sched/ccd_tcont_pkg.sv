@@ -117,8 +117,6 @@ package ccd_tcont_pkg;
     logic                    first_valid;
     cal_op_e                 first_op;
     logic [TENANT_W-1:0]     first_tenant;
-    logic                    second_valid;
-    logic [TENANT_W-1:0]     second_tenant;
     logic                    sub_valid;
     logic [TENANT_W-1:0]     sub_tenant;
     logic [WEIGHT_VAL_W-1:0] sub_weight;
