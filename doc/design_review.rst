@@ -576,7 +576,7 @@ was written. The table lists what was found.
        as the take of a round end, is sent only once the budget is sure to
        be left or spent. Such a round end comes without a take otherwise.
      - ``make test``: ``tenant_sched``, a directed case with an unsettled
-       reservation
+       reservation, and the checker assertion ``zero_count_select_sure_a``
    * - DR-43
      - major
      - A list holds A, C, D and E, of which only C holds an allocation, and
@@ -590,9 +590,9 @@ was written. The table lists what was found.
        stayed. Filing them at the head of their lists, or into the late list,
        would restore the old order and is listed as an open question with
        DR-41.
-     - ``make test``: the directed top-level case of set-asides made before
-       the count reaches zero, every map compared with the model.
-       ``make test-long``: the model's lag runs
+     - ``make test``: ``top_review_spent_hold``, set-asides made before
+       the count reaches zero and a kept next T-CONT, every map compared
+       with the model. ``make test-long``: the model's lag runs
    * - DR-44
      - major
      - Clearing the count at the boundary lets a round end that is in the
@@ -602,9 +602,10 @@ was written. The table lists what was found.
      - The count of a port is cleared when its pass phase starts, after the
        close of the cut phase, and the pass clears ``alloc`` of a visit whose
        allocation it drops after an abort.
-     - Checker assertion that the count is never read while it differs from
-       the allocation flags of the tenant's calendar entries, in every
-       simulation
+     - Checker ``ccd_alloc_count_sva``, bound in every top-level and
+       scheduler unit simulation: at each read the count equals the calendar
+       entries of the tenant that hold an allocation flag. ``make test``:
+       ``tenant_sched``, aborts with a round end in flight and in the pass
    * - DR-45
      - minor
      - The plan claimed that a port without guaranteed allocations spends
@@ -615,8 +616,10 @@ was written. The table lists what was found.
      - The bound ``S <= 1,024 - A`` stays in the budget of section 2.1, and
        the claim is limited to ports whose served T-CONTs leave at the end
        of their round.
-     - ``make test``: a directed top-level case at that setting, with its
-       last record reported
+     - ``make test``: ``top_review_late_drain`` (known failure), whose
+       T-CONTs hold 64 saved words once they have waited a frame, so the
+       T-CONTs served first go back to the calendar with an allocation and
+       the spent select still sets aside the 767 ahead of them
    * - DR-46
      - minor
      - A select that set every T-CONT aside also raised ``v[t]`` through the
@@ -677,5 +680,5 @@ table lists what was found.
        pass updates fail the room check and hold the shared queue.
      - The close gives its phase done only when every request it pushed has
        been answered (Microarchitecture, section 3.7).
-     - Checker assertion that a pass update never fails the room check, in
-       every simulation
+     - Checker assertion ``pass_finds_room_a`` in every simulation that
+       binds the T-CONT scheduler checker

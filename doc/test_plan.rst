@@ -367,8 +367,12 @@ Point                                      Event                                
 ``cover_calendar_wrap``                    a calendar base moves past bucket 63 to a       ``top_calendar_wrap``
                                            lower bucket
 ``cover_calendar_overflow_return``         overflow entries filed back into buckets        ``top_calendar_wrap``
-``cover_set_aside``                        T-CONT set aside under a spent allocation       ``top_cover_set_aside``
+``cover_set_aside``                        T-CONT set aside under a spent allocation       ``top_review_chain_budget``
                                            budget
+``cover_zero_count_next_kept``             a take answered on a zero allocation count      ``top_review_spent_hold``
+                                           while the tenant keeps its next T-CONT
+``cover_zero_count_no_next``               a take answered on a zero allocation count      ``top_cover_set_aside``
+                                           for a tenant without a next T-CONT
 ``cover_pack_split``                       allocation split at a reserved region           ``top_fronthaul``
 ``cover_pack_frame_end``                   allocation placed whole up to word 38,879,      ``top_full_load``
                                            the last of the frame
