@@ -14,7 +14,10 @@ port, the chain of set-asides of a spent allocation budget runs inside the
 calendar, the close of a surplus phase finishes every open take and runs
 during the packing phase, keys behind a calendar's base wait in a late list
 taken first filed first, and a T-CONT that stays backlogged keeps its finish
-tag as its next start tag. Section 6 states what release 1.0 covers and
+tag as its next start tag. Once the allocation budget is spent, a tenant none
+of whose calendar entries holds an allocation sits out at once instead of
+setting each of them aside, and a T-CONT moved to another tenant costs one
+calendar request, so the pass updates of the ports never wait for each other. Section 6 states what release 1.0 covers and
 which of its figures were measured again.
 
 ## 1. Block diagram
@@ -292,8 +295,9 @@ passed `make gate-sim` and `make gate-reset`. The wiring between the units
 is not laid out.
 
 This revision changes the calendar, the T-CONT scheduler, the tenant
-scheduler, the grant table's export of its allocation flags, the reference
-model and the Interface Specification, sections 13.3 to 13.5 and 20.
+scheduler, the pass engine's scheduler operation, the grant table's export of
+its allocation flags, the reference model and the Interface Specification,
+sections 13.3 to 13.5 and 20.
 `make synth` of each changed unit meets 3.215 ns on it (section 5). The
 synthesis of the whole block, the layout of the changed units and the
 netlist runs were not repeated, so their figures are those of release 1.0.
@@ -305,7 +309,12 @@ differed from the specification's (Design Review, DR-34). Keys behind a
 calendar's base were filed at the head of the base bucket, so T-CONTs owed
 service were taken last filed first, and some went without service for
 tens of frames (DR-31, DR-36). No test of the release reached either,
-because every build that could reach them overran first.
+because every build that could reach them overran first. A commit that
+moved every backlogged T-CONT of one port to another tenant slowed the pass
+of all eight ports to one visit per two turns (DR-28). With the moves now one
+calendar request each, `top_review_move_all` ends every pass within its
+budget of 8,450 cycles, where the earlier RTL ended the passes of the move
+builds at 16,520 cycles.
 
 The deadline is now met in 18 of the 19 settings of the full-length sweep,
 from a round and grain of 32 words to a round of 38,880 words, with eight
@@ -322,10 +331,10 @@ are reported as known failures without failing CI.
 
 | Issue | Reason and best figure |
 | --- | --- |
-| Deadline missed with one tenant draining at a 32-word round (`top_review_late_drain`) | With every T-CONT of a port in one tenant, each draining in one round of 32 words, every dispatch ends a round, and the next T-CONT's select must be answered before the tenant can dispatch again. No other tenant fills the port's turns meanwhile, so a dispatch takes two to three turns and the first map after the queues are primed misses 34,000 cycles on `build_within_deadline_a` (Design Review, DR-26). Several backlogged tenants hide the wait, as in `top_worst_case` and `top_sweep_r32_g32`. A calendar that carries a round end's insert and the select of its take in one turn, or a choice of the next T-CONT two rounds ahead, would remove it. |
+| Deadline missed with one tenant draining at a 32-word round (`top_review_late_drain`) | With every T-CONT of a port in one tenant at a round and grain of 32 words, every dispatch ends a round and the tenant must wait for its next T-CONT's select, so a dispatch takes four port turns. Once a T-CONT has waited a frame it holds 64 saved words, so the 256 T-CONTs served first go back to their calendar holding an allocation, and when the budget is spent the take's select must set aside the 767 T-CONTs ahead of them, one per turn. The map of frame 4 misses 34,000 cycles on every port, latest 35,233 cycles, and later maps are on time (a run with the error limit raised; the test stops at the first failure). The allocation count, which lets a tenant with no allocation left sit out, shortens later frames (512, 256 and then no set-asides) but not this one (Design Review, DR-26, DR-45). A calendar that carries a round end's insert and the select of its take in one turn, or a choice of the next T-CONT two rounds ahead, would shorten the dispatch. |
 | Deadline missed at a 32-word round with light T-CONTs (`top_sweep_r32_g32_mix_long`) | In the full-length sweep at a round and grain of 32 words with heavy and light T-CONTs, `build_within_deadline_a` fails on the port 0 map of frame 4, the first after the queues are primed, and the run stops there. Three quarters of the T-CONTs hold 32 to 80 words, so most dispatches end a round and most tenants wait for a select at once, the wait of the row above. The cause was not analysed further. The other 18 settings of the full-length sweep meet the deadline (section 5). |
 | Overflow walk without a bound (Design Review, DR-27) | A calendar base move walks the whole overflow list, one step per entry, including entries it leaves in place. In a case worked by hand in the review (two weight-64 T-CONTs and 1,000 weight-1 T-CONTs whose start tags are 2^23 ahead of the tenant virtual time, at the reset round) a frame takes about 17,000 walk steps, far past the deadline. No test reaches it. A second overflow level, filed when the base enters its span, would bound it. |
-| Tenant moves slow the pass of every port (Design Review, DR-28) | A pass update that moves a T-CONT to another tenant queues a removal and an insertion. Pass updates of all ports arrive in one queue, so a commit that moves every backlogged T-CONT of one port slows the pass of all eight ports to one visit per two turns, by the review's count past the deadline. No test reaches it. |
+| Filing order after a tenant sits out on a zero allocation count (Design Review, DR-43) | A tenant that sits out because none of its calendar entries holds an allocation keeps its entries in place, and the next T-CONT it keeps and the T-CONTs it set aside earlier in the phase are filed at the end of the phase behind them. A T-CONT set aside there can therefore be served later in the next frame than the entries it was ahead of. `top_review_spent_hold` reaches the case with every map equal to the model. Filing them at the head of their lists, or in the late list, would keep the old order. |
 | Set-aside T-CONTs of weight 32 wait behind the T-CONTs served (`top_all_granted_w32`, Design Review, DR-41) | A calendar bucket spans 2^16 tag units, which is 512 words of service of a T-CONT of weight 32. The T-CONTs served in a frame go back into the bucket during the phase, ahead of the T-CONTs set aside, which are filed at the close, so with the allocation budget spent in every frame the same T-CONTs are taken first again. In the all-granted plan with T-CONTs of weight 32, 5,458 of 8,192 backlogged T-CONTs were granted in 8 frames, every map equal to the model. The wait is within the bucket term of the Test Plan's lag bound. With T-CONTs of weight one every T-CONT is granted (`top_all_granted`). Filing the set-aside T-CONTs into the late list at the close would remove it. |
 | Refiling in visit order after a weight change (Design Review, DR-40) | A commit that changes the weights of a tenant's T-CONTs refiles each of them in the pass in visit order. With every weight of one tenant toggled between 1 and 2 in every frame, the review's model gave a longest wait of 32 frames with the late list. No test reaches it. |
 | Tenant lag with the allocation budget spent (`model_lag_soak_r32_g32`) | At a round and grain of 32 words with 1,024 backlogged T-CONTs per port, the allocation budget is spent in every frame, and a tenant whose remaining T-CONTs hold no allocation sits out for the rest of the phase. The model alone exceeds the tenant lag bound of the requirements, one allocation plus one overhead (80 words at that setting), from frame 127 and reaches 140.3 words over 200 frames (`make test-long`). Its T-CONT lag stays within the Test Plan's bound (1,438.5 against 2,193.2 words). The RTL has not been run at that setting for 200 frames. |
