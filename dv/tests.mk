@@ -39,6 +39,7 @@ TEST.top_review_chain_budget_aligned := ccd_tb_top dv/tb/ccd_tb.f +test=review_c
 TEST.top_review_late_drain    := ccd_tb_top dv/tb/ccd_tb.f +test=review_late_drain +seed=1 +frames=8
 TEST.top_review_late_owed     := ccd_tb_top dv/tb/ccd_tb.f +test=review_late_owed +seed=1 +frames=2
 TEST.top_review_spent_hold    := ccd_tb_top dv/tb/ccd_tb.f +test=review_spent_hold +seed=1 +frames=6
+TEST.top_review_move_all      := ccd_tb_top dv/tb/ccd_tb.f +test=review_move_all +seed=1 +frames=4
 
 # Full load at six settings of the sweep, a commit in every frame. The other
 # settings run only at full length, to keep CI within its two-core budget.
@@ -86,6 +87,7 @@ LONG_TEST.top_weight_raise_long         := ccd_tb_top dv/tb/ccd_tb.f +test=weigh
 LONG_TEST.top_worst_case_long           := ccd_tb_top dv/tb/ccd_tb.f +test=worst_case +seed=1 +frames=64
 LONG_TEST.top_stats_snapshot_long       := ccd_tb_top dv/tb/ccd_tb.f +test=stats_snapshot +seed=1 +frames=64
 LONG_TEST.top_stats_snapshot_stall_long := ccd_tb_top dv/tb/ccd_tb.f +test=stats_snapshot +seed=1 +stall +frames=16
+LONG_TEST.top_review_move_all_long      := ccd_tb_top dv/tb/ccd_tb.f +test=review_move_all +seed=1 +frames=32
 
 # Full load at each round and grain of the sweep, a commit in every frame
 LONG_TEST.top_sweep_r32_g32_long       := ccd_tb_top dv/tb/ccd_tb.f +test=sweep +seed=1 +round=32 +grain=32 +frames=32
@@ -114,6 +116,8 @@ LONG_TEST.top_sweep_r1024_g64_mix_long := ccd_tb_top dv/tb/ccd_tb.f +test=sweep 
 
 KNOWN_FAILURE.top_all_granted_w32 := with T-CONTs of weight 32 a calendar bucket spans 512 words of a T-CONT's service, and T-CONTs served in a frame go back into the bucket ahead of those set aside, so 5,458 of 8,192 backlogged T-CONTs were granted in 8 frames
 KNOWN_FAILURE.top_review_late_drain := with 1,024 T-CONTs of one tenant at a round and grain of 32 words and 768 set-asides a frame, build_within_deadline_a fails on the port 0 map of frame 4, the first after the queues are primed, and the run stops before its measured maps
+KNOWN_FAILURE.top_review_move_all := a tenant move is still a removal and an insertion, so in the two measured builds after port 0 moves its 1,024 T-CONTs the pass of every port ends 16,504 to 16,520 cycles after its sync against the pass budget of 8,450, while the other builds end by 8,360, and every map still matches the model
+KNOWN_FAILURE.top_review_move_all_long := the full-length run of top_review_move_all, expected to fail as it does and not yet run on this revision
 
 # Known failure of the full-length sweep, from its run on this revision
 KNOWN_FAILURE.top_sweep_r32_g32_mix_long := build past the deadline at a round and grain of 32 words with heavy and light T-CONTs: build_within_deadline_a fails at cycle 336,065 on the port 0 map of frame 4, the first after the queues are primed, and the run stops there, before its measured frames

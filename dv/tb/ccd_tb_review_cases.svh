@@ -1057,6 +1057,200 @@
   endtask
 
   // ==========================================================================
+  // review_move_all
+  // ==========================================================================
+
+  localparam int ReviewPassEnd = 8450;
+
+  // Pass phase of every build, by port and map frame: its end in cycles after
+  // the sync, and whether the phase went on to the capacity phase. The build
+  // is the checker's newest predicted map when the pass starts. The phase is
+  // seen inside the block, which a netlist does not keep.
+  longint review_pass_end [PORTS][int];
+  bit     review_pass_cut [PORTS][int];
+
+  task automatic review_pass_watch();
+`ifndef CCD_NETLIST
+    fork
+      begin
+        bit     in_pass   [PORTS];
+        int     pass_frame[PORTS];
+        longint pass_sync [PORTS];
+        foreach (in_pass[p]) begin
+          in_pass[p]   = 1'b0;
+          pass_sync[p] = -1;
+        end
+        forever begin
+          @(posedge ccd_tb_top.clk);
+          for (int p = 0; p < PORTS; p++) begin
+            bit now;
+            now = ccd_tb_top.u_dut.seq_all_phase[p] == PHASE_PASS;
+            if (now && !in_pass[p]) begin
+              ccd_expect e;
+              pass_sync[p] = -1;
+              if (ccd_tb_top.u_checker.expq[p].size() > 0) begin
+                e = ccd_tb_top.u_checker.expq[p][$];
+                if (e.sync_cycle == ccd_tb_top.u_checker.sync_cycle[p]) begin
+                  pass_frame[p] = e.frame;
+                  pass_sync[p]  = e.sync_cycle;
+                end
+              end
+            end
+            if (!now && in_pass[p] && pass_sync[p] >= 0) begin
+              review_pass_end[p][pass_frame[p]] = cycle_now - pass_sync[p];
+              review_pass_cut[p][pass_frame[p]] =
+                  ccd_tb_top.u_dut.seq_all_phase[p] != PHASE_CAPACITY;
+            end
+            in_pass[p] = now;
+          end
+        end
+      end
+    join_none
+`endif
+  endtask
+
+  // Map frames of port 0 built right after a move
+  int review_move_frames[$];
+
+  // Every T-CONT of the port moves one tenant up, or back down
+  task automatic review_move_commit(input int p, input bit back, output int stamp);
+    ccd_port_cfg plan;
+    int writes;
+    bit admits;
+    plan = mirror.shadow[p].copy();
+    foreach (plan.tcont[i])
+      plan.tcont[i].tenant = 4'((int'(plan.tcont[i].tenant) + (back ? TENANTS - 1 : 1)) % TENANTS);
+    host_take();
+    host.program_port(p, plan, writes);
+    host.commit(p, admits, stamp);
+    host_give();
+    if (!admits) fail($sformatf("port %0d move plan fails admission", p));
+  endtask
+
+  // Port 0 moves its T-CONTs at every other commit, out and back in turn,
+  // and takes a profile commit in between, which moves nothing
+  task automatic review_move_every_frame(input int p, input int n);
+    for (int step = 0; step < n; step++) begin
+      int stamp;
+      wait_frames(p, 1);
+      host.settle(p);
+      if (p == 0 && step % 2 == 0) begin
+        review_move_commit(p, step % 4 == 2, stamp);
+        review_move_frames.push_back(int'(16'(stamp + 2)));
+      end else profile_commit(p, step, stamp);
+      commit_stamps[p].push_back(stamp);
+    end
+  endtask
+
+  // The full-load plan on every port, with a commit in every frame as in the
+  // sweep, while port 0 moves all 1,024 backlogged T-CONTs to the next tenant
+  // and back. The syncs are aligned so that every port's pass runs alongside
+  // the pass that carries the moves, and every measured pass is held to the
+  // budget of the pass phase.
+  task automatic review_move_all(output int min_maps);
+    int n, from, gaps, commits, moves, judged, over, missing;
+    longint move_end[PORTS], other_end[PORTS], move_latest, other_latest;
+    string ends;
+    n = frames(4, 3);
+    watchdog(longint'(n + 60) * FRAME_CYCLES);
+    for (int p = 0; p < PORTS; p++) ccd_tb_top.sync_phase[p] = 100 + p;
+    full_load_start(ccd_plan::full());
+    review_pass_watch();
+    from         = count(0) + 2;
+    measure_from = from;
+    measure_to   = from + n;
+    measure_on   = 1'b1;
+    review_move_frames.delete();
+
+    // The pass watch runs on, so the commits are awaited in a block of their own
+    fork
+      begin
+        for (int p = 0; p < PORTS; p++) begin
+          automatic int port = p;
+          ccd_tb_top.u_checker.max_build_cycles[p] = -1;
+          commit_stamps[p].delete();
+          fork
+            review_move_every_frame(port, n + 2);
+          join_none
+        end
+        wait fork;
+      end
+    join
+    fork
+      flip_last_commits();
+    join
+    wait_all_frames(from + n, '1);
+    measure_on = 1'b0;
+    quiesce();
+
+    // Pass ends of the measured builds
+    moves   = 0;
+    judged  = 0;
+    over    = 0;
+    missing = 0;
+    foreach (review_move_frames[m])
+    if (frame_le(from, review_move_frames[m]) && frame_diff(review_move_frames[m], from + n) < 0)
+      moves++;
+    for (int p = 0; p < PORTS; p++) begin
+      move_end[p]  = -1;
+      other_end[p] = -1;
+      for (int f = from; f < from + n; f++) begin
+        bit moved;
+        moved = 1'b0;
+        foreach (review_move_frames[m]) if (review_move_frames[m] == f) moved = 1'b1;
+        if (!review_pass_end[p].exists(f) || review_pass_cut[p][f]) begin
+          missing++;
+          fail($sformatf("port %0d map of frame %0d: no pass phase ended in the capacity phase",
+                         p, f));
+          continue;
+        end
+        judged++;
+        if (moved && review_pass_end[p][f] > move_end[p]) move_end[p] = review_pass_end[p][f];
+        if (!moved && review_pass_end[p][f] > other_end[p]) other_end[p] = review_pass_end[p][f];
+        if (review_pass_end[p][f] > ReviewPassEnd) begin
+          over++;
+          if (over <= 10)
+            fail($sformatf("port %0d map of frame %0d%s: pass ended %0d cycles after the sync",
+                           p, f, moved ? ", built with the moves" : "",
+                           review_pass_end[p][f]));
+        end
+      end
+    end
+    move_latest  = -1;
+    other_latest = -1;
+    ends         = "";
+    for (int p = 0; p < PORTS; p++) begin
+      if (move_end[p] > move_latest) move_latest = move_end[p];
+      if (other_end[p] > other_latest) other_latest = other_end[p];
+      if (p > 0) ends = {ends, ", "};
+      ends = {ends, $sformatf("%0d", move_end[p])};
+    end
+
+    gaps    = 0;
+    commits = 0;
+    for (int p = 0; p < PORTS; p++) begin
+      commits += commit_stamps[p].size();
+      for (int m = 1; m < commit_stamps[p].size(); m++)
+      gaps += frame_diff(commit_stamps[p][m], commit_stamps[p][m-1]) - 1;
+    end
+
+    $display(
+        "FIGURE review_move_all_pass: latest pass end %0d cycles after the sync in the %0d measured builds with the moves (ports 0 to 7: %s), %0d in the others, %0d of %0d measured passes over (budget %0d)",
+        move_latest, moves, ends, other_latest, over, judged, ReviewPassEnd);
+    if (build_figure("review_move_all_last_record", int'(mirror.active[0].port.max_alloc)) > DEADLINE)
+      fail("a map of the run missed the deadline");
+    $display(
+        "FIGURE review_move_all_load: %0d commits, %0d of them moves of all 1,024 T-CONTs of port 0, %0d frames without a commit, %0d records in the smallest predicted map",
+        commits, review_move_frames.size(), gaps, ccd_tb_top.u_checker.predicted_records_min);
+    if (moves == 0) fail("no measured build carried the moves");
+    if (missing > 0) fail($sformatf("%0d measured builds without a pass end", missing));
+    if (over > 0)
+      fail($sformatf("%0d measured passes ended after %0d cycles", over, ReviewPassEnd));
+    final_checks();
+    min_maps = PORTS * n;
+  endtask
+
+  // ==========================================================================
   // Selection
   // ==========================================================================
 
@@ -1070,6 +1264,7 @@
       "review_late_drain":   review_late_drain(min_maps);
       "review_spent_hold":   review_spent_hold(min_maps);
       "review_late_owed":    review_late_owed(min_maps);
+      "review_move_all":     review_move_all(min_maps);
       default:               fail($sformatf("no test named %s", name));
     endcase
   endtask
