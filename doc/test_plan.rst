@@ -527,6 +527,54 @@ absence of set-asides. Its wait check on the maps sent is unchanged. On the
 present revision the run stops at the deadline check before its measured
 maps (section 6.1), so these checks have not yet been reached.
 
+The tenant move case, ``top_review_move_all``, loads all eight ports with
+the full-load plan of the sweep tests below at the reset round of 1,024
+words, and every port takes an accepted commit in every frame. On port 0
+every other commit moves all 1,024 backlogged T-CONTs to the next tenant, and
+the move commits take them out and back in turn. The commits between them
+move one ONU to the next burst profile, as in the sweep. Each build right
+after a move therefore visits 1,024 T-CONTs whose tenant has changed
+(Design Review, DR-28). The syncs of the eight ports fall within eight
+cycles, so that the pass of every port runs alongside the pass that carries
+the moves. The case measures 4 frames in ``make test`` and 32 in
+``top_review_move_all_long``, and its checks are given in the table below.
+
+====================================================  =================================
+Check                                                 Limit
+====================================================  =================================
+end of the pass phase after its sync, every port and  8,450 cycles (Microarchitecture,
+every measured build, with the moves or without       section 2)
+last record after its sync, every map measured        ``DEADLINE``
+measured builds of port 0 with the moves              at least one
+====================================================  =================================
+
+The pass end is the cycle in which the sequencer's phase of the port leaves
+the pass phase, and a pass that does not go on to the capacity phase fails
+the case. The phase is read inside the block, so the case fails on a netlist.
+Every measured build is held to the budget because the budget is given for
+every build at full load with a commit in every frame. The case prints
+``FIGURE review_move_all_pass`` with the latest pass end in the builds with
+the moves, port by port, and in the other builds, and
+``FIGURE review_move_all_last_record`` with the latest last record.
+
+On the present revision a tenant move is still a removal and an insertion,
+and ``make build/test/top_review_move_all/result`` fails its pass check. The
+figures it printed are given in the table below. Every map matched the
+model's, and no measured frame went without a commit. The case is listed as
+a known failure in ``dv/tests.mk``, and ``top_review_move_all_long`` has not
+been run on this revision.
+
+==========================================  ===========================
+Measured builds                             Latest pass end (cycles)
+==========================================  ===========================
+2 builds with the moves, ports 0 to 3       16,520
+2 builds with the moves, ports 4 to 7       16,504
+2 builds without the moves, every port      8,360
+==========================================  ===========================
+
+The latest last record of the maps since the measurement began was 22,016
+cycles after its sync, within ``DEADLINE``.
+
 The sweep tests below run the full load of the first use case of the
 requirements at each round (``max_alloc``) and grain of the sweep, both in
 the ranges of the port entry (Changchun-DBA Interface Specification, section
