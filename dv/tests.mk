@@ -39,6 +39,7 @@ TEST.top_review_chain_budget_aligned := ccd_tb_top dv/tb/ccd_tb.f +test=review_c
 TEST.top_review_late_drain    := ccd_tb_top dv/tb/ccd_tb.f +test=review_late_drain +seed=1 +frames=8
 TEST.top_review_late_owed     := ccd_tb_top dv/tb/ccd_tb.f +test=review_late_owed +seed=1 +frames=2
 TEST.top_review_spent_hold    := ccd_tb_top dv/tb/ccd_tb.f +test=review_spent_hold +seed=1 +frames=6
+TEST.top_review_move_all      := ccd_tb_top dv/tb/ccd_tb.f +test=review_move_all +seed=1 +frames=4
 
 # Full load at six settings of the sweep, a commit in every frame. The other
 # settings run only at full length, to keep CI within its two-core budget.
@@ -86,6 +87,7 @@ LONG_TEST.top_weight_raise_long         := ccd_tb_top dv/tb/ccd_tb.f +test=weigh
 LONG_TEST.top_worst_case_long           := ccd_tb_top dv/tb/ccd_tb.f +test=worst_case +seed=1 +frames=64
 LONG_TEST.top_stats_snapshot_long       := ccd_tb_top dv/tb/ccd_tb.f +test=stats_snapshot +seed=1 +frames=64
 LONG_TEST.top_stats_snapshot_stall_long := ccd_tb_top dv/tb/ccd_tb.f +test=stats_snapshot +seed=1 +stall +frames=16
+LONG_TEST.top_review_move_all_long      := ccd_tb_top dv/tb/ccd_tb.f +test=review_move_all +seed=1 +frames=32
 
 # Full load at each round and grain of the sweep, a commit in every frame
 LONG_TEST.top_sweep_r32_g32_long       := ccd_tb_top dv/tb/ccd_tb.f +test=sweep +seed=1 +round=32 +grain=32 +frames=32
