@@ -561,23 +561,23 @@ every build at full load with a commit in every frame. The case prints
 the moves, port by port, and in the other builds, and
 ``FIGURE review_move_all_last_record`` with the latest last record.
 
-On the present revision a tenant move is still a removal and an insertion,
-and ``make build/test/top_review_move_all/result`` fails its pass check. The
-figures it printed are given in the table below. Every map matched the
-model's, and no measured frame went without a commit. The case is listed as
-a known failure in ``dv/tests.mk``, and ``top_review_move_all_long`` has not
-been run on this revision.
+The figures of ``make build/test/top_review_move_all/result`` are given in
+the table below, on the present revision, where a tenant move is one
+calendar insert, and on the revision before it, where a move was a removal
+and an insertion. On both every map matched the model's, and no measured
+frame went without a commit. ``top_review_move_all_long`` has not been run.
 
-==========================================  ===========================
-Measured builds                             Latest pass end (cycles)
-==========================================  ===========================
-2 builds with the moves, ports 0 to 3       16,520
-2 builds with the moves, ports 4 to 7       16,504
-2 builds without the moves, every port      8,360
-==========================================  ===========================
+==========================================  ===========  ===============
+Measured builds                             Present      Revision before
+==========================================  ===========  ===============
+2 builds with the moves, ports 0 to 3       8,360        16,520
+2 builds with the moves, ports 4 to 7       8,360        16,504
+2 builds without the moves, every port      8,360        8,360
+Latest last record                          13,872       22,016
+==========================================  ===========  ===============
 
-The latest last record of the maps since the measurement began was 22,016
-cycles after its sync, within ``DEADLINE``.
+The pass ends and last records are in cycles after the sync, and the revision
+before failed the pass check in all 16 passes of the move builds.
 
 The sweep tests below run the full load of the first use case of the
 requirements at each round (``max_alloc``) and grain of the sweep, both in
