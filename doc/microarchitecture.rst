@@ -891,7 +891,7 @@ The planner registers the late flag of each calendar at L1 beside its map.
 At L2 the flag adds one level of selection to the head address and to the
 ``NORMALIZE`` decision, and the find-first is unchanged. With it,
 ``make synth SYNTH_BUILD=calendar`` meets 3.215 ns at the slow corner with
-a worst setup slack of +84.9 ps, on a path from the planner's port register
+a worst setup slack of +146.2 ps, on a path from the planner's port register
 through the register lookup of L1 to ``look_l2``.
 
 One step per turn is issued. An insert with the planner's read can take

@@ -260,13 +260,14 @@ of it.
 
 The slack of each unit synthesized on its own is given below, each from
 `make synth SYNTH_BUILD=name`. The calendar, the two schedulers and the
-packer were synthesized on this revision, and the other units, which did
-not change, on release 1.0. Layout figures of each unit are in Tools, section 6, from
+pass engine were synthesized on this revision, the packer on the revision
+before it, which changed it last, and the other units, which did not change,
+on release 1.0. Layout figures of each unit are in Tools, section 6, from
 release 1.0.
 
 | Unit | Build | Worst setup slack (ps) |
 | --- | --- | --- |
-| `ccd_calendar` | `calendar` | +84.9 |
+| `ccd_calendar` | `calendar` | +146.2 |
 | `ccd_cfg_bank` | `host_cfg_bank` | +252.4 |
 | `ccd_frame_seq` | `frame_seq` | +1,891.4 |
 | `ccd_map_writer` | `map_writer` | +600.8 |
@@ -274,10 +275,10 @@ release 1.0.
 | `ccd_placer` | `placer` | +661.3 |
 | `ccd_regs` | `host_regs` | +1,806.3 |
 | `ccd_report_ingest` | `report_ingest` | +381.6 |
-| `ccd_sla_engine` | `sla_engine` | +550.8 |
+| `ccd_sla_engine` | `sla_engine` | +570.1 |
 | `ccd_stats` | `host_stats` | +509.4 |
-| `ccd_tcont_sched` | `tcont_sched` | +259.2 |
-| `ccd_tenant_sched` | `tenant_sched` | +184.4 |
+| `ccd_tcont_sched` | `tcont_sched` | +139.4 |
+| `ccd_tenant_sched` | `tenant_sched` | +157.5 |
 
 The synthesis figures come from netlists with wire loads from area. The
 worst path of the calendar alone runs through its select plan
@@ -312,9 +313,9 @@ tens of frames (DR-31, DR-36). No test of the release reached either,
 because every build that could reach them overran first. A commit that
 moved every backlogged T-CONT of one port to another tenant slowed the pass
 of all eight ports to one visit per two turns (DR-28). With the moves now one
-calendar request each, `top_review_move_all` ends every pass within its
-budget of 8,450 cycles, where the earlier RTL ended the passes of the move
-builds at 16,520 cycles.
+calendar request each, `top_review_move_all` ends every pass of the move
+builds at 8,360 cycles, within the budget of 8,450, where the earlier RTL
+ended them at 16,520 cycles.
 
 The deadline is now met in 18 of the 19 settings of the full-length sweep,
 from a round and grain of 32 words to a round of 38,880 words, with eight
