@@ -170,47 +170,49 @@ units is not laid out.
 
 Each figure below names the make target that measured it. Figures of
 `make test`, `make coverage`, `make mutants`, `make formal`, the unit
-synthesis, CI and the full-length sweep were measured on this revision.
-The other figures of `make test-long`, and those of `make synth` of the
-whole block, of `make pnr` and of the netlist runs, are those of release
-1.0 and are marked so, because this revision changed the scheduling path
-that they exercise and they were not repeated. The tests print their
+synthesis and CI were measured on this revision. The full-length sweep and
+the other `make test-long` figures marked as of the revision before were
+measured on the revision before the allocation count and the one-request
+tenant move, and were not repeated. At every setting that `make test` also
+runs, this revision gave the same last records. The figures of `make synth`
+of the whole block, of `make pnr` and of the netlist runs are those of
+release 1.0 and are marked so, because later revisions changed the
+scheduling path that they exercise and they were not repeated. The tests print their
 figures on lines that start with `FIGURE`. The first table gives the
 figures of the use cases of the requirements.
 
 | Use case | Figure | Target | Measured | Make target (test) |
 | --- | --- | --- | --- | --- |
-| One, full load | last record of every map after its sync, round of 1,024 words | at most 34,000 cycles | 14,356 cycles, latest of 1,688 maps, every map equal to the model | `make test-long` (`top_full_load_soak`, 200 frames) |
-| One, full load | granted words plus overhead | at least 99% of the frame | 99.856% (lowest of 1,600 measured maps) | `make test-long` (`top_full_load_soak`) |
-| One, full load | non-assured words against the weighted share, weights 1 to 64 | within 1% | 0.206% (largest over every port and tenant, 200 frames) | `make test-long` (`top_full_load_soak`) |
-| One, full load | tenant and T-CONT lag over 200 frames | tenant at most 1,072 words, T-CONT within the Test Plan's bound | tenant 96.8 words, T-CONT 2,739.3 words against a bound of 5,940.8 | `make test-long` (`top_full_load_soak`) |
+| One, full load | last record of every map after its sync, round of 1,024 words | at most 34,000 cycles | 14,356 cycles, latest of 1,688 maps, every map equal to the model (revision before) | `make test-long` (`top_full_load_soak`, 200 frames) |
+| One, full load | granted words plus overhead | at least 99% of the frame | 99.856% (lowest of 1,600 measured maps) (revision before) | `make test-long` (`top_full_load_soak`) |
+| One, full load | non-assured words against the weighted share, weights 1 to 64 | within 1% | 0.206% (largest over every port and tenant, 200 frames) (revision before) | `make test-long` (`top_full_load_soak`) |
+| One, full load | tenant and T-CONT lag over 200 frames | tenant at most 1,072 words, T-CONT within the Test Plan's bound | tenant 96.8 words, T-CONT 2,739.3 words against a bound of 5,940.8 (revision before) | `make test-long` (`top_full_load_soak`) |
 | One, full load | tenant lag behind its fluid share | at most one allocation plus one overhead (1,072 words) | 59.5 words, and 1,150.3 words of T-CONT lag against a bound of 6,062.7 | `make test` (`top_full_load`, 4 frames) |
-| One, full load | last record with a commit in every frame, 19 settings of round (32 to 38,880 words), grain (32 to 4,096 words) and mix, eight ports, 1,024 backlogged T-CONTs and 256 allocations a port | at most 34,000 cycles | 18 of 19 settings met it with every map equal to the model, latest 26,738 cycles (round and grain of 32 words), see the table below. At a round and grain of 32 words with heavy and light T-CONTs a map ended late (section 7) | `make test-long` (`top_sweep_*_long`, 32 measured frames each) |
+| One, full load | last record with a commit in every frame, 19 settings of round (32 to 38,880 words), grain (32 to 4,096 words) and mix, eight ports, 1,024 backlogged T-CONTs and 256 allocations a port | at most 34,000 cycles | 18 of 19 settings met it with every map equal to the model, latest 26,738 cycles (round and grain of 32 words), see the table below. At a round and grain of 32 words with heavy and light T-CONTs a map ended late (section 7) (revision before) | `make test-long` (`top_sweep_*_long`, 32 measured frames each) |
 | One, full load | the same at CI length, six settings | at most 34,000 cycles | every map equal to the model and on time in all six: 24,354 cycles at a round and grain of 32 words, 20,386 at 80 and 64, 15,914 at 128 and 4,096, 17,738 at 1,024 and 32, 15,140 at 1,024 and 64 with the mix, and 9,442 at 38,880 and 4,096, each the latest of 112 maps | `make test` (`top_sweep_*`, 3 measured frames each) |
-| One, full load | last record at the smallest round and grain with a commit in every frame, and with long set-aside chains | at most 34,000 cycles | 25,002 cycles, latest of 600 maps at a round and grain of 32 words, and 20,988 cycles with 46,936 set-asides in the chain test | `make test-long` (`top_worst_case_long`, 64 frames), `make test` (`top_review_chain_budget`) |
+| One, full load | last record at the smallest round and grain with a commit in every frame, and with long set-aside chains | at most 34,000 cycles | 25,002 cycles, latest of 600 maps at a round and grain of 32 words (revision before), and 20,988 cycles with 46,936 set-asides in the chain test | `make test-long` (`top_worst_case_long`, 64 frames), `make test` (`top_review_chain_budget`) |
 | One, full load | every backlogged T-CONT granted, T-CONTs of weight one, round of 80 words | every T-CONT in 8 frames | 8,192 of 8,192 in 8 frames, and 8,192 of 8,192 in 128 frames at a round of 1,024 words (`top_all_granted_long`). With T-CONTs of weight 32, 5,458 of 8,192 (section 7) | `make test` (`top_all_granted`) |
 | Two, reconfiguration | each commit governs exactly the second frame after it | every commit | 1,536 of 1,536 accepted commits (release 1.0) | `make test-long` (`top_reconfig_long`, 200 frames, a commit in every frame) |
 | Two, reconfiguration | no untouched T-CONT misses an assured word | every map | 104,482 T-CONT maps checked (release 1.0) | `make test-long` (`top_reconfig_long`) |
 | Two, reconfiguration | no grant names a disabled T-CONT | every map | 3,584 maps of T-CONTs under a deleted tenant (release 1.0) | `make test-long` (`top_reconfig_long`) |
 | Two, reconfiguration | an oversubscribing commit is rejected with the old generation intact | every one | 64 rejected, old generation kept (release 1.0) | `make test-long` (`top_reconfig_long`) |
-| Three, fronthaul | fixed grants on their programmed start words | every frame | 300 placements checked, 357 maps equal to the model | `make test-long` (`top_fronthaul_long`, 40 frames) |
-| Three, fronthaul | timely hints granted in full, late hints counted | every hint | 223 timely in full, 56 late counted | `make test-long` (`top_fronthaul_long`) |
+| Three, fronthaul | fixed grants on their programmed start words | every frame | 300 placements checked, 357 maps equal to the model (revision before) | `make test-long` (`top_fronthaul_long`, 40 frames) |
+| Three, fronthaul | timely hints granted in full, late hints counted | every hint | 223 timely in full, 56 late counted (revision before) | `make test-long` (`top_fronthaul_long`) |
 | Four, occupancy | no grant beyond the report less grants since it plus fixed | every grant | 79,248 grants checked, 16,216 at the bound, 2,720 polls (release 1.0) | `make test-long` (`top_occupancy_bound_long`, 100 frames) |
-| Five, quiet windows | window placed, or deferred and flagged | every request | 1 placed at the largest gap, 2 deferred and flagged, 186 maps equal to the model | `make test-long` (`top_quiet_window_long`, 24 frames) |
-| Corner | calendar wrap, tags on both sides of the horizon | reached and checked | 29 overflow insertions, 12 bucket wraps, 4 tag wraps, 953 maps equal to the model | `make test-long` (`top_calendar_wrap_long`, 120 frames) |
-| Corner | tenant deleted with T-CONTs in the calendar | reached and checked | 64 queued at the deletion, no word while deleted, 18,944 after its return, 233 maps equal to the model | `make test-long` (`top_tenant_delete_long`, 30 frames) |
-| Corner | report in the frame its T-CONT moves | reached and checked | 564 words before, none after, 4 stale, 185 maps equal to the model | `make test-long` (`top_move_report_long`) |
-| Corner | merged burst that would cross the frame end | reached and checked | 108 words least room, 10 splits, 185 maps equal to the model | `make test-long` (`top_merge_frame_end_long`) |
-| Corner | weight raised from 1 to 64 on the tenant holding the head tag | reached and checked | the tenant took 93.5% of the next three maps, 233 maps equal to the model | `make test-long` (`top_weight_raise_long`, 30 frames) |
+| Five, quiet windows | window placed, or deferred and flagged | every request | 1 placed at the largest gap, 2 deferred and flagged, 186 maps equal to the model (revision before) | `make test-long` (`top_quiet_window_long`, 24 frames) |
+| Corner | calendar wrap, tags on both sides of the horizon | reached and checked | 29 overflow insertions, 12 bucket wraps, 4 tag wraps, 953 maps equal to the model (revision before) | `make test-long` (`top_calendar_wrap_long`, 120 frames) |
+| Corner | tenant deleted with T-CONTs in the calendar | reached and checked | 64 queued at the deletion, no word while deleted, 18,944 after its return, 233 maps equal to the model (revision before) | `make test-long` (`top_tenant_delete_long`, 30 frames) |
+| Corner | report in the frame its T-CONT moves | reached and checked | 564 words before, none after, 4 stale, 185 maps equal to the model (revision before) | `make test-long` (`top_move_report_long`) |
+| Corner | merged burst that would cross the frame end | reached and checked | 108 words least room, 10 splits, 185 maps equal to the model (revision before) | `make test-long` (`top_merge_frame_end_long`) |
+| Corner | weight raised from 1 to 64 on the tenant holding the head tag | reached and checked | the tenant took 93.5% of the next three maps, 233 maps equal to the model (revision before) | `make test-long` (`top_weight_raise_long`, 30 frames) |
 | Guaranteed service | every map equal to the model, round trips of one to three frames | every map | 1,600 maps and 167,040 records equal over 200 frames (release 1.0) | `make test-long` (`top_guaranteed_long`) |
-| Statistics | snapshot rows equal to the model, commit every frame | every word | 0 of 34,816 words differ over 64 frames (release 1.0), and 0 of 8,704 with the stream stalled over 16 frames (this revision) | `make test-long` (`top_stats_snapshot_long`, `top_stats_snapshot_stall_long`) |
+| Statistics | snapshot rows equal to the model, commit every frame | every word | 0 of 34,816 words differ over 64 frames (release 1.0), and 0 of 8,704 with the stream stalled over 16 frames (revision before) | `make test-long` (`top_stats_snapshot_long`, `top_stats_snapshot_stall_long`) |
 
 The full-length sweep (`make test-long`, `top_sweep_*_long`) gave the
 latest last records below, each over 344 maps of eight ports with 32
 measured frames, 1,024 backlogged T-CONTs a port and a commit in every
-frame, every map equal to the model. The run was made once on this
-revision, before a checker of the tenant scheduler was rewritten for the
-proof front end without a change of meaning.
+frame, every map equal to the model. The run was made once on the revision
+before this one.
 
 | Round (words) | Grain 32 | Grain 64 | Grain 4,096 | Mix of heavy and light T-CONTs |
 | --- | --- | --- | --- | --- |
@@ -223,13 +225,15 @@ proof front end without a change of meaning.
 In the same run, `top_worst_case_long`, `top_all_granted_long` and
 `top_full_load_soak` passed, and `top_all_granted_w32` failed as listed in
 section 7, and the two model-only lag runs gave the figures of the Test
-Plan, section 6.3. A later run on this revision passed
+Plan, section 6.3. A later run on that revision passed
 `top_calendar_wrap_long`, `top_fronthaul_long`, `top_quiet_window_long`,
 `top_tenant_delete_long`,
 `top_move_report_long`, `top_merge_frame_end_long`, `top_weight_raise_long`
 and `top_stats_snapshot_stall_long`, each with every map equal to the
 model, and their figures above are from it. The other 11 full-length runs of
-`make test-long` were not run on this revision. On release 1.0 the 22
+`make test-long` were not run on that revision. On this revision the model-only
+lag runs gave the same figures (Test Plan, section 6.3), and no other
+full-length run was made, `top_review_move_all_long` included. On release 1.0 the 22
 full-length runs other than the sweep were run once, and 19 of 22 passed
 with every map equal to the model, `top_reconfig_long` with 1,697 maps and
 174,913 records.
