@@ -642,8 +642,8 @@ The count was built as planned and every map of ``make test`` equals the
 model under the new rule. It did not remove the late-drain miss that
 prompted it. In ``top_review_late_drain`` the T-CONTs served first hold 64
 saved words and go back to their calendar holding an allocation, so the
-frame that misses still sets aside 767 T-CONTs (DR-45), and its map of frame
-4 ended at 35,233 cycles, against 35,229 before. Later frames set aside 512,
+frame that misses still sets aside 767 T-CONTs (DR-45), and the maps of frame
+4 still miss the deadline on every port, the latest at 35,233 cycles. Later frames set aside 512,
 256 and then none. The single-tenant dispatch, four port turns at a round of
 32 words, remains the other cost (DR-26).
 
