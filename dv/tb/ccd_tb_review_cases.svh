@@ -1189,7 +1189,7 @@
     over    = 0;
     missing = 0;
     foreach (review_move_frames[m])
-    if (frame_le(from, review_move_frames[m]) && frame_diff(review_move_frames[m], from + n) < 0)
+    if (ccd_tb_pkg::frame_le(from, review_move_frames[m]) && frame_diff(review_move_frames[m], from + n) < 0)
       moves++;
     for (int p = 0; p < PORTS; p++) begin
       move_end[p]  = -1;
