@@ -652,9 +652,9 @@ The figures below were measured by ``make coverage`` in one run of
 =====================  ===========  ==========================================
 Measure                Target       Measured
 =====================  ===========  ==========================================
-Line coverage          90% or more  98.99% (5,008 of 5,059 lines)
-Branch coverage        90% or more  98.10% (1,966 of 2,004 arms)
-Cover points           every one    65 of 65 hit
+Line coverage          90% or more  99.00% (5,047 of 5,098 lines)
+Branch coverage        90% or more  98.12% (1,984 of 2,022 arms)
+Cover points           every one    67 of 67 hit
 =====================  ===========  ==========================================
 
 The hits of each cover point in the same ``make coverage`` run, summed over
@@ -663,61 +663,63 @@ the tests, are given in the table below.
 =======================================  ============
 Point                                            Hits
 =======================================  ============
-``cover_set_aside``                           365,917
-``cover_calendar_wrap``                         2,170
-``cover_calendar_overflow_return``             10,822
-``cover_calendar_raise_refuses_skip``          13,645
-``cover_calendar_raise_to_wait``               13,645
-``cover_calendar_late_refuses_skip``          111,641
-``cover_calendar_late_entry_due``              10,420
-``cover_calendar_several_ports_queued``     1,974,838
-``cover_calendar_every_port_queued``          361,597
-``cover_calendar_queue_full``               2,903,146
-``cover_calendar_several_ports_taken``         38,809
-``cover_calendar_move_with_base``               5,723
-``cover_calendar_pop_with_base``                5,811
-``cover_calendar_check_and_pop``              263,773
-``cover_calendar_check_and_empty``             17,374
-``cover_calendar_check_cancels_pop``           20,226
-``cover_calendar_walk_to_late``                   684
-``cover_calendar_late_pop_over_bucket``       323,401
-``cover_calendar_late_reinsert``                  926
-``cover_calendar_chain_found``                 15,143
-``cover_calendar_chain_empty``                  5,821
-``cover_calendar_chain_aside_again``          345,994
+``cover_set_aside``                           366,907
+``cover_calendar_wrap``                         2,044
+``cover_calendar_overflow_return``             10,502
+``cover_calendar_raise_refuses_skip``          13,474
+``cover_calendar_raise_to_wait``               13,474
+``cover_calendar_late_refuses_skip``          114,636
+``cover_calendar_late_entry_due``              10,701
+``cover_calendar_several_ports_queued``     1,987,498
+``cover_calendar_every_port_queued``          361,230
+``cover_calendar_queue_full``               2,904,427
+``cover_calendar_several_ports_taken``         39,165
+``cover_calendar_move_with_base``               5,575
+``cover_calendar_pop_with_base``                5,872
+``cover_calendar_check_and_pop``              268,376
+``cover_calendar_check_and_empty``             17,573
+``cover_calendar_check_cancels_pop``           20,344
+``cover_calendar_walk_to_late``                   640
+``cover_calendar_late_pop_over_bucket``       328,241
+``cover_calendar_late_reinsert``                  988
+``cover_calendar_chain_found``                 14,816
+``cover_calendar_chain_empty``                  5,992
+``cover_calendar_chain_aside_again``          347,209
 ``cover_hint_timely``                              70
 ``cover_hint_far_ahead``                            6
-``cover_report_stale``                            516
+``cover_report_stale``                          8,580
 ``cover_report_moved``                             23
 ``cover_pack_split``                               75
-``cover_pack_frame_end``                          391
+``cover_pack_frame_end``                          416
 ``cover_poll``                                     49
 ``cover_meet_stats_snapshot``                       9
-``cover_close_take_queued``                       502
-``cover_close_after_take``                        782
+``cover_close_take_queued``                       504
+``cover_close_after_take``                        784
+``cover_zero_count_next_kept``                    120
+``cover_zero_count_no_next``                       18
 ``cover_head_weight_change``                       24
-``cover_result_ok``                           254,283
+``cover_result_ok``                           277,792
 ``cover_result_busy``                              42
 ``cover_result_bad_table``                          2
 ``cover_result_bad_index``                          1
 ``cover_result_bad_value``                          2
 ``cover_result_slverr``                             2
-``cover_commit_accepted``                         569
+``cover_commit_accepted``                         633
 ``cover_commit_rejected``                           8
 ``cover_commit_discarded``                          8
 ``cover_meet_commit_sync``                          1
 ``cover_meet_hint_sync``                            1
-``cover_meet_report_pass``                        505
+``cover_meet_report_pass``                        509
 ``cover_meet_report_sync``                          1
 ``cover_meet_report_repeat``                        5
 ``cover_meet_write_commit``                        40
-``cover_meet_cmd_ind_cmd``                        626
+``cover_meet_cmd_ind_cmd``                        690
 ``cover_meet_sync_init``                            1
-``cover_meet_read_reset``                          38
+``cover_meet_read_reset``                          40
 ``cover_meet_ind_init``                             1
 ``cover_meet_stream_reset``                         4
 ``cover_meet_quiet_pending``                        1
-``cover_meet_ports_interleave``                41,154
+``cover_meet_ports_interleave``                51,620
 ``cover_hint_late``                                48
 ``cover_quiet_placed``                              9
 ``cover_quiet_deferred``                            9

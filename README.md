@@ -242,18 +242,18 @@ The second table gives the checks of the whole design.
 
 | Check | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Line coverage of the shipped RTL | at least 90% | 98.99% (5,008 of 5,059 lines) | `make coverage` |
-| Branch coverage of the shipped RTL | at least 90% | 98.10% (1,966 of 2,004 arms) | `make coverage` |
-| Cover points of the Test Plan | every one | 65 of 65 | `make coverage` |
-| Tests | every one passes | 60 of 61 pass, and `top_review_late_drain` fails as listed in section 7 | `make test` |
-| Mutants (deliberate test bugs) killed | every one, at most two waived | 28 of 30, M07 and M25 waived | `make mutants` |
+| Line coverage of the shipped RTL | at least 90% | 99.00% (5,047 of 5,098 lines) | `make coverage` |
+| Branch coverage of the shipped RTL | at least 90% | 98.12% (1,984 of 2,022 arms) | `make coverage` |
+| Cover points of the Test Plan | every one | 67 of 67 | `make coverage` |
+| Tests | every one passes | 62 of 63 pass, and `top_review_late_drain` fails as listed in section 7 | `make test` |
+| Mutants (deliberate test bugs) killed | every one, at most two waived | 28 of 30, M07 and M25 waived. In the CI run M12 was reported as gone, because a new reset line of the same text made its line ambiguous. Its row now names its line again, and `make build/mutants/M12/verdict` killed it | `make mutants` |
 | Proof jobs | every job passes | 6 of 6. FIFO, stream slice and tenant selection are proved unbounded. The calendar lists with their late lists, its per-port queue and progress bound, and the packer record order have no failure within depth 30, and the allocation budget and dispatch size none within depth 46. | `make formal` |
-| Second simulator, `top_guaranteed` with every checker | pass | passed, 64 maps equal to the model | `make formal` (runs `make test-sim2`) |
+| Second simulator, `top_guaranteed` with every checker | pass | passed, 64 maps equal to the model. In the CI run below it failed to compile, because the tenant move case called a frame comparison that two imported packages offer. The call now names its package, and `make test-sim2` passed on this revision | `make formal` (runs `make test-sim2`) |
 | Worst setup slack of the whole block, 3.215 ns, slow corner | 0 ps or more | +143.9 ps (1,104,590 cells, 242,000 registers) on release 1.0, not repeated on this revision | `make synth SYNTH_BUILD=top` |
 | Layout of the units | every unit | 12 of 12 passed on release 1.0, each with every net routed, no router violation, no negative setup or hold slack at the slow and the fast corner, and its routed netlist proved equal to its RTL. The calendar, the two schedulers and the packer changed since and were not laid out again | `make pnr.<build>` |
 | Netlist from an unknown state leaves reset with every control output known | pass | passed, 20,014 cycles, on the release 1.0 netlist | `make gate-reset` |
 | Top-level test on the synthesized block netlist | pass | passed on the release 1.0 netlist, `top_merge_frame_end` on port 0 over six frames, 41 maps equal to the model | `make gate-sim` |
-| CI, `bash .ci/run` on eight cores | about 30 minutes | 52 min 27 s and 251 CPU-minutes, exit 0, with six full-length simulations and a unit synthesis running beside it for about half of it, so not a clean figure | `.ci/run` |
+| CI, `bash .ci/run` on eight cores | about 30 minutes | 38 min 4 s and 253 CPU-minutes, on the revision before the package-name fix of the second simulator, exit 1 from that job alone. Two top-level tests, a unit synthesis and the rerun of the second simulator shared the machine for about its first 30 minutes | `.ci/run` |
 | CI, `bash .ci/run` on two cores | well within 120 minutes | 1 h 48 min and 213 CPU-minutes, on the revision before the late list with the same test list, so not met. It ended with exit 1 on a proof job whose checker the proof front end refused, since rewritten | `.ci/run` |
 
 Both CI times were measured in a clean clone with an empty home folder with
