@@ -321,11 +321,13 @@ calendar request each, `top_review_move_all` ends every pass of the move
 builds at 8,360 cycles, within the budget of 8,450, where the earlier RTL
 ended them at 16,520 cycles.
 
-The deadline is now met in 18 of the 19 settings of the full-length sweep,
-from a round and grain of 32 words to a round of 38,880 words, with eight
-ports at full load and a commit in every frame. It is still missed at a
-round and grain of 32 words when most dispatches end a round with a select
-to wait for, with one tenant or with light T-CONTs. The known issues are
+On the revision before this one, the deadline was met in 18 of the 19
+settings of the full-length sweep, from a round and grain of 32 words to a
+round of 38,880 words, with eight ports at full load and a commit in every
+frame, and this revision gave the same last records at the six settings of
+`make test`. It is still missed at a round and grain of 32 words when most
+dispatches end a round with a select to wait for, with one tenant or with
+light T-CONTs. The known issues are
 listed below with their figures.
 
 ## 7. Known issues
