@@ -339,7 +339,7 @@ are reported as known failures without failing CI.
 | Issue | Reason and best figure |
 | --- | --- |
 | Deadline missed with one tenant draining at a 32-word round (`top_review_late_drain`) | With every T-CONT of a port in one tenant at a round and grain of 32 words, every dispatch ends a round and the tenant must wait for its next T-CONT's select, so a dispatch takes four port turns. Once a T-CONT has waited a frame it holds 64 saved words, so the 256 T-CONTs served first go back to their calendar holding an allocation, and when the budget is spent the take's select must set aside the 767 T-CONTs ahead of them, one per turn. The map of frame 4 misses 34,000 cycles on every port, latest 35,233 cycles, and later maps are on time (a run with the error limit raised; the test stops at the first failure). The allocation count, which lets a tenant with no allocation left sit out, shortens later frames (512, 256 and then no set-asides) but not this one (Design Review, DR-26, DR-45). A calendar that carries a round end's insert and the select of its take in one turn, or a choice of the next T-CONT two rounds ahead, would shorten the dispatch. |
-| Deadline missed at a 32-word round with light T-CONTs (`top_sweep_r32_g32_mix_long`) | In the full-length sweep at a round and grain of 32 words with heavy and light T-CONTs, `build_within_deadline_a` fails on the port 0 map of frame 4, the first after the queues are primed, and the run stops there. Three quarters of the T-CONTs hold 32 to 80 words, so most dispatches end a round and most tenants wait for a select at once, the wait of the row above. The cause was not analysed further. The other 18 settings of the full-length sweep meet the deadline (section 5). |
+| Deadline missed at a 32-word round with light T-CONTs (`top_sweep_r32_g32_mix_long`) | In the full-length sweep at a round and grain of 32 words with heavy and light T-CONTs, `build_within_deadline_a` fails on the port 0 map of frame 4, the first after the queues are primed, and the run stops there. Three quarters of the T-CONTs hold 32 to 80 words, so most dispatches end a round. A run of that build on the revision before this one, with its turns counted, found the calendar busy in 93% of port 0's surplus turns: the insert and select of round ends took 62% of them, set-asides 21% and wait moves 9%, one calendar step per port turn. The full-length run was not repeated on this revision. The other 18 settings of the full-length sweep meet the deadline (section 5). |
 | Overflow walk without a bound (Design Review, DR-27) | A calendar base move walks the whole overflow list, one step per entry, including entries it leaves in place. In a case worked by hand in the review (two weight-64 T-CONTs and 1,000 weight-1 T-CONTs whose start tags are 2^23 ahead of the tenant virtual time, at the reset round) a frame takes about 17,000 walk steps, far past the deadline. No test reaches it. A second overflow level, filed when the base enters its span, would bound it. |
 | Filing order after a tenant sits out on a zero allocation count (Design Review, DR-43) | A tenant that sits out because none of its calendar entries holds an allocation keeps its entries in place, and the next T-CONT it keeps and the T-CONTs it set aside earlier in the phase are filed at the end of the phase behind them. A T-CONT set aside there can therefore be served later in the next frame than the entries it was ahead of. `top_review_spent_hold` reaches the case with every map equal to the model. Filing them at the head of their lists, or in the late list, would keep the old order. |
 | Set-aside T-CONTs of weight 32 wait behind the T-CONTs served (`top_all_granted_w32`, Design Review, DR-41) | A calendar bucket spans 2^16 tag units, which is 512 words of service of a T-CONT of weight 32. The T-CONTs served in a frame go back into the bucket during the phase, ahead of the T-CONTs set aside, which are filed at the close, so with the allocation budget spent in every frame the same T-CONTs are taken first again. In the all-granted plan with T-CONTs of weight 32, 5,458 of 8,192 backlogged T-CONTs were granted in 8 frames, every map equal to the model. The wait is within the bucket term of the Test Plan's lag bound. With T-CONTs of weight one every T-CONT is granted (`top_all_granted`). Filing the set-aside T-CONTs into the late list at the close would remove it. |
