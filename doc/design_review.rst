@@ -551,9 +551,9 @@ setting 653 of 3,122 calendar steps of the late build were set-asides. A
 tenant none of whose calendar entries holds an allocation now sits out at
 once when the budget is spent (Interface Specification, section 13.3, step
 1), which the T-CONT scheduler decides from an allocation count per tenant
-(Microarchitecture, section 3.7). A reviewer who had seen neither RTL nor
-testbench worked cases through the specification and the plan before the RTL
-was written. The table lists what was found.
+(Microarchitecture, section 3.7). The plan was reviewed with only the
+requirements, the Interface Specification and the plan, by working cases
+through them before the RTL was written. The table lists what was found.
 
 .. list-table::
    :header-rows: 1
@@ -652,9 +652,9 @@ frame that misses still sets aside 767 T-CONTs (DR-45), and the maps of frame
 
 A tenant move was planned as one calendar insert under the new tenant in
 place of a removal and an insertion, so that a pass update pushes at most one
-request (DR-28). A reviewer who had seen neither RTL nor testbench worked
-cases through the specification and the plan before the RTL was changed. The
-table lists what was found.
+request (DR-28). The change was reviewed with only the requirements, the
+Interface Specification and the plan, by working cases through them before
+the RTL was changed. The table lists what was found.
 
 .. list-table::
    :header-rows: 1
