@@ -749,7 +749,10 @@ order. A key ``x`` goes to the end of the late list when ``x`` is before
 number) is at least ``64 * 2^16``, and to the end of bucket
 ``(x >> 16) mod 64`` otherwise. An insertion into an empty calendar first
 sets ``cb`` to ``x`` with the low 16 bits cleared, so its entry goes to a
-bucket.
+bucket. The filings at the end of a surplus phase of the T-CONTs that were
+set aside or chosen as next T-CONT (section 13.5) are the exception. Each
+goes to the end of the late list of its ready calendar whatever its key,
+and one into an empty calendar sets ``cb`` first as above.
 
 The first entry of a calendar is the head of the late list when that list
 is not empty, and then ``cb`` does not move. Otherwise, when the first entry
@@ -765,10 +768,11 @@ went there, and otherwise the head of the bucket of ``cb``. The base of
 bucket ``b`` is ``cb + ((b - (cb >> 16)) mod 64) * 2^16``. Removal takes an
 entry out of its list and never moves ``cb``.
 
-The late list holds the entries whose keys fell behind the base, which are
-owed service, so they come before every bucket and among themselves first
-filed first. A key is never ``2^31`` from ``cb`` or more, because tags stay
-within the range of section 20.
+The late list holds the entries whose keys fell behind the base and the
+T-CONTs that a phase chose or set aside without serving them. Both are owed
+service, so they come before every bucket and among themselves first filed
+first. A key is never ``2^31`` from ``cb`` or more, because tags stay within
+the range of section 20.
 
 Selection. Selecting a T-CONT for tenant ``t`` is done as follows:
 
@@ -803,9 +807,10 @@ A T-CONT holds an allocation in this frame when the pass gave it a
 guaranteed allocation (a poll included) or a surplus dispatch gave it words.
 Step 1 keeps a tenant whose T-CONTs can no longer receive words from setting
 each of them aside. Its calendar entries stay where they are, and it raises
-no ``v[t]``. The next T-CONT that it keeps and the T-CONTs that it set aside
-before step 1 applied are filed at the end of the phase (section 13.5),
-behind the entries that stayed.
+no ``v[t]``. The T-CONTs that it set aside before step 1 applied and the
+next T-CONT that it keeps are filed at the end of the phase into the late
+list of its ready calendar (section 13.5), ahead of the entries that stayed
+and in the order in which they were taken out.
 
 Rounds. When a T-CONT becomes current, or continues as current, its round
 is ``R = L[i]`` at weight ``wr = wc[i]`` with ``served = 0``. Then, if the
@@ -901,10 +906,15 @@ capacity ``C`` is below ``16 + HMAX`` or there is no candidate.
 7. If ``R`` is zero or step 4 ended the round, the round ends.
 
 At the end of the phase every tenant's current T-CONT ends its round, and
-is inserted when 16 words or more remain. Then its next T-CONT is inserted
-again, and then every T-CONT set aside, in the order in which they were set
-aside, each with its tags unchanged and its ``wc[i]`` added back to
-``W[t]``. A reserved allocation that received no words gives no record.
+is inserted when 16 words or more remain. Then every T-CONT set aside, in
+the order in which they were set aside, and after them the tenant's next
+T-CONT are filed at the end of the late list of the tenant's ready calendar
+(section 13.3), each with its tags unchanged. Each set-aside T-CONT adds its
+``wc[i]`` back to ``W[t]``. The T-CONTs that the phase set aside or chose
+next were taken out of the calendar ahead of every entry that stayed, so
+they come first in the next phase, in the same order, unless a pass update
+moves them (section 13.4). A reserved
+allocation that received no words gives no record.
 A T-CONT can hold at most one allocation in a frame, and its guaranteed and
 surplus words merge into it.
 

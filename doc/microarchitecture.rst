@@ -565,8 +565,9 @@ set aside                         the select, spent, or none when the
 select                            the select, spent when the command says so,
                                   or none when spent and the count is zero
 set-aside answer                  none
-close of a surplus phase          one insert per next or set-aside T-CONT,
-                                  and per current one with 16 words or more
+close of a surplus phase          one insert per current T-CONT with 16
+                                  words or more, then one late insert per
+                                  set-aside T-CONT, then one per next T-CONT
 ================================  ===========================================
 
 The tags of a pass update are formed by the tag unit between stages 2 and
@@ -687,8 +688,13 @@ between stage 0 and stage 7.
 The close of a surplus phase is handed over before the port has settled.
 The phase-end sequence of the port first waits until the port holds no
 command, no operation between stages 0 and 7, no request unanswered and no
-set-aside answer, and only then ends the rounds, files the next T-CONTs and
-drains the set-aside list. A held command is not replaced by the close
+set-aside answer, and only then ends the rounds, drains the set-aside list
+and files the next T-CONTs. The inserts of the set-aside and next T-CONTs
+carry ``late`` in ``cal_req_t``, which files them into the late list of the
+ready calendar (section 5.3). The set-aside list of a port is drained before
+any next T-CONT of the port is filed, because a tenant's set-asides were
+always taken out of its calendar before its next T-CONT was chosen, and the
+late list must keep that order. A held command is not replaced by the close
 command. The T-CONT scheduler reports the port idle to the tenant scheduler
 only when all of these are clear and no close is running. The close gives its
 phase done only when every request that it pushed has been answered, so the
@@ -762,7 +768,7 @@ List           Entries                              Occupied when        List wo
 =============  ===================================  ===================  =================
 bucket ``b``   keys in bucket ``b`` of the horizon  ``map[b]`` is set    ``{t, c, b}``
 overflow       keys at or beyond the horizon        ``overflow`` is set  ``2048 + {t, c}``
-late           keys behind the base                 ``late`` is set      ``2080 + {t, c}``
+late           keys behind the base, close filings  ``late`` is set      ``2080 + {t, c}``
 =============  ===================================  ===================  =================
 
 The registers of one calendar are listed below. A calendar is empty when
@@ -815,6 +821,8 @@ under way. Requests of one port are carried out and answered in the order in
 which they were taken. An answer leaves in cycle 7 after the issue cycle of
 its port, so two answers never meet.
 
+The ``late`` field of an insert is set only by the close of a surplus phase,
+for a set-aside or next T-CONT, whose node is never linked (section 3.7).
 The ``spent`` field of a select is set by the T-CONT scheduler when the
 select is made for a take while the allocation budget is sure to be spent.
 An insert, reinsert, remove or select answers once. A select with ``spent``
@@ -936,12 +944,16 @@ number, and compares the registers of both tenants and their select order
 with its model.
 
 An ``INSERT``, a ``MOVE`` and a ``WALK`` file their node by its key ``x`` in
-the calendar as it stands after the node is unlinked. The list is chosen
-as given below, and the node is appended at the tail of that list.
+the calendar as it stands after the node is unlinked. An ``INSERT`` goes to
+the ready calendar when its start key is at or before ``v[t]``, or when it
+carries ``late``, and to the wait calendar otherwise. The list is chosen as
+given below, and the node is appended at the tail of that list.
 
 ===============================================  =================  ===================
 Condition                                        List               Base
 ===============================================  =================  ===================
+``late`` is set and the calendar is empty        late               set to ``x >> 16``
+``late`` is set                                  late               kept
 the calendar is empty                            bucket of ``x``    set to ``x >> 16``
 ``x`` is behind the base                         late               kept
 ``x`` is ``64 * 2^16`` or more ahead of ``cb``   overflow           kept
@@ -1178,9 +1190,14 @@ Assertion                            Rule
                                      calendar, while a wait ``MOVE`` into an
                                      empty ready calendar still sets the ready
                                      base
-``late_filed_behind_base_a``         a filing into a calendar that keeps its
-                                     base goes to the late list exactly when
-                                     its key is behind that base
+``late_filed_behind_base_a``         a filing without ``late`` into a
+                                     calendar that keeps its base goes to the
+                                     late list exactly when its key is behind
+                                     that base
+``close_filed_late_a``               an ``INSERT`` with ``late`` finds its
+                                     node unlinked, goes to the late list of
+                                     the ready calendar, and sets the base
+                                     only when that calendar was empty
 ``filed_list_one_kind_a``            a filed node names at most one of the late
                                      and overflow lists, and bucket 0 with it
 ``normalize_with_late_clear_a``      a ``NORMALIZE`` is issued only for a

@@ -358,6 +358,7 @@ package ccd_pkg;
     logic [TAG_W-1:0]    key_finish;
     tag_t                vtime;
     logic                spent;       // select with the budget spent
+    logic                late;        // close filing, ready late list
   } cal_req_t;
 
   typedef struct packed {
