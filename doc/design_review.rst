@@ -531,13 +531,11 @@ The table lists what both found.
        filed at the close, so the same T-CONTs are taken first again in the
        next frame. The wait stays within the bucket term of the Test Plan's
        lag bound.
-     - Not fixed in this revision. Filing the set-aside T-CONTs at the close
-       into the late list of their ready calendar, whatever their keys,
-       would put them ahead of the T-CONTs served. The test's premise, two
-       rounds owed in the run, now holds with T-CONTs of weight one, and the
-       weight-32 plan is kept as a known failure.
+     - The close puts the set-aside, next and unserved current T-CONTs back
+       at the head of the late list of their ready calendar, whatever their
+       keys, so they come before the T-CONTs served in the phase (section 9).
      - ``make test``: ``top_all_granted``. ``make test-long``:
-       ``top_all_granted_w32`` (known failure)
+       ``top_all_granted_w32``
 
 7. Review of the allocation count
 =================================
@@ -585,11 +583,8 @@ through them before the RTL was written. The table lists what was found.
        sits out keeping D. The close files D and A behind E, so A, the most
        owed, is served third in the next frame, where the old rule served it
        first.
-     - The specification now states that a kept next T-CONT and earlier
-       set-asides are filed at the end of the phase behind the entries that
-       stayed. Filing them at the head of their lists, or into the late list,
-       would restore the old order and is listed as an open question with
-       DR-41.
+     - The close puts A and then D back at the head of the late list, ahead
+       of E, which restores the old order (section 9).
      - ``make test``: ``top_review_spent_hold``, set-asides made before
        the count reaches zero and a kept next T-CONT, every map compared
        with the model. ``make test-long``: the model's lag runs
@@ -691,3 +686,83 @@ the RTL was changed. The table lists what was found.
        been answered (Microarchitecture, section 3.7).
      - Checker assertion ``pass_finds_room_a`` in every simulation that
        binds the T-CONT scheduler checker
+
+9. Review of the close filings
+==============================
+
+The close of a surplus phase was changed to file the set-aside and next
+T-CONTs into the late list of their ready calendar, to remove the order
+faults of DR-41 and DR-43. The change was reviewed with only the
+requirements, the Interface Specification and the plan, by working cases
+through them before the RTL was changed. The first plan appended them at
+the end of the late list. The table lists what was found, and the plan was
+fixed as given before the RTL was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 9 35 30 20
+
+   * - ID
+     - Severity
+     - Failing case
+     - Fix
+     - Test or run
+   * - DR-50
+     - major
+     - Appended filings can land behind entries already in the late list.
+       With A, C, D and E all in a ready late list and the case of DR-43,
+       the close gives E, A, D. With T-CONTs of weight 32 at a 32-word
+       round, a served T-CONT whose new key is still behind the base goes
+       to the end of the late list during the phase, and the close's
+       filings queue behind it, so the same T-CONTs are served first again.
+     - The close puts its T-CONTs at the head of the late list, one at a
+       time in the reverse of the order in which they were taken out, so
+       the list begins with them in that order.
+     - ``make test``: ``calendar``, head filings into an empty calendar,
+       behind an occupied late list and with a key ahead of the base.
+       ``top_review_spent_hold``, the order of DR-43. ``make test-long``:
+       ``top_all_granted_w32``
+   * - DR-51
+     - major
+     - A current T-CONT whose round received no words was filed by key at
+       the close. With bucket 3 holding R and S, A current with next B,
+       A's round ends on capacity and goes back as R, S, A, B is promoted
+       and R becomes next, and the phase closes. B is filed behind A,
+       which was served in the phase, though B has the smallest finish tag.
+     - A current T-CONT whose round received no words is put back at the
+       head of the late list with the set-aside and next T-CONTs, between
+       them.
+     - ``make test``: ``tcont_sched``, a close with an unserved current
+       T-CONT, and every map of the top-level tests compared with the model
+   * - DR-52
+     - major
+     - A pass update that changes a weight removes and inserts its T-CONT
+       again. A T-CONT in the late list whose weight toggles between 32 and
+       31 in every commit goes to the end of the list in every pass, and
+       with 48 entries ahead of it and 16 takes per frame it is never
+       served while the commits go on. The start-tag window does the same
+       to a T-CONT that stays more than a frame behind ``v[t]``.
+     - A T-CONT in a late list that a pass update removes and inserts again
+       into the same calendar of the same tenant keeps its place.
+     - ``make test``: ``calendar``, reinserts of the head, a middle node and
+       the tail of a late list. Checker assertion
+       ``late_reinsert_in_place_a``
+   * - DR-53
+     - major
+     - An overrun that cuts a surplus phase while a select with the budget
+       spent is setting T-CONTs aside cleared the allocation flags that the
+       select reads. The chain then set aside every entry of the ready
+       calendar and raised ``v[t]`` through the wait calendar, up to about
+       2,046 turns with the close, while the next boundary waited.
+     - The allocation flags of a port are held from the abort until its
+       pass phase starts, so the chain ends as it would have in an uncut
+       phase. The grant table's allocations are still cleared at the abort.
+     - ``make test``: ``tenant_sched``, an abort during a set-aside chain
+   * - DR-54
+     - minor
+     - The specification said that a T-CONT that became eligible during a
+       round is served at most one round late. Behind a late list of 48
+       entries and 16 takes per frame it waits about three frames.
+     - The statement names the late list ahead of such a T-CONT.
+     - None, a statement of the rule
+

@@ -749,10 +749,10 @@ order. A key ``x`` goes to the end of the late list when ``x`` is before
 number) is at least ``64 * 2^16``, and to the end of bucket
 ``(x >> 16) mod 64`` otherwise. An insertion into an empty calendar first
 sets ``cb`` to ``x`` with the low 16 bits cleared, so its entry goes to a
-bucket. The filings at the end of a surplus phase of the T-CONTs that were
-set aside or chosen as next T-CONT (section 13.5) are the exception. Each
-goes to the end of the late list of its ready calendar whatever its key,
-and one into an empty calendar sets ``cb`` first as above.
+bucket. The T-CONTs that a surplus phase took out of a ready calendar and
+gives back unserved at its end (section 13.5) are the exception. Each is
+put at the head of the late list of its ready calendar whatever its key,
+and one put into an empty calendar sets ``cb`` first as above.
 
 The first entry of a calendar is the head of the late list when that list
 is not empty, and then ``cb`` does not move. Otherwise, when the first entry
@@ -769,10 +769,11 @@ bucket ``b`` is ``cb + ((b - (cb >> 16)) mod 64) * 2^16``. Removal takes an
 entry out of its list and never moves ``cb``.
 
 The late list holds the entries whose keys fell behind the base and the
-T-CONTs that a phase chose or set aside without serving them. Both are owed
-service, so they come before every bucket and among themselves first filed
-first. A key is never ``2^31`` from ``cb`` or more, because tags stay within
-the range of section 20.
+T-CONTs that a phase gave back unserved. Both are owed service, so they come
+before every bucket. Entries filed at the end of the list are taken first
+filed first, and those put at its head come before them. A key is never
+``2^31`` from ``cb`` or more, because tags stay within the range of section
+20.
 
 Selection. Selecting a T-CONT for tenant ``t`` is done as follows:
 
@@ -808,9 +809,9 @@ guaranteed allocation (a poll included) or a surplus dispatch gave it words.
 Step 1 keeps a tenant whose T-CONTs can no longer receive words from setting
 each of them aside. Its calendar entries stay where they are, and it raises
 no ``v[t]``. The T-CONTs that it set aside before step 1 applied and the
-next T-CONT that it keeps are filed at the end of the phase into the late
-list of its ready calendar (section 13.5), ahead of the entries that stayed
-and in the order in which they were taken out.
+next T-CONT that it keeps are put back at the end of the phase at the head
+of the late list of its ready calendar (section 13.5), ahead of every entry
+that stayed and in the order in which they were taken out.
 
 Rounds. When a T-CONT becomes current, or continues as current, its round
 is ``R = L[i]`` at weight ``wr = wc[i]`` with ``served = 0``. Then, if the
@@ -833,7 +834,8 @@ up over a run.
 When the tenant has no current T-CONT after a round ends, one is taken at
 once. The next T-CONT is thus chosen one round ahead, which keeps the
 calendar selection off the dispatch loop, and a T-CONT that became eligible
-during a round is served at most one round late.
+during a round is served at most one round late, behind the T-CONTs in the
+late list of its ready calendar.
 
 13.4 Pass updates
 -----------------
@@ -859,6 +861,11 @@ In step 10.5 of the pass, with ``NA`` and ``BE`` from 10.4:
    becomes ``v[t] + d``. A T-CONT whose ``s[i]`` changes gets
    ``f[i] = s[i] + INC(L[i], wc[i])`` and is removed and inserted again.
 6. A T-CONT in no calendar after these steps gets ``f[i] = max(f[i], v[t])``.
+
+When step 3 or step 5 removes a T-CONT that is in a late list and inserts
+it again into the same calendar of the same tenant, it keeps its place in
+that late list instead. A commit that changes weights in every frame
+therefore cannot keep an owed T-CONT from the head of the list.
 
 A T-CONT removed from the scheduler by 10.1 or 10.2 also gets
 ``f[i] = max(f[i], v[t])`` with the tenant it is recorded under, so that no
@@ -905,16 +912,22 @@ capacity ``C`` is below ``16 + HMAX`` or there is no candidate.
    stood in step 1.
 7. If ``R`` is zero or step 4 ended the round, the round ends.
 
-At the end of the phase every tenant's current T-CONT ends its round, and
-is inserted when 16 words or more remain. Then every T-CONT set aside, in
-the order in which they were set aside, and after them the tenant's next
-T-CONT are filed at the end of the late list of the tenant's ready calendar
-(section 13.3), each with its tags unchanged. Each set-aside T-CONT adds its
-``wc[i]`` back to ``W[t]``. The T-CONTs that the phase set aside or chose
-next were taken out of the calendar ahead of every entry that stayed, so
-they come first in the next phase, in the same order, unless a pass update
-moves them (section 13.4). A reserved
-allocation that received no words gives no record.
+At the end of the phase every tenant's current T-CONT whose round received
+words ends its round, and is inserted when 16 words or more remain. The
+other T-CONTs that the phase took out of the tenant's ready calendar are
+then put back unserved, each with its tags unchanged, at the head of the
+late list of that calendar (section 13.3). They are put there one at a
+time, the next T-CONT first, then the current T-CONT if its round received
+no words, then every T-CONT set aside, from the last set aside to the
+first. A T-CONT put into an empty calendar sets ``cb`` first. Each
+set-aside T-CONT adds its ``wc[i]`` back to ``W[t]``.
+
+The late list then begins with the set-aside T-CONTs in the order in which
+they were set aside, followed by the current and the next T-CONT. This is
+the order in which the phase took them out of the calendar, ahead of every
+entry that stayed, so they come first in the next phase in that order
+unless a pass update moves them (section 13.4). A reserved allocation that
+received no words gives no record.
 A T-CONT can hold at most one allocation in a frame, and its guaranteed and
 surplus words merge into it.
 

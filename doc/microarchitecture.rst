@@ -79,7 +79,9 @@ phase. The tenant scheduler issues no take in the turn that sees the abort,
 so that no take is left pending for the next build.
 
 The abort comes in the first cycle of the new boundary phase, and the grant
-table clears the port's allocations in that cycle. Work of the cut build
+table clears the port's allocations in that cycle, and keeps the
+allocation flags that the calendar reads until the pass phase starts
+(section 5.1). Work of the cut build
 that is already in a pipeline still completes, so that the scheduler state
 stays consistent, and its allocations must not reach the new build. The pass
 drops the allocation and the tenant beat of every visit that finishes after
@@ -154,9 +156,9 @@ are waiting when no other tenant can dispatch. With ``C = 38,880`` and
 chain of ``S`` T-CONTs ``S`` steps. A tenant that has no entry with an
 allocation left sits out in the turn of its take, so a port in which every
 T-CONT that receives surplus words leaves at the end of its round spends no
-turn on set-asides. The close files
-the next and the set-aside T-CONTs after the surplus done, while the packing phase runs, and
-must end before the boundary work of the next build (section 2.2). The
+turn on set-asides. The close puts the set-aside, next and unserved
+current T-CONTs back after the surplus done, while the packing phase runs,
+and must end before the boundary work of the next build (section 2.2). The
 latest last record of each setting, measured at full load with a commit in
 every frame, is in the README.
 
@@ -565,9 +567,12 @@ set aside                         the select, spent, or none when the
 select                            the select, spent when the command says so,
                                   or none when spent and the count is zero
 set-aside answer                  none
-close of a surplus phase          one insert per current T-CONT with 16
+close of a surplus phase          one insert per current T-CONT whose
+                                  round received words and that keeps 16
                                   words or more, then one late insert per
-                                  set-aside T-CONT, then one per next T-CONT
+                                  next T-CONT, per current T-CONT whose
+                                  round received none, and per set-aside
+                                  T-CONT, the last set aside first
 ================================  ===========================================
 
 The tags of a pass update are formed by the tag unit between stages 2 and
@@ -688,13 +693,17 @@ between stage 0 and stage 7.
 The close of a surplus phase is handed over before the port has settled.
 The phase-end sequence of the port first waits until the port holds no
 command, no operation between stages 0 and 7, no request unanswered and no
-set-aside answer, and only then ends the rounds, drains the set-aside list
-and files the next T-CONTs. The inserts of the set-aside and next T-CONTs
-carry ``late`` in ``cal_req_t``, which files them into the late list of the
-ready calendar (section 5.3). The set-aside list of a port is drained before
-any next T-CONT of the port is filed, because a tenant's set-asides were
-always taken out of its calendar before its next T-CONT was chosen, and the
-late list must keep that order. A held command is not replaced by the close
+set-aside answer. Only then does it go through four passes over the
+port. It ends the rounds of the current T-CONTs that received words, then
+files the next T-CONTs, then the current T-CONTs whose rounds received no
+words, and then drains the set-aside list from its tail. The inserts of the
+last three passes carry ``late`` in ``cal_req_t``, which puts the node at
+the head of the late list of the ready calendar (section 5.3). A tenant's
+set-asides were always taken out of its calendar before its current T-CONT,
+and that before its next T-CONT, so putting them at the head in the reverse
+order leaves the late list in the order in which they were taken out. The
+set-aside list is a ring in one RAM per port, so it is read from its tail
+as easily as from its head. A held command is not replaced by the close
 command. The T-CONT scheduler reports the port idle to the tenant scheduler
 only when all of these are clear and no close is running. The close gives its
 phase done only when every request that it pushed has been answered, so the
@@ -822,7 +831,8 @@ which they were taken. An answer leaves in cycle 7 after the issue cycle of
 its port, so two answers never meet.
 
 The ``late`` field of an insert is set only by the close of a surplus phase,
-for a set-aside or next T-CONT, whose node is never linked (section 3.7).
+for a set-aside, next or unserved current T-CONT, whose node is never linked
+(section 3.7).
 The ``spent`` field of a select is set by the T-CONT scheduler when the
 select is made for a take while the allocation budget is sure to be spent.
 An insert, reinsert, remove or select answers once. A select with ``spent``
@@ -847,7 +857,12 @@ wait until its final answer.
 ``pck_cal_tcont_has`` is the grant table's register of the T-CONTs that hold
 an allocation in the build, per port. A bit is set in the cycle after the
 grant table takes an allocation of the T-CONT, from the pass or a surplus
-dispatch, and every bit of a port is cleared at its boundary. It is the
+dispatch, and every bit of a port is cleared when its pass phase starts,
+and not at an abort. A set-aside chain that an abort finds under way is
+completed before the close, and with the flags cleared it would set aside
+every entry of its ready calendar and then raise ``v[t]`` through the wait
+calendar. Held until the pass, the flags give the chain the same end as
+in an uncut phase. It is the
 bit that the packer gives on ``pck_tns_query_tcont_has`` in the cycle in
 which it answers a query of that T-CONT.
 
@@ -947,13 +962,14 @@ An ``INSERT``, a ``MOVE`` and a ``WALK`` file their node by its key ``x`` in
 the calendar as it stands after the node is unlinked. An ``INSERT`` goes to
 the ready calendar when its start key is at or before ``v[t]``, or when it
 carries ``late``, and to the wait calendar otherwise. The list is chosen as
-given below, and the node is appended at the tail of that list.
+given below. The node is put at the head of the late list when the insert
+carries ``late``, and appended at the tail of its list otherwise.
 
 ===============================================  =================  ===================
 Condition                                        List               Base
 ===============================================  =================  ===================
-``late`` is set and the calendar is empty        late               set to ``x >> 16``
-``late`` is set                                  late               kept
+``late`` is set and the calendar is empty        late, head         set to ``x >> 16``
+``late`` is set                                  late, head         kept
 the calendar is empty                            bucket of ``x``    set to ``x >> 16``
 ``x`` is behind the base                         late               kept
 ``x`` is ``64 * 2^16`` or more ahead of ``cb``   overflow           kept
@@ -966,29 +982,43 @@ signed reading of the specification because no key is ``2^31`` or more from
 ``cb``. A ``WALK`` leaves an entry that would go to the overflow list where
 it is. An append reads the target list word in cycle 4 when the list is
 occupied, writes the next link of the node in cycle 4, and links the node
-behind the old tail in cycle 6. A filing into the late list is such an
-append and sets ``late``. An unlink that empties the late list clears
-``late``, as it clears a map bit or the overflow flag.
+behind the old tail in cycle 6. A filing at the head of the late list is
+the mirror of an append. It reads the late list word in cycle 4 when the
+list is occupied, writes the prev link of the node in cycle 4, and links the
+node ahead of the old head in cycle 6. A filing into the late list sets
+``late``. An unlink that empties the late list clears ``late``, as it
+clears a map bit or the overflow flag.
 
-A node can be filed into the list that already holds it. A reinsert does
-this when its new key falls in the same bucket, or when an owed T-CONT's
-key moves while it stays behind the base. The step unlinks and appends in
+A reinsert of a node that is in a late list, into the same calendar of the
+same tenant, leaves the node where it is (Interface Specification, section
+13.4). The step writes no link, no list word and no register, and gives its
+answer. The outcomes in a late list are given below.
+
+=============================  ========  ===================
+Late list before               Reinsert  Late list after
+=============================  ========  ===================
+``[X, N]``                     ``N``     ``[X, N]``
+``[N, X]``                     ``N``     ``[N, X]``
+``[X, N, Y]``                  ``N``     ``[X, N, Y]``
+=============================  ========  ===================
+
+A node can also be filed into the bucket that already holds it, when its
+new key falls in the same bucket. The step unlinks and appends in
 one pass over the list word. The unlink would write the old list word in
 cycle 5, after the append has read the same word in cycle 4, so in this
 case the old word is not written. The append takes the old head from the
 node's next link when the node was the head, and the old tail from its
 prev link when the node was the tail, and writes the one list word in
 cycle 6. A node that was alone in its list finds the list empty and
-becomes its only entry. The outcomes in a late list are given below, and a
-bucket behaves in the same way.
+becomes its only entry. The outcomes in a bucket are given below.
 
 =============================  ========  ===================
-Late list before               Reinsert  Late list after
+Bucket before                  Reinsert  Bucket after
 =============================  ========  ===================
 ``[X, N]``                     ``N``     ``[X, N]``
 ``[N, X]``                     ``N``     ``[X, N]``
 ``[X, N, Y]``                  ``N``     ``[X, Y, N]``
-``[N]``, buckets occupied      ``N``     ``[N]``
+``[N]``, other lists occupied  ``N``     ``[N]``
 =============================  ========  ===================
 
 When the calendar holds nothing but ``N``, it is empty once ``N`` is
@@ -1195,9 +1225,13 @@ Assertion                            Rule
                                      late list exactly when its key is behind
                                      that base
 ``close_filed_late_a``               an ``INSERT`` with ``late`` finds its
-                                     node unlinked, goes to the late list of
-                                     the ready calendar, and sets the base
-                                     only when that calendar was empty
+                                     node unlinked, goes to the head of the
+                                     late list of the ready calendar, and
+                                     sets the base only when that calendar
+                                     was empty
+``late_reinsert_in_place_a``         a reinsert of a node in a late list into
+                                     the same calendar of the same tenant
+                                     writes no link, list word or register
 ``filed_list_one_kind_a``            a filed node names at most one of the late
                                      and overflow lists, and bucket 0 with it
 ``normalize_with_late_clear_a``      a ``NORMALIZE`` is issued only for a
