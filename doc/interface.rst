@@ -743,13 +743,11 @@ A T-CONT is inserted into its tenant's ready calendar with key ``f[i]`` when
 ``s[i] <= v[t]``, and into the wait calendar with key ``s[i]`` otherwise.
 
 Calendar. Each calendar has a base ``cb``, a multiple of 2^16, 64 buckets,
-a late list and 64 spans. Every list keeps its entries in insertion order.
-The buckets cover the horizon, the ``2^22`` units from ``cb``, and the span
-of a key ``x`` is ``(x >> 22) mod 64``, so a span is as wide as the
-horizon. A key ``x`` goes to the end of the late list when ``x`` is before
-``cb``, to the end of its span when ``x - cb`` (taken as a signed number) is
-at least ``2^22``, and to the end of bucket ``(x >> 16) mod 64`` otherwise.
-An insertion into an empty calendar first
+a late list and an overflow list. Every list keeps its entries in insertion
+order. A key ``x`` goes to the end of the late list when ``x`` is before
+``cb``, to the end of the overflow list when ``x - cb`` (taken as a signed
+number) is at least ``64 * 2^16``, and to the end of bucket
+``(x >> 16) mod 64`` otherwise. An insertion into an empty calendar first
 sets ``cb`` to ``x`` with the low 16 bits cleared, so its entry goes to a
 bucket. The T-CONTs that a surplus phase took out of a ready calendar and
 gives back unserved at its end (section 13.5) are the exception. Each is
@@ -760,28 +758,15 @@ The first entry of a calendar is the head of the late list when that list
 is not empty, and then ``cb`` does not move. Otherwise, when the first entry
 is looked up and the bucket of ``cb`` is empty, ``cb`` moves to the base of
 the first non-empty bucket counting up from ``cb`` modulo 64. If every
-bucket is empty, ``cb`` moves instead to the base of the first non-empty
-span counting up from the span after that of ``cb``, which is
-``((cb >> 22) + k) * 2^22`` for the smallest ``k`` from 1 to 64 whose span
-``((cb >> 22) + k) mod 64`` is not empty. A span is entered when a move
-changes ``cb >> 22``. Each entry of the span entered whose key ``x`` has
-``x - cb``, taken as a signed number, below ``2^22`` is then taken off the
-span, in list order, and filed as an insertion would file it, so an entry
-whose key is now before ``cb`` goes to the end of the late list. The other
-entries of that span stay in their places. Their keys are at least
-``2^28 - 2^22`` ahead of ``cb``. If the late list and every bucket are
-still empty, the lookup moves ``cb`` again. The first entry is then the
-head of the late list if an entry went there, and otherwise the head of the
-bucket of ``cb``. The base of bucket ``b`` is
-``cb + ((b - (cb >> 16)) mod 64) * 2^16``. Removal takes an entry out of its
-list and never moves ``cb``.
-
-Every entry filed into a span is at least the horizon ahead of ``cb``, and
-``cb`` moves by less than the horizon through the buckets, so ``cb`` enters
-the span of an entry's key no later than the move that passes the key. An
-entry is taken off its span the first time ``cb`` enters it, unless its key
-is still ``2^28 - 2^22`` or more ahead. No key is ``2^31`` ahead of ``cb``,
-so that can happen at most seven times.
+bucket is empty, ``cb`` moves instead to the key of the first overflow entry
+with the low 16 bits cleared. After either move, every overflow entry whose
+key ``x`` has ``x - cb``, taken as a signed number, below ``64 * 2^16`` is
+taken off the overflow list, in list order, and filed as an insertion would
+file it, so an entry whose key is now before ``cb`` goes to the end of the
+late list. The first entry is then the head of the late list if an entry
+went there, and otherwise the head of the bucket of ``cb``. The base of
+bucket ``b`` is ``cb + ((b - (cb >> 16)) mod 64) * 2^16``. Removal takes an
+entry out of its list and never moves ``cb``.
 
 The late list holds the entries whose keys fell behind the base and the
 T-CONTs that a phase gave back unserved. Both are owed service, so they come
@@ -1213,9 +1198,6 @@ therefore stays within ``2^29`` of its virtual time, well inside half the
 range of ``2^31``.
 
 No search. A dispatch compares 16 tenant tags held in registers. Finding the
-first entry of a calendar is a find-first on a 64-bit occupancy map, and
-finding the first span is one on a second. The wait-to-ready moves handle
-each entry once per insertion. A span walk takes each entry off its span
-once, and leaves it in place at most seven times, and only an entry filed
-``2^28`` or more ahead of ``cb`` is left in place, so the walks of a frame
-are bounded by eight times its span filings.
+first entry of a calendar is a find-first on a 64-bit occupancy map. The
+overflow walk and the wait-to-ready moves handle each entry once per
+insertion, so their work is bounded by the insertions of the frame.

@@ -32,7 +32,7 @@ Module                  Holds
 ``ccd_sla_engine``      the pass, SLA state table (buckets, recorded values)
 ``ccd_cfg_bank``        two-generation tables, dirty maps, admission sums, commit
 ``ccd_tcont_sched``     T-CONT tag table, rounds, pass updates, current and next
-``ccd_calendar``        node memory, bucket, late and span lists, occupancy maps
+``ccd_calendar``        node memory, bucket, late and overflow lists, occupancy maps
 ``ccd_tenant_sched``    tenant tags, virtual time, tokens, the dispatch loop
 ``ccd_placer``          hints, regions of each frame, quiet windows, capacity step
 ``ccd_packer``          grant table, ONU lists, packing
@@ -128,7 +128,7 @@ dispatches                         ``D <= C / 32 + A``     one each
 round end that does not continue   at most ``D``           two calendar steps (insert, select)
 set-asides once the budget is      ``S <= 1,024 - A``      one calendar step each, inside the
 spent                                                      select of the take (section 5.3)
-moves and span walks               section 5.4             one step each
+moves and overflow filings         section 5.4             one step each
 close                              ``32 + S`` inserts      one step each, during the packing
                                                            phase
 =================================  ======================  ===================================
@@ -741,7 +741,7 @@ ingest state                1,024    350        ing
 SLA state                   1,024    about 110  sla
 tag table                   1,024    about 110  tcs
 calendar nodes              1,024    about 90   cal
-calendar list heads, tails  4,128    20         cal
+calendar list heads, tails  2,112    20         cal
 grant table                 1,024    about 40   pck
 statistics                  33       128        sts (live tenants, snapshot)
 ==========================  =======  =========  =================================
@@ -755,20 +755,20 @@ calendar occupancy maps and hints are registers.
 ``ccd_calendar`` holds the ready and wait calendars of every tenant of every
 port, as the Interface Specification, section 13.3, defines them. Node
 entries, node links and list words sit in per-port RAM banks, and the
-bucket and span maps, late flags and bases of the calendars are
+occupancy maps, late and overflow flags and bases of the calendars are
 registers. The unit carries out each request of the T-CONT scheduler as a
 series of steps, and issues at most one step of port ``p`` in each issue
 cycle of port ``p``. A select made once the allocation budget is spent also
 runs the chain of set-asides of its take, reading the allocation flags of
 the grant table.
 
-Each calendar has 129 lists, which are the 64 buckets, the 64 spans and
-the late list. A list is doubly linked through the node links, and its list
+Each calendar has 66 lists, which are the 64 buckets, the late list and the
+overflow list. A list is doubly linked through the node links, and its list
 word holds its head and tail. A list word is read only while its list is
 marked occupied, so the list word bank needs no initialization. The node
 entry holds the tenant and calendar of its node, and names its list by a
-six-bit number, a late bit and a span bit, of which at most one bit is set.
-The number is the bucket, or with the span bit the span. The lists of tenant ``t`` and
+bucket number, a late bit and an
+overflow bit, of which at most one bit is set. The lists of tenant ``t`` and
 calendar ``c`` (0 for ready, 1 for wait) of one port are placed as given
 below.
 
@@ -776,12 +776,12 @@ below.
 List           Entries                              Occupied when        List word address
 =============  ===================================  ===================  =================
 bucket ``b``   keys in bucket ``b`` of the horizon  ``map[b]`` is set    ``{t, c, b}``
-span ``j``     keys beyond the horizon in span j    ``spans[j]`` is set  ``2048 + {t, c, j}``
-late           keys behind the base, close filings  ``late`` is set      ``4096 + {t, c}``
+overflow       keys at or beyond the horizon        ``overflow`` is set  ``2048 + {t, c}``
+late           keys behind the base, close filings  ``late`` is set      ``2080 + {t, c}``
 =============  ===================================  ===================  =================
 
 The registers of one calendar are listed below. A calendar is empty when
-``map``, ``late`` and ``spans`` are all clear. ``cal_tcs_occupied[p][t]``
+``map``, ``late`` and ``overflow`` are all clear. ``cal_tcs_occupied[p][t]``
 is set while either calendar of tenant ``t`` is not empty, one cycle after
 the registers.
 
@@ -790,7 +790,7 @@ Register      Bits  Meaning
 ============  ====  ===================================
 ``map``       64    bucket ``b`` is occupied
 ``late``      1     the late list is occupied
-``spans``     64    span ``j`` is occupied
+``overflow``  1     the overflow list is occupied
 ``base``      16    ``cb`` without its low 16 bits
 ============  ====  ===================================
 
@@ -907,7 +907,7 @@ The calendar registers are written at the end of cycle 4 and read in cycle 1
 by the step and in cycle 5 by the planner. The allocation flag of the node of
 a step is read from ``pck_cal_tcont_has`` in cycle 1. The planner reads the
 head of the list that the next step starts from in cycle 7, which is the
-late list, a bucket or a span, and the word arrives in the issue
+late list, a bucket or the overflow list, and the word arrives in the issue
 cycle of that step.
 
 The planner registers the late flag of each calendar at L1 beside its map.
@@ -935,9 +935,9 @@ Step           Effect                                                Answer
 ``REMOVE``     unlinks the node if it is linked                      yes
 ``START``      opens the select context                              no
 ``NORMALIZE``  moves the base of one calendar and starts a walk of   no
-               the span it enters
-``WALK``       files one span entry again when its key is less than  no
-               the horizon ahead of the base, else leaves it
+               its overflow list
+``WALK``       files one overflow entry again when its key is less   no
+               than the horizon ahead of the base, else leaves it
 ``MOVE``       moves the first wait entry to the ready calendar, or  no
                ends the wait checks of the select
 ``POP``        removes the first ready entry and answers it          found
@@ -953,7 +953,7 @@ and ``found`` is set because the node was linked. The calendar checker
 asserts that the step leaves the base of the calendar it unlinks from
 (``foreign_unlink_keeps_base_a``), and its list checks compare the maps and
 flags of both calendars. The unit testbench moves the head, a middle node,
-the tail and the only node of a bucket, a late list and a span to
+the tail and the only node of a bucket, a late list and an overflow list to
 a tenant whose calendar is empty or holds one entry in the list of the same
 number, and compares the registers of both tenants and their select order
 with its model.
@@ -972,15 +972,14 @@ Condition                                        List               Base
 ``late`` is set                                  late, head         kept
 the calendar is empty                            bucket of ``x``    set to ``x >> 16``
 ``x`` is behind the base                         late               kept
-``x`` is ``2^22`` or more ahead of ``cb``        span of ``x``      kept
+``x`` is ``64 * 2^16`` or more ahead of ``cb``   overflow           kept
 otherwise                                        bucket of ``x``    kept
 ===============================================  =================  ===================
 
 The bucket of ``x`` is ``(x >> 16) mod 64``. The position of ``x`` is taken
 from ``(x >> 16) - base`` in 16 bits, read as a signed number, which is the
 signed reading of the specification because no key is ``2^31`` or more from
-``cb``. The span of ``x`` is ``(x >> 22) mod 64``. A ``WALK`` leaves an
-entry that would go to a span where
+``cb``. A ``WALK`` leaves an entry that would go to the overflow list where
 it is. An append reads the target list word in cycle 4 when the list is
 occupied, writes the next link of the node in cycle 4, and links the node
 behind the old tail in cycle 6. A filing at the head of the late list is
@@ -988,7 +987,7 @@ the mirror of an append. It reads the late list word in cycle 4 when the
 list is occupied, writes the prev link of the node in cycle 4, and links the
 node ahead of the old head in cycle 6. A filing into the late list sets
 ``late``. An unlink that empties the late list clears ``late``, as it
-clears a bucket or span map bit.
+clears a map bit or the overflow flag.
 
 A reinsert of a node that is in a late list, into the same calendar of the
 same tenant, leaves the node where it is (Interface Specification, section
@@ -1044,21 +1043,17 @@ select end.
 
 A ``MOVE`` or ``POP`` takes the head of the first list of its calendar.
 When ``late`` is set, this is the head of the late list. The base then stays
-where it is, whatever the buckets and the spans hold, and no
+where it is, whatever the buckets and the overflow list hold, and no
 ``NORMALIZE`` is planned for that calendar.
 
 When ``late`` is clear, the base bucket is empty and some other bucket is
 occupied, the base moves to the first occupied bucket counting up from it.
-If that move leaves ``cb >> 22`` unchanged, or the span it enters is empty,
-the ``MOVE`` or ``POP`` that takes the first entry carries this base move
-and writes the new base at the end of cycle 4. Otherwise the base move is a
-``NORMALIZE``, which is followed by a walk of the span entered, one
-``WALK`` per entry. When every bucket is empty, the ``NORMALIZE`` moves the
-base instead to the base of the first occupied span counting up from the
-span after that of the base, from a find-first on the span map, and walks
-that span. A walk that leaves the late list and every bucket empty, which
-needs entries filed ``2^28 - 2^22`` or more ahead of the base, is followed
-by another such ``NORMALIZE``.
+If the calendar has no overflow entries, the ``MOVE`` or ``POP`` that takes
+the first entry carries this base move and writes the new base at the end
+of cycle 4. Otherwise the base move is a ``NORMALIZE``, which is followed by
+a walk of the overflow list, one ``WALK`` per entry. When every bucket is
+empty, the ``NORMALIZE`` moves the base to the key of the first overflow
+entry instead.
 
 The base move belongs to the lookup of the first entry and not to its
 removal, so a ``MOVE`` that finds its entry not due and leaves it in the
@@ -1073,9 +1068,9 @@ base.
 Each ``WALK`` files its entry against the base that the ``NORMALIZE``
 wrote. An entry whose key is now behind that base is appended to the late
 list, and the step after the walk then takes the head of the late list.
-This happens when the base moved through the buckets past keys of the span
-it entered. An entry whose key is still the horizon or more ahead of the
-base stays in its place in the span.
+This can only follow a ``NORMALIZE`` that moved the base to the first
+overflow key. A base that moves through the buckets moves by less than the
+horizon, and every overflow entry is at least the horizon ahead of the base.
 
 A ``POP`` or ``EMPTY`` can also carry the check of the first wait entry. The
 step then reads the head of the first wait list in its issue cycle and that
@@ -1090,8 +1085,7 @@ cycle 4 instead of cycle 3, so that no RAM enable depends on the comparison.
 The planner chooses the steps of a select in the order of the selection
 rules. A walk under way continues first. While the wait checks are open,
 the wait calendar gets a ``NORMALIZE`` when its late list and base bucket
-are empty and the base move would enter an occupied span, or every bucket
-is empty, and a ``MOVE`` otherwise, unless the
+are empty and it has overflow entries, and a ``MOVE`` otherwise, unless the
 check can ride on the closing step. The ready calendar then gets a
 ``NORMALIZE`` under the same condition, and the select ends with a ``POP``,
 or with an ``EMPTY`` when the ready calendar is empty.
@@ -1134,10 +1128,8 @@ steps, with the terms given in the table below.
 Term    Steps
 ======  ==================================================================
 ``s``   1 for the ``START``, 0 when the select was planned ahead
-``n``   ``NORMALIZE`` steps, at most ``m + 2`` and 64 more for each
-        calendar whose spans hold only keys ``2^28 - 2^22`` or more
-        ahead of the base
-``w``   span entries walked, over every walk of the select
+``n``   ``NORMALIZE`` steps, at most ``m + 2``
+``w``   overflow entries walked, over every walk of the select
 ``m``   wait entries moved to the ready calendar, each raise included
 ``c``   1 when a ``MOVE`` finds the first wait entry not due, else 0
 ``x``   1 when a ``POP`` or ``EMPTY`` stood back for a due wait entry,
@@ -1150,18 +1142,7 @@ that left the wait late list and base bucket empty, and a ready
 ``NORMALIZE`` comes at most once, which gives the limit on ``n``. A step
 stands back at most once in a select, and only for an entry that the next
 step moves, so ``x`` is 0 when ``m`` is 0. A select therefore costs at most
-``5 + 2m + w + x`` steps, and one more for each further ``NORMALIZE`` of a
-calendar whose spans hold only far keys, which the checker counts from the
-steps as it counts ``w``.
-
-A span is walked once each time the base enters it, and each of its entries
-is then filed into a bucket or the late list unless its key is still
-``2^28 - 2^22`` or more ahead, so ``w`` over a frame is at most eight times
-the span filings of the frame and in practice equal to them. With 1,000
-weight-1 T-CONTs whose start tags are ``2^23`` ahead of ``v[t]``, the first
-select that enters their span walks all 1,000 once, about 8,000 cycles of
-the port's turns, where the single overflow list walked the whole list at
-every base move, about 17,000 steps a frame (Design Review, DR-27).
+``5 + 2m + w + x`` steps.
 
 A select that needs no walk, moves no wait entry and finds the first wait
 list occupied, or the wait calendar empty, costs two steps, the ``START``
@@ -1174,7 +1155,7 @@ calendar whose first list is empty costs a ``MOVE`` with the base move, and
 
 The late list adds no step and no term. Its head is taken by the ``MOVE`` or
 ``POP`` that would otherwise take the head of the base bucket, a filing into
-it is an append, and a span entry that falls behind the base goes there
+it is an append, and an overflow entry that falls behind the base goes there
 in the ``WALK`` that counts for it in ``w``.
 
 A select with ``spent`` set that sets ``a`` T-CONTs aside makes ``a + 1``
@@ -1226,8 +1207,8 @@ Assertion                           Rule
 ==================================  ===========================================
 
 The list checks of the calendar checker count the late list as a list of
-its own, and compare ``late`` with its size as they compare the bucket and
-span maps. The assertions of the late list are listed below.
+its own, and compare ``late`` with its size as they compare the maps and the
+overflow flag. The assertions of the late list are listed below.
 
 ===================================  ============================================
 Assertion                            Rule
@@ -1252,14 +1233,7 @@ Assertion                            Rule
                                      the same calendar of the same tenant
                                      writes no link, list word or register
 ``filed_list_one_kind_a``            a filed node names at most one of the late
-                                     list and a span, and number 0 with the
-                                     late list
-``span_walk_on_entry_a``             a ``WALK`` walks the span of the base, and
-                                     only after a ``NORMALIZE`` that changed
-                                     ``cb >> 22``
-``span_walk_leaves_far_a``           a ``WALK`` that leaves its entry in place
-                                     finds its key ``2^28 - 2^22`` or more
-                                     ahead of the base
+                                     and overflow lists, and bucket 0 with it
 ``normalize_with_late_clear_a``      a ``NORMALIZE`` is issued only for a
                                      calendar with ``late`` clear
 ``base_bucket_empty_before_move_a``  a ``MOVE`` or ``POP`` carries a base move
