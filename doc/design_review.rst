@@ -348,10 +348,16 @@ with the model.
        in place. With two weight-64 T-CONTs and 1,000 weight-1 T-CONTs
        whose start tags are 2^23 ahead of ``v[t]``, a frame takes about
        17,000 walk steps.
-     - Not fixed in this revision. The overflow needs a second level (for
-       example one list per horizon-wide span, filed when the base enters
-       the span) so that each entry is handled at most twice, with the
-       resulting order in the specification. Listed as a known issue.
+     - Not fixed in this revision. A second level of 64 horizon-wide spans,
+       each walked when the base enters it, was planned and reviewed before
+       any RTL and not adopted. With the horizon sliding from the base, a
+       move through the buckets could pass keys held in the next span and
+       file them late in filing order rather than key order, and keys
+       ``2^28`` or more ahead shared a span with nearer ones, so a lookup
+       could take over a hundred steps. Buckets that hold only the base's
+       own span, spans that hold only the rest of its ``2^28`` block, and a
+       far list walked when the base enters a new block would remove both.
+       Listed as a known issue.
      - None yet
    * - DR-28
      - critical
