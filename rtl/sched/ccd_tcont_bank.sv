@@ -79,12 +79,15 @@ module ccd_tcont_bank
 
   logic                       aside_enable;
   logic         [TCONT_W-1:0] aside_address;
-  logic         [TCONT_W-1:0] aside_head;
   logic         [TCONT_W-1:0] aside_tail;
+  logic         [TCONT_W-1:0] aside_last;
   aside_count_t               aside_count;
 
+  // The close drains the list from its tail, the last T-CONT set aside
+  // first. The address of the last entry is kept in a register of its own,
+  // so no decrement lies on the memory address.
   assign aside_enable  = pipe_bank_aside_push || pipe_bank_aside_pop_s0;
-  assign aside_address = pipe_bank_aside_push ? aside_tail : aside_head;
+  assign aside_address = pipe_bank_aside_push ? aside_tail : aside_last;
 
   ccd_ram_sp #(
       .DEPTH(TCONTS),
@@ -101,13 +104,15 @@ module ccd_tcont_bank
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      aside_head <= '0;
       aside_tail <= '0;
+      aside_last <= '1;
     end else if (aside_enable) begin
       if (pipe_bank_aside_push) begin
         aside_tail <= aside_tail + 1'b1;
+        aside_last <= aside_tail;
       end else begin
-        aside_head <= aside_head + 1'b1;
+        aside_tail <= aside_last;
+        aside_last <= aside_last - 1'b1;
       end
     end
   end

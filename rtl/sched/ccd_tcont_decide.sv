@@ -173,8 +173,8 @@ module ccd_tcont_decide
         decision_s2.sub_weight = weight_recorded_s2;
       end
 
-      // Reinsertion at the end of the phase, tags unchanged
-      OP_RETURN: begin
+      // Unserved T-CONTs put back at the end of the phase, tags unchanged
+      OP_RETURN, OP_RESTORE: begin
         decision_s2.first_valid  = 1'b1;
         decision_s2.first_op     = CAL_INSERT;
         decision_s2.first_tenant = op_s2.tenant;

@@ -98,6 +98,10 @@ module ccd_tcont_inject
             op_s0.op    = OP_RETURN;
             op_s0.tcont = next_phase_s0;
           end
+          PHASE_END_RESTORE: begin
+            op_s0.op    = OP_RESTORE;
+            op_s0.tcont = round_phase_s0.tcont;
+          end
           default: op_s0.op = OP_DRAIN;
         endcase
       end else if (tcs_inject_answer_valid[port_s0]) begin

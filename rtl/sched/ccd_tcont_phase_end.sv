@@ -14,6 +14,7 @@ module ccd_tcont_phase_end
     input  logic         [PORT_W-1:0]               tcs_phase_port_s0,
     input  logic                                    tcs_phase_take_s0,
     input  logic         [ PORTS-1:0][ TENANTS-1:0] tcs_phase_current_valid,
+    input  logic         [ PORTS-1:0][ TENANTS-1:0] tcs_phase_current_served,
     input  logic         [ PORTS-1:0][ TENANTS-1:0] tcs_phase_next_valid,
     input  logic         [ PORTS-1:0][ TENANTS-1:0] tcs_phase_select_pending,
     input  aside_count_t [ PORTS-1:0]               tcs_phase_aside_count,
@@ -32,6 +33,7 @@ module ccd_tcont_phase_end
   phase_end_e                state_s0;
   logic       [TENANT_W-1:0] tenant_s0;
   logic                      current_s0;
+  logic                      served_s0;
   logic                      next_s0;
   logic                      pending_s0;
   logic                      ready_s0;
@@ -41,6 +43,7 @@ module ccd_tcont_phase_end
   assign state_s0   = phase_tcs_state[port_s0];
   assign tenant_s0  = phase_tcs_tenant[port_s0];
   assign current_s0 = tcs_phase_current_valid[port_s0][tenant_s0];
+  assign served_s0  = tcs_phase_current_served[port_s0][tenant_s0];
   assign next_s0    = tcs_phase_next_valid[port_s0][tenant_s0];
   assign pending_s0 = tcs_phase_select_pending[port_s0][tenant_s0];
 
@@ -51,11 +54,15 @@ module ccd_tcont_phase_end
     wait_s0  = 1'b0;
     unique case (state_s0)
       PHASE_END_CURRENT: begin
-        ready_s0 = current_s0 && !pending_s0;
+        ready_s0 = current_s0 && served_s0 && !pending_s0;
         wait_s0  = pending_s0;
       end
       PHASE_END_NEXT: begin
         ready_s0 = next_s0 && !pending_s0;
+        wait_s0  = pending_s0;
+      end
+      PHASE_END_RESTORE: begin
+        ready_s0 = current_s0 && !served_s0 && !pending_s0;
         wait_s0  = pending_s0;
       end
       PHASE_END_ASIDE: ready_s0 = tcs_phase_aside_count[port_s0] != '0;
@@ -98,12 +105,17 @@ module ccd_tcont_phase_end
           PHASE_END_SETTLE: begin
             if (tcs_phase_port_idle[port]) phase_tcs_state[port] <= PHASE_END_CURRENT;
           end
-          PHASE_END_CURRENT, PHASE_END_NEXT: begin
+          // Rounds that received words, then the next and the unserved
+          // current T-CONTs, each a pass over the tenants
+          PHASE_END_CURRENT, PHASE_END_NEXT, PHASE_END_RESTORE: begin
             if (step) begin
               phase_tcs_tenant[port] <= phase_tcs_tenant[port] + 1'b1;
               if (phase_tcs_tenant[port] == TENANT_W'(TENANTS - 1)) begin
-                phase_tcs_state[port] <= (phase_tcs_state[port] == PHASE_END_CURRENT) ?
-                                         PHASE_END_NEXT : PHASE_END_ASIDE;
+                unique case (phase_tcs_state[port])
+                  PHASE_END_CURRENT: phase_tcs_state[port] <= PHASE_END_NEXT;
+                  PHASE_END_NEXT:    phase_tcs_state[port] <= PHASE_END_RESTORE;
+                  default:           phase_tcs_state[port] <= PHASE_END_ASIDE;
+                endcase
               end
             end
           end

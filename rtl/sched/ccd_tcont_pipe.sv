@@ -540,6 +540,8 @@ module ccd_tcont_pipe
     first_req_s7.vtime      = (op_s[7].op == OP_ROUND_END) ? vtime_new_s7 :
                               tcs_pipe_vtime[port_s7][decision_s7.first_tenant];
     first_req_s7.spent = op_s[7].spent && decision_s7.first_op == CAL_SELECT;
+    first_req_s7.late = op_s[7].op == OP_RETURN || op_s[7].op == OP_RESTORE ||
+                        op_s[7].op == OP_DRAIN;
     if (decision_s7.first_op == CAL_REMOVE) begin
       first_req_s7.key_start  = decision_s7.old_start;
       first_req_s7.key_finish = decision_s7.old_finish;

@@ -81,7 +81,8 @@ package ccd_tcont_pkg;
     OP_SELECT    = 4'd5,
     OP_RETURN    = 4'd6,
     OP_DRAIN     = 4'd7,
-    OP_ASIDE     = 4'd8
+    OP_ASIDE     = 4'd8,
+    OP_RESTORE   = 4'd9
   } tcs_op_e;
 
   typedef enum logic [2:0] {
@@ -90,7 +91,8 @@ package ccd_tcont_pkg;
     PHASE_END_NEXT    = 3'd2,
     PHASE_END_ASIDE   = 3'd3,
     PHASE_END_FINISH  = 3'd4,
-    PHASE_END_SETTLE  = 3'd5
+    PHASE_END_SETTLE  = 3'd5,
+    PHASE_END_RESTORE = 3'd6
   } phase_end_e;
 
   // Pipeline payload

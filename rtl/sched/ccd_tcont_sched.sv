@@ -163,6 +163,7 @@ module ccd_tcont_sched
   logic         [       PORTS-1:0][ TENANTS-1:0]              select_raise;
   round_t       [       PORTS-1:0][ TENANTS-1:0]              round_state;
   logic         [       PORTS-1:0][ TENANTS-1:0]              current_valid;
+  logic         [       PORTS-1:0][ TENANTS-1:0]              current_served;
   logic         [       PORTS-1:0][ TENANTS-1:0]              next_valid;
   logic         [       PORTS-1:0][ TENANTS-1:0][TCONT_W-1:0] next_tcont;
   tag_t         [       PORTS-1:0][ TENANTS-1:0]              next_finish;
@@ -271,6 +272,7 @@ module ccd_tcont_sched
       .tcs_phase_port_s0       (port_s0),
       .tcs_phase_take_s0       (take_phase_end_s0),
       .tcs_phase_current_valid (current_valid),
+      .tcs_phase_current_served(current_served),
       .tcs_phase_next_valid    (next_valid),
       .tcs_phase_select_pending(select_pending),
       .tcs_phase_aside_count   (aside_count),
@@ -376,6 +378,7 @@ module ccd_tcont_sched
       .state_tcs_select_raise   (select_raise),
       .state_tcs_round          (round_state),
       .state_tcs_current_valid  (current_valid),
+      .state_tcs_current_served (current_served),
       .state_tcs_current        (tcs_tns_current),
       .state_tcs_next_valid     (next_valid),
       .state_tcs_next_tcont     (next_tcont),

@@ -47,6 +47,7 @@ module ccd_tcont_state
     output logic          [       PORTS-1:0][TENANTS-1:0]              state_tcs_select_raise,
     output round_t        [       PORTS-1:0][TENANTS-1:0]              state_tcs_round,
     output logic          [       PORTS-1:0][TENANTS-1:0]              state_tcs_current_valid,
+    output logic          [       PORTS-1:0][TENANTS-1:0]              state_tcs_current_served,
     output current_info_t [       PORTS-1:0][TENANTS-1:0]              state_tcs_current,
     output logic          [       PORTS-1:0][TENANTS-1:0]              state_tcs_next_valid,
     output logic          [       PORTS-1:0][TENANTS-1:0][TCONT_W-1:0] state_tcs_next_tcont,
@@ -352,12 +353,14 @@ module ccd_tcont_state
       logic round_end_here;
       logic continue_here;
       logic closing_here;
+      logic restore_here;
 
       assign promote_here = own_s2 && op_s2.op == OP_PROMOTE && op_s2.tenant == TENANT_W'(tenant);
       assign charge_round_here = own_tenant_s0 && tcs_state_take_cmd_s0 &&
                                  (op_s0.op == OP_DISPATCH || op_s0.op == OP_ROUND_END);
       assign round_end_here = own_s7 && tcs_state_round_end_s7 && op_s7.tenant == TENANT_W'(tenant);
       assign continue_here = round_end_here && tcs_state_continue_s7;
+      assign restore_here = own_tenant_s0 && op_s0.op == OP_RESTORE;
 
       // A round-end dispatch closes the current T-CONT for dispatch at once,
       // so the tenant scheduler sees it open again only with its new round.
@@ -371,7 +374,7 @@ module ccd_tcont_state
           state_tcs_current_valid[port][tenant] <= 1'b0;
         end else if (promote_here || continue_here || (take_promote_here && follow_tenant_here)) begin
           state_tcs_current_valid[port][tenant] <= 1'b1;
-        end else if (round_end_here) begin
+        end else if (round_end_here || restore_here) begin
           state_tcs_current_valid[port][tenant] <= 1'b0;
         end
       end
@@ -442,6 +445,7 @@ module ccd_tcont_state
               na: state_tcs_round[port][tenant].na,
               be: state_tcs_round[port][tenant].be
           };
+      assign state_tcs_current_served[port][tenant] = state_tcs_round[port][tenant].served != '0;
       assign state_tcs_backlogged[port][tenant] = state_tcs_current_valid[port][tenant] ||
                                                   state_tcs_next_valid[port][tenant] ||
                                                   state_tcs_select_pending[port][tenant] ||
