@@ -306,11 +306,11 @@ module ccd_tcont_pipe
       decision_pass_s5.entry.start  = rebase_start_s5;
       decision_pass_s5.entry.finish = rebase_finish_s5;
 
-      // A T-CONT that kept its place gets an insert when the window moves
-      // its tags, and the calendar unlinks it before filing it again.
+      // A T-CONT that kept its place gets a reinsert when the window moves
+      // its tags, so that one in a late list stays where it is.
       if (rebase_moved_s5 && decision_s[5].mode == REBASE_HOLD) begin
         decision_pass_s5.first_valid = 1'b1;
-        decision_pass_s5.first_op    = CAL_INSERT;
+        decision_pass_s5.first_op    = CAL_REINSERT;
       end
     end
   end
