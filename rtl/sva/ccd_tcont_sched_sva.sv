@@ -45,7 +45,11 @@ module ccd_tcont_sched_sva
     input logic         [   PORTS-1:0][TENANTS-1:0] count_zero,
     input logic         [   PORTS-1:0][TENANTS-1:0] count_add,
     input logic         [   PORTS-1:0][TENANTS-1:0] count_sub,
-    input logic                                     take_empty_s7
+    input logic                                     take_empty_s7,
+    input logic                                     closing_s7,
+    input logic                                     served_s7,
+    input logic                                     late_s7,
+    input phase_end_e   [   PORTS-1:0]              phase_end_state
 );
 
   // ==========================================================================
@@ -219,6 +223,77 @@ module ccd_tcont_sched_sva
   assert property (@(posedge clk) disable iff (!rst_n)
     take_empty_s7 |-> follow_s7 && !decision_s7.keep);
 
+  // ==========================================================================
+  // Close of a surplus phase
+  // ==========================================================================
+
+  // Pass of the close that pushes a request of the operation
+  function automatic logic [1:0] close_pass(tcs_op_e op);
+    unique case (op)
+      OP_RETURN:  return 2'd1;
+      OP_RESTORE: return 2'd2;
+      OP_DRAIN:   return 2'd3;
+      default:    return 2'd0;
+    endcase
+  endfunction
+
+  logic       close_op_s7;
+  logic       put_back_s7;
+  logic       close_push_s7;
+  logic [1:0] close_pass_s7;
+
+  assign put_back_s7 = op_kind_s7 == OP_RETURN || op_kind_s7 == OP_RESTORE ||
+                       op_kind_s7 == OP_DRAIN;
+  assign close_op_s7 = put_back_s7 || (op_kind_s7 == OP_ROUND_END && closing_s7);
+  assign close_push_s7 = valid_s7 && push_s7[0] && close_op_s7;
+  assign close_pass_s7 = close_pass(op_kind_s7);
+
+  // Highest pass of the port's close that has pushed a request
+  logic [PORTS-1:0][1:0] close_pass_seen;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      close_pass_seen <= '0;
+    end else begin
+      for (int port = 0; port < PORTS; port++) begin
+        if (phase_end_state[port] == PHASE_END_IDLE) close_pass_seen[port] <= '0;
+      end
+      if (close_push_s7) close_pass_seen[port_s7] <= close_pass_s7;
+    end
+  end
+
+  // Only the three put-back passes file late, and each of their requests does
+  late_pushed_by_put_back_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    valid_s7 && push_s7[0] |-> late_s7 == put_back_s7);
+
+  put_back_is_insert_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    valid_s7 && put_back_s7 |-> push_s7 == cal_push_t'(1) && decision_s7.first_op == CAL_INSERT);
+
+  // Rounds that received words end first, then the next, the unserved current
+  // and the set-aside T-CONTs are put back, never an earlier pass after a
+  // later one
+  close_passes_in_order_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    close_push_s7 |-> close_pass_s7 >= close_pass_seen[port_s7]);
+
+  close_round_served_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    valid_s7 && op_kind_s7 == OP_ROUND_END && closing_s7 |-> served_s7);
+
+  restore_unserved_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    valid_s7 && op_kind_s7 == OP_RESTORE |-> !served_s7);
+
+  for (genvar port = 0; port < PORTS; port++) begin : g_late
+    late_request_from_close_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      tcs_cal_req_valid[port] && tcs_cal_req[port].late |->
+        tcs_cal_req[port].op == CAL_INSERT && phase_end_state[port] != PHASE_END_IDLE &&
+        phase_end_state[port] != PHASE_END_SETTLE && phase_end_state[port] != PHASE_END_CURRENT);
+  end
+
   local_wheel_a :
   assert property (@(posedge clk) disable iff (!rst_n) port_s0 == seq_wheel_port);
 
@@ -271,7 +346,11 @@ bind ccd_tcont_sched ccd_tcont_sched_sva u_ccd_tcont_sched_sva (
     .count_zero            (count_zero),
     .count_add             (count_add),
     .count_sub             (count_sub),
-    .take_empty_s7         (take_empty_s7)
+    .take_empty_s7         (take_empty_s7),
+    .closing_s7            (op_s7.closing),
+    .served_s7             (op_s7.round.served != '0),
+    .late_s7               (u_pipe.first_req_s7.late),
+    .phase_end_state       (phase_end_state)
 );
 
 // ============================================================================
