@@ -136,6 +136,7 @@ module ccd_grant_table
   logic      [PORTS-1:0][TCONTS-1:0] tcont_has;
   logic      [PORTS-1:0][  ONUS-1:0] onu_has;
   logic      [PORTS-1:0]             build_clear;
+  logic      [PORTS-1:0]             pass_clear;
   logic      [PORTS-1:0]             sla_take;
   logic      [PORTS-1:0]             tns_take;
   logic      [PORTS-1:0]             intake_push;
@@ -151,6 +152,11 @@ module ccd_grant_table
 
 
     assign build_clear[port] = seq_all_phase_start[port] && (seq_all_phase[port] == PHASE_BOUNDARY);
+
+    // The T-CONT flags are read by the calendar and stay until the pass, so
+    // that a set-aside chain that an abort cut still ends as in an uncut
+    // phase.
+    assign pass_clear[port] = seq_all_phase_start[port] && (seq_all_phase[port] == PHASE_PASS);
 
     // A request is taken only in the phase of its source. A dispatch decided
     // before an overrun still arrives in the first cycles of the next
@@ -171,7 +177,7 @@ module ccd_grant_table
             profile: request.profile,
             alloc_id: request.alloc_id,
             words: request.words,
-            new_tcont: !tcont_has[port][request.tcont],
+            new_tcont: !tcont_has[port][request.tcont] || pass_clear[port],
             new_onu: !onu_has[port][request.onu]
         };
 
@@ -179,10 +185,9 @@ module ccd_grant_table
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         tcont_has[port] <= '0;
-      end else if (build_clear[port]) begin
-        tcont_has[port] <= '0;
-      end else if (intake_push[port]) begin
-        tcont_has[port][request.tcont] <= 1'b1;
+      end else if (pass_clear[port] || intake_push[port]) begin
+        if (pass_clear[port]) tcont_has[port] <= '0;
+        if (intake_push[port]) tcont_has[port][request.tcont] <= 1'b1;
       end
     end
 

@@ -775,15 +775,60 @@ module ccd_packer_tb;
   end
 
   // ---------------------------------------------------------------------------
+  // T-CONT flags held from an abort to the next pass start
+  // ---------------------------------------------------------------------------
+
+  bit                flag_watch          [PORTS];
+  logic [TCONTS-1:0] flag_held           [PORTS];
+  int                flag_hold_aborts;
+  int                flag_holds_checked;
+  int                flag_clears_checked;
+  int                flag_clears_nonzero;
+
+  // Called in the cycle whose edge carries the abort
+  task automatic hold_flags(int port);
+    flag_held[port]  = pck_cal_tcont_has[port];
+    flag_watch[port] = 1;
+    flag_hold_aborts++;
+    if (flag_held[port] == '0) begin
+      error($sformatf("port %0d: no T-CONT flag set at the abort", port));
+    end
+  endtask
+
+  always @(negedge clk) begin
+    for (int port = 0; port < PORTS; port++) begin
+      if (flag_watch[port]) begin
+        flag_holds_checked++;
+        if (pck_cal_tcont_has[port] != flag_held[port]) begin
+          error($sformatf("port %0d: T-CONT flags changed between the abort and the pass", port));
+          flag_watch[port] = 0;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // One build of one port
   // ---------------------------------------------------------------------------
 
   task automatic start_phase(int port, phase_e phase);
+    bit held;
     @(negedge clk);
+    if (phase == PHASE_PASS) begin
+      held = pck_cal_tcont_has[port] != '0;
+      flag_watch[port] = 0;
+    end
     seq_all_phase[port] = phase;
     seq_all_phase_start[port] = 1'b1;
     @(negedge clk);
     seq_all_phase_start[port] = 1'b0;
+    if (phase == PHASE_PASS) begin
+      flag_clears_checked++;
+      if (held) flag_clears_nonzero++;
+      if (pck_cal_tcont_has[port] != '0) begin
+        error($sformatf("port %0d: T-CONT flags not clear after the pass start", port));
+      end
+    end
   endtask
 
   task automatic queue_allocs(BuildPlan plan, bit surplus);
@@ -902,6 +947,7 @@ module ccd_packer_tb;
     if (plan.abort_after >= 0 && !done_seen[port]) begin
       int prefix;
       // The sequencer cuts the build: abort and a new boundary in one cycle
+      hold_flags(port);
       seq_all_abort[port] = 1'b1;
       seq_all_phase[port] = PHASE_BOUNDARY;
       seq_all_phase_start[port] = 1'b1;
@@ -966,6 +1012,7 @@ module ccd_packer_tb;
 
     // Driven just after the driver's own negedge update, which clears them
     @(negedge clk);
+    hold_flags(port);
     seq_all_abort[port] = 1'b1;
     seq_all_phase[port] = PHASE_BOUNDARY;
     seq_all_phase_start[port] = 1'b1;
@@ -1235,9 +1282,13 @@ module ccd_packer_tb;
         "maps %0d, records %0d, queries %0d, sums %0d, directed %0d, aborts %0d, cuts %0d, stalls %0d",
         maps_checked, records_checked, queries_checked, sums_checked, directed_checked,
         aborts_checked, cuts_checked, stalled_cycles);
+    $display(
+        "T-CONT flags: %0d aborts held for %0d cycles, %0d pass starts cleared, %0d of them set",
+        flag_hold_aborts, flag_holds_checked, flag_clears_checked, flag_clears_nonzero);
     if (errors == 0 && maps_checked >= 6 * PORTS && records_checked > 1000
         && queries_checked > 1000 && directed_checked == 10 && aborts_checked == 1
-        && cuts_checked == 1 && stalled_cycles > 1000) begin
+        && cuts_checked == 1 && stalled_cycles > 1000 && flag_hold_aborts == 2
+        && flag_holds_checked > 100 && flag_clears_nonzero > PORTS) begin
       $display("TEST PASSED");
     end else begin
       $display("ERROR: %0d errors", errors);
