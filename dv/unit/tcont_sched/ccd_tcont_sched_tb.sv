@@ -170,14 +170,16 @@ module ccd_tcont_sched_tb;
         (expected.op != MODEL_SELECT && int'(request.tcont) != expected.tcont) ||
         (keyed && (request.key_start != expected.start || request.key_finish != expected.finish)) ||
         ((keyed || expected.op == MODEL_SELECT) && request.vtime != expected.vtime) ||
-        may_raise != expected.may_raise) begin
+        may_raise != expected.may_raise || request.late != expected.late) begin
       $display(
-          "ERROR: request %0d: op %0d t %0d i %0d s %h f %h v %h r %0d, model op %0d t %0d i %0d s %h f %h v %h r %0d",
+          "ERROR: request %0d: op %0d t %0d i %0d s %h f %h v %h r %0d l %0d, model op %0d t %0d i %0d s %h f %h v %h r %0d l %0d",
           request_index, request.op, request.tenant, request.tcont, request.key_start,
-          request.key_finish, request.vtime, may_raise, expected.op, expected.tenant,
-          expected.tcont, expected.start, expected.finish, expected.vtime, expected.may_raise);
+          request.key_finish, request.vtime, may_raise, request.late, expected.op, expected.tenant,
+          expected.tcont, expected.start, expected.finish, expected.vtime, expected.may_raise,
+          expected.late);
       errors++;
     end
+    if (request.late) late_requests++;
     request_index++;
   endfunction
 
@@ -190,6 +192,7 @@ module ccd_tcont_sched_tb;
   int        ready_stall;
   bit        tcont_has   [2**TCONT_W];
   int        aside_answers;
+  int        late_requests;
   bit        spent_expected[$];
   bit        passes_sent;
 
@@ -209,14 +212,18 @@ module ccd_tcont_sched_tb;
       // An insert unlinks the T-CONT from whatever tenant's calendar holds it
       CAL_INSERT: begin
         foreach (calendar[tenant]) void'(calendar[tenant].remove(int'(request.tcont)));
-        calendar[request.tenant].insert(int'(request.tcont), request.key_start,
-                                        request.key_finish, request.vtime);
+        if (request.late) begin
+          calendar[request.tenant].insert_late(int'(request.tcont), request.key_start,
+                                               request.key_finish);
+        end else begin
+          calendar[request.tenant].insert(int'(request.tcont), request.key_start,
+                                          request.key_finish, request.vtime);
+        end
       end
       CAL_REMOVE: void'(calendar[request.tenant].remove(int'(request.tcont)));
       CAL_REINSERT: begin
-        void'(calendar[request.tenant].remove(int'(request.tcont)));
-        calendar[request.tenant].insert(int'(request.tcont), request.key_start, request.key_finish,
-                                        request.vtime);
+        calendar[request.tenant].reinsert(int'(request.tcont), request.key_start,
+                                          request.key_finish, request.vtime);
       end
       default: begin
         vtime_value = request.vtime;
@@ -420,21 +427,50 @@ module ccd_tcont_sched_tb;
     if (end_round) model.end_round(t, 0);
   endfunction
 
+  // Set-asides of the port in the order in which they were made
+  int aside_order[$];
+
+  function automatic void model_aside(int t, int i);
+    model.aside[t].push_back(i);
+    aside_order.push_back(i);
+    model.total_weight[t] -= model.wc(i);
+  endfunction
+
+  // The close in the order of its passes over the port: rounds that
+  // received words, next T-CONTs, unserved current T-CONTs, then the port's
+  // set-asides from the last to the first
+  int closed_unserved;
+  int closed_next;
+  int closed_aside;
+
   function automatic void model_end_phase();
-    for (int t = 0; t < TENANTS; t++) if (model.current[t] >= 0) model.end_round(t, 1);
+    for (int t = 0; t < TENANTS; t++) begin
+      if (model.current[t] >= 0 && model.served[t] > 0) model.end_round(t, 1);
+    end
     for (int t = 0; t < TENANTS; t++) begin
       if (model.next[t] >= 0) begin
-        model.insert(model.next[t], t);
+        model.insert_late(model.next[t], t);
         model.next[t] = -1;
+        closed_next++;
       end
     end
     for (int t = 0; t < TENANTS; t++) begin
-      foreach (model.aside[t][n]) begin
-        model.insert(model.aside[t][n], t);
-        model.total_weight[t] += model.wc(model.aside[t][n]);
+      if (model.current[t] >= 0) begin
+        model.insert_late(model.current[t], t);
+        model.current[t] = -1;
+        closed_unserved++;
       end
-      model.aside[t].delete();
     end
+    while (aside_order.size() != 0) begin
+      int i;
+      int t;
+      i = aside_order.pop_back();
+      t = model.tenant_of[i];
+      model.insert_late(i, t);
+      model.total_weight[t] += model.wc(i);
+      closed_aside++;
+    end
+    for (int t = 0; t < TENANTS; t++) model.aside[t].delete();
   endfunction
 
   pass_plan_t plan      [Tconts];
@@ -521,8 +557,7 @@ module ccd_tcont_sched_tb;
   // Set-aside of the next T-CONT and the spent select after it
   function automatic void model_set_aside(int t);
     if (model_zero(t)) return;
-    model.aside[t].push_back(model.next[t]);
-    model.total_weight[t] -= model.wc(model.next[t]);
+    model_aside(t, model.next[t]);
     model.next[t] = -1;
     model.next[t] = model_spent_select(t);
   endfunction
@@ -534,8 +569,7 @@ module ccd_tcont_sched_tb;
     if (model_zero(t)) return -1;
     i = model.select_next(t);
     while (i >= 0 && !tcont_has[i]) begin
-      model.aside[t].push_back(i);
-      model.total_weight[t] -= model.wc(i);
+      model_aside(t, i);
       if (!model.cal[t].select_entry(model.v[t], 1'b1, i)) i = -1;
     end
     return i;
@@ -706,6 +740,113 @@ module ccd_tcont_sched_tb;
     end
   endtask
 
+  // A close that puts back T-CONTs of every kind. Tenant 8 selects 200,
+  // sets it aside, and its spent select sets aside 201 and 202 before it
+  // finds 203, which is promoted unserved with 204 as its next T-CONT.
+  // Tenant 9's spent select sets 210 aside and takes 211 unserved. Tenant
+  // 10 ends the phase in the middle of a round of 220. Weights fall from
+  // 220 to 204 and 211, so the finish tags rise in that order.
+  task automatic close_case();
+    pass_plan_t entry;
+    int         previous;
+    int         tconts   [8] = '{200, 201, 202, 203, 204, 210, 211, 220};
+    int         tenants  [8] = '{8, 8, 8, 8, 8, 9, 9, 10};
+    int         weights  [8] = '{63, 47, 31, 15, 7, 63, 31, 63};
+    bit         alloc    [8] = '{0, 0, 0, 1, 1, 0, 1, 1};
+    int         order_8  [5] = '{200, 201, 202, 203, 204};
+    int         order_9  [2] = '{210, 211};
+
+    cfg_all_port[Port].max_alloc = 16'd200;
+    model.max_alloc = 200;
+    pass_start();
+    foreach (tconts[n]) begin
+      entry = '{
+          tenant: tenants[n],
+          weight_na: weights[n],
+          weight_be: weights[n],
+          na: 400,
+          be: 0,
+          leave: 0
+      };
+      send_pass(tconts[n], entry, alloc[n]);
+    end
+    wait_quiet();
+    check_state("close setup");
+
+    seq_all_phase[Port] = PHASE_SURPLUS;
+    model.next[8] = model.select_next(8);
+    send_command(SCHED_SELECT, 8, 0, 0);
+    wait_quiet();
+    model_set_aside(8);
+    sync_spent(1'b1);
+    send_command(SCHED_SET_ASIDE, 8, 0, 0);
+    wait_quiet();
+    model_promote(8);
+    send_command(SCHED_PROMOTE, 8, 0, 0);
+    wait_quiet();
+    check_state("close tenant 8");
+
+    model.next[9] = model_spent_select(9);
+    sync_spent(1'b1);
+    send_command(SCHED_SELECT, 9, 0, 0, TAKE_NONE, 1'b1);
+    wait_quiet();
+    model_promote(9);
+    send_command(SCHED_PROMOTE, 9, 0, 0);
+    wait_quiet();
+    check_state("close tenant 9");
+
+    model.next[10] = model.select_next(10);
+    send_command(SCHED_SELECT, 10, 0, 0);
+    wait_quiet();
+    model_promote(10);
+    send_command(SCHED_PROMOTE, 10, 0, 0);
+    wait_quiet();
+    model_dispatch(10, 40, 1'b0);
+    send_command(SCHED_DISPATCH, 10, 40, 0);
+    wait_quiet();
+    check_state("close tenant 10");
+
+    checks++;
+    if (model.current[8] != 203 || model.next[8] != 204 || model.current[9] != 211 ||
+        model.next[9] >= 0 || aside_order.size() != 4 || model.current[10] != 220) begin
+      $display("ERROR: close case not reached: current %0d %0d %0d next %0d %0d, %0d set aside",
+               model.current[8], model.current[9], model.current[10], model.next[8], model.next[9],
+               aside_order.size());
+      errors++;
+    end
+
+    previous = phase_done_count;
+    model_end_phase();
+    send_command(SCHED_END_PHASE, 0, 0, 0);
+    while (phase_done_count == previous) @(negedge clk);
+    wait_quiet();
+    check_state("close");
+
+    // Both late lists begin in the order in which the phase took the
+    // T-CONTs out, as the calendar filed the requests of the close
+    checks++;
+    if (calendar[8].ready.late.size() != 5 || calendar[9].ready.late.size() != 2) begin
+      $display("ERROR: close late lists hold %0d and %0d entries", calendar[8].ready.late.size(),
+               calendar[9].ready.late.size());
+      errors++;
+    end else begin
+      foreach (order_8[n]) begin
+        if (calendar[8].ready.late[n] != order_8[n]) begin
+          $display("ERROR: tenant 8 late entry %0d is %0d, expected %0d", n,
+                   calendar[8].ready.late[n], order_8[n]);
+          errors++;
+        end
+      end
+      foreach (order_9[n]) begin
+        if (calendar[9].ready.late[n] != order_9[n]) begin
+          $display("ERROR: tenant 9 late entry %0d is %0d, expected %0d", n,
+                   calendar[9].ready.late[n], order_9[n]);
+          errors++;
+        end
+      end
+    end
+  endtask
+
   // ==========================================================================
   // Sequence
   // ==========================================================================
@@ -778,6 +919,17 @@ module ccd_tcont_sched_tb;
     $display("window moves in the random passes: %0d down, %0d up", model.count_window_low,
              model.count_window_high);
     window_case();
+    close_case();
+
+    // Every kind of T-CONT that the close puts back
+    checks++;
+    if (closed_next == 0 || closed_unserved == 0 || closed_aside == 0 || late_requests == 0) begin
+      $display("ERROR: close put back %0d next, %0d unserved and %0d set-aside T-CONTs, %0d late",
+               closed_next, closed_unserved, closed_aside, late_requests);
+      errors++;
+    end
+    $display("close: %0d next, %0d unserved current and %0d set-aside T-CONTs, %0d late requests",
+             closed_next, closed_unserved, closed_aside, late_requests);
 
     // Round-end rule and the look-ahead selection
     checks++;

@@ -95,6 +95,19 @@ package ccd_sched_model_pkg;
       place(tcont);
     endfunction
 
+    // A T-CONT given back unserved at the close goes to the head of the late
+    // list whatever its key
+    function void insert_head(int tcont, mtag_t x);
+      if (empty()) cb = x & BucketMask;
+      key[tcont] = x;
+      late.push_front(tcont);
+    endfunction
+
+    function bit in_late(int tcont);
+      foreach (late[n]) if (late[n] == tcont) return 1;
+      return 0;
+    endfunction
+
     function bit take_out(ref int list[$], input int tcont);
       foreach (list[n]) begin
         if (list[n] == tcont) begin
@@ -182,6 +195,36 @@ package ccd_sched_model_pkg;
       return waiting.remove(tcont);
     endfunction
 
+    function bit holds(int tcont);
+      return ready.key.exists(tcont) || waiting.key.exists(tcont);
+    endfunction
+
+    // Put back at the close, at the head of the ready late list
+    function void insert_late(int tcont, mtag_t s, mtag_t f);
+      if (holds(tcont)) void'(remove(tcont));
+      start[tcont]  = s;
+      finish[tcont] = f;
+      ready.insert_head(tcont, f);
+    endfunction
+
+    // A pass update that files a T-CONT again: one in a late list that goes
+    // back to the same calendar keeps its place there with its new key
+    function void reinsert(int tcont, mtag_t s, mtag_t f, mtag_t v);
+      bit to_ready;
+      to_ready = mle(s, v);
+      start[tcont] = s;
+      finish[tcont] = f;
+      if (to_ready && ready.in_late(tcont)) begin
+        ready.key[tcont] = f;
+        return;
+      end
+      if (!to_ready && waiting.in_late(tcont)) begin
+        waiting.key[tcont] = s;
+        return;
+      end
+      insert(tcont, s, f, v);
+    endfunction
+
     // Moves due wait entries one at a time; v is raised only when allowed
     function bit select_entry(ref mtag_t v, input bit may_raise, output int tcont);
       int first;
@@ -231,6 +274,7 @@ package ccd_sched_model_pkg;
     mtag_t         finish;
     mtag_t         vtime;
     bit            may_raise;
+    bit            late;
   } model_cal_req_t;
 
   typedef struct {
@@ -338,13 +382,28 @@ package ccd_sched_model_pkg;
 
     function void insert(int i, int t);
       requests.push_back('{op: MODEL_INSERT, tenant: t, tcont: i, start: s[i], finish: f[i],
-                         vtime: v[t], may_raise: 0});
+                   vtime: v[t], may_raise: 0, late: 0});
       cal[t].insert(i, s[i], f[i], v[t]);
+    endfunction
+
+    // A T-CONT that the phase took out of the ready calendar and gives back
+    // unserved, tags unchanged
+    function void insert_late(int i, int t);
+      requests.push_back('{op: MODEL_INSERT, tenant: t, tcont: i, start: s[i], finish: f[i],
+                         vtime: v[t], may_raise: 0, late: 1});
+      cal[t].insert_late(i, s[i], f[i]);
+    endfunction
+
+    function void reinsert(int i, int t);
+      requests.push_back('{op: MODEL_REINSERT, tenant: t, tcont: i, start: s[i], finish: f[i],
+                         vtime: v[t], may_raise: 0, late: 0});
+      cal[t].reinsert(i, s[i], f[i], v[t]);
     endfunction
 
     function void remove(int i, int t);
       requests.push_back('{op: MODEL_REMOVE, tenant: t, tcont: i, start: 0, finish: 0,
-                         vtime: 0, may_raise: 0});
+      vtime: 0,
+                   may_raise: 0, late: 0});
       void'(cal[t].remove(i));
     endfunction
 
@@ -413,18 +472,16 @@ package ccd_sched_model_pkg;
           weight_be[i] = new_wbe;
           f[i] = mmax(f[i], v[t]);
         end else begin
+          // Steps 3 and 5 file the T-CONT again in the same tenant
           if (weight_na[i] != new_wna || weight_be[i] != new_wbe) begin
             weight_na[i] = new_wna;
             weight_be[i] = new_wbe;
-            void'(cal[t].remove(i));
             void'(hold_window(i, t));
             f[i] = s[i] + model_inc(length(i), wc(i));
-            requests.push_back('{op: MODEL_REINSERT, tenant: t, tcont: i, start: s[i],
-                               finish: f[i], vtime: v[t], may_raise: 0});
-            cal[t].insert(i, s[i], f[i], v[t]);
+            reinsert(i, t);
           end else if (hold_window(i, t)) begin
             f[i] = s[i] + model_inc(length(i), wc(i));
-            insert(i, t);
+            reinsert(i, t);
           end
           total_weight[t] += wc(i);
         end
@@ -482,7 +539,8 @@ package ccd_sched_model_pkg;
       selects++;
       if (!may_raise && cal[t].ready.empty() && !cal[t].waiting.empty()) count_lookahead_hold++;
       requests.push_back('{op: MODEL_SELECT, tenant: t, tcont: 0, start: 0, finish: 0,
-                         vtime: v[t], may_raise: may_raise});
+      vtime: v[t],
+                   may_raise: may_raise, late: 0});
       if (cal[t].select_entry(v[t], may_raise, tcont)) return tcont;
       return -1;
     endfunction
@@ -673,15 +731,27 @@ package ccd_sched_model_pkg;
         end
       end
 
-      // End of the phase
+      close_phase();
+    endfunction
+
+    // End of the phase. A current T-CONT whose round received words ends
+    // it. The others that the phase took out of the ready calendar go back
+    // to the head of its late list one at a time: the next T-CONT, the
+    // unserved current T-CONT, then the set-asides from the last to the
+    // first, so that the list begins in the order in which they were taken.
+    function void close_phase();
       for (int t = 0; t < ModelTenants; t++) begin
-        if (current[t] >= 0) end_round(t, 1);
+        if (current[t] >= 0 && served[t] > 0) end_round(t, 1);
         if (next[t] >= 0) begin
-          insert(next[t], t);
+          insert_late(next[t], t);
           next[t] = -1;
         end
-        foreach (aside[t][n]) begin
-          insert(aside[t][n], t);
+        if (current[t] >= 0) begin
+          insert_late(current[t], t);
+          current[t] = -1;
+        end
+        for (int n = aside[t].size() - 1; n >= 0; n--) begin
+          insert_late(aside[t][n], t);
           total_weight[t] += wc(aside[t][n]);
         end
         aside[t].delete();
