@@ -286,8 +286,13 @@ module ccd_tenant_sched_tb;
       // An insert unlinks the T-CONT from whatever tenant's calendar holds it
       CAL_INSERT: begin
         foreach (calendar[port][tenant]) void'(calendar[port][tenant].remove(int'(request.tcont)));
-        calendar[port][request.tenant].insert(int'(request.tcont), request.key_start,
-                                              request.key_finish, request.vtime);
+        if (request.late) begin
+          calendar[port][request.tenant].insert_late(int'(request.tcont), request.key_start,
+                                                     request.key_finish);
+        end else begin
+          calendar[port][request.tenant].insert(int'(request.tcont), request.key_start,
+                                                request.key_finish, request.vtime);
+        end
       end
       CAL_REMOVE: begin
         if (!calendar[port][request.tenant].remove(int'(request.tcont))) begin
@@ -297,12 +302,12 @@ module ccd_tenant_sched_tb;
         end
       end
       CAL_REINSERT: begin
-        if (!calendar[port][request.tenant].remove(int'(request.tcont))) begin
+        if (!calendar[port][request.tenant].holds(int'(request.tcont))) begin
           $display("ERROR: reinsert of T-CONT %0d not in calendar", request.tcont);
           errors++;
         end
-        calendar[port][request.tenant].insert(int'(request.tcont), request.key_start,
-                                              request.key_finish, request.vtime);
+        calendar[port][request.tenant].reinsert(int'(request.tcont), request.key_start,
+                                                request.key_finish, request.vtime);
       end
       default: begin
         vtime_value = request.vtime;
@@ -1399,7 +1404,6 @@ module ccd_tenant_sched_tb;
       errors++;
     end
     previous = done_count[port];
-    for (int i = 0; i < TCONTS; i++) packer_tcont_has[port][i] = 0;
     seq_all_abort[port] = 1'b1;
     seq_all_phase[port] = PHASE_BOUNDARY;
     seq_all_phase_start[port] = 1'b1;
@@ -1407,6 +1411,74 @@ module ccd_tenant_sched_tb;
     seq_all_abort[port] = 1'b0;
     seq_all_phase_start[port] = 1'b0;
     wait_done(port, previous);
+  endtask
+
+  // An abort in the middle of a set-aside chain. Tenant 0 holds T-CONTs 0
+  // to 29 with equal tags, filed in that order, and only 29 holds an
+  // allocation. With a budget of zero its take sets aside 0 to 28 on the
+  // way to 29, and the sync cuts the phase after five set-aside answers.
+  // The chain must still end at 29 without raising v[t], and the close puts
+  // 0 to 29 back at the head of the ready late list in that order.
+  // The behavioural calendar decides the whole chain when it takes the
+  // select, so the flags that the grant table keeps until the pass are
+  // checked in the packer testbench, not here.
+  int aside_answered[PORTS];
+  int reach_chain_abort;
+
+  always @(posedge clk) begin
+    if (cal_tcs_resp_valid && cal_tcs_resp.aside) aside_answered[cal_tcs_resp.port]++;
+  end
+
+  task automatic scenario_chain_abort(int repeats);
+    int    previous;
+    int    answered_before;
+    mtag_t vtime_before;
+    for (int run = 0; run < repeats; run++) begin
+      reset_all();
+      configure_even(1);
+      plan_clear();
+      for (int i = 0; i < 30; i++) plan_one_round(i, 0, i == 29);
+      frame_to_surplus(0, 38000, 0);
+      vtime_before = u_tcs.vtime[0][0];
+      answered_before = aside_answered[0];
+      phase_start(0, PHASE_SURPLUS);
+      while (aside_answered[0] < answered_before + 5 + run) @(negedge clk);
+
+      // The final answer is still to come when the sync lands
+      if (u_tcs.select_pending[0][0]) reach_chain_abort++;
+      previous = done_count[0];
+      seq_all_abort[0] = 1'b1;
+      seq_all_phase[0] = PHASE_BOUNDARY;
+      seq_all_phase_start[0] = 1'b1;
+      @(negedge clk);
+      seq_all_abort[0] = 1'b0;
+      seq_all_phase_start[0] = 1'b0;
+      wait_done(0, previous);
+      seq_all_phase[0] = PHASE_IDLE;
+
+      checks++;
+      if (calendar[0][0].ready.late.size() != 30 || aside_answered[0] - answered_before != 29) begin
+        $display("ERROR: chain cut after %0d answers: %0d set-aside answers, late list of %0d",
+                 5 + run, aside_answered[0] - answered_before, calendar[0][0].ready.late.size());
+        errors++;
+      end else begin
+        foreach (calendar[0][0].ready.late[n]) begin
+          if (calendar[0][0].ready.late[n] != n) begin
+            $display("ERROR: chain cut: late entry %0d is T-CONT %0d", n,
+                     calendar[0][0].ready.late[n]);
+            errors++;
+          end
+        end
+      end
+      checks++;
+      if (u_tcs.vtime[0][0] != vtime_before || int'(u_tcs.weight_sum[0][0]) != 30 ||
+          u_tcs.current_valid[0][0] || u_tcs.next_valid[0][0]) begin
+        $display("ERROR: chain cut: v %h before %h, W %0d, current %0d next %0d",
+                 u_tcs.vtime[0][0], vtime_before, u_tcs.weight_sum[0][0],
+                 u_tcs.current_valid[0][0], u_tcs.next_valid[0][0]);
+        errors++;
+      end
+    end
   endtask
 
   task automatic scenario_count_abort(int frames);
@@ -1500,6 +1572,7 @@ module ccd_tenant_sched_tb;
     if (scenario == "all" || scenario == "zero_count") scenario_zero_count(3);
     if (scenario == "all" || scenario == "unsure_select") scenario_unsure_select(3);
     if (scenario == "all" || scenario == "count_abort") scenario_count_abort(4);
+    if (scenario == "all" || scenario == "chain_abort") scenario_chain_abort(3);
     collect_reach();
     $display("reach: aside %0d sit-out %0d min-rate %0d clamp %0d tail-whole %0d tail-end %0d",
              reach_aside, reach_sit_out, reach_min_win, reach_clamp, reach_tail_whole,
@@ -1527,6 +1600,7 @@ module ccd_tenant_sched_tb;
     $display("reach: zero-count answers with the next kept %0d, without a next %0d",
              rtl_zero_kept, rtl_zero_no_next);
     $display("reach: zero-count selects held for a sure budget %0d", reach_unsure_wait);
+    $display("reach: aborts in the middle of a set-aside chain %0d", reach_chain_abort);
     if (scenario == "all" || scenario == "zero_count") begin
       require(reach_zero_kept > 0, "a zero-count sit-out keeping the next T-CONT");
       require(reach_aside_before_zero > 0, "set-asides before the count reached zero");
@@ -1545,6 +1619,9 @@ module ccd_tenant_sched_tb;
     if (scenario == "all" || scenario == "reserve_end") begin
       require(reach_capacity_held > 0, "capacity gone with a reservation open");
       require(reach_end_open[EndAbort] > 0, "an abort with a reservation open");
+    end
+    if (scenario == "all" || scenario == "chain_abort") begin
+      require(reach_chain_abort > 0, "an abort in the middle of a set-aside chain");
     end
     if (scenario == "all" || scenario == "share") begin
       require(reach_continue > 0, "a round continued as current");
