@@ -582,7 +582,8 @@ taken from a table of the 64 weights that is built at elaboration. The edges
 of the window are formed at stage 3 and compared with the start tag at stage
 4, and a moved start tag receives its new finish tag at stage 5 like any
 other. An update that would otherwise push no request then pushes one
-insert, which the calendar carries out as a removal and a new filing
+reinsert, so that a T-CONT in a late list keeps its place there (Interface
+Specification, section 13.4) and any other is unlinked and filed again
 (section 5.3). No pass update pushes more than one request.
 
 A round end that keeps its T-CONT writes the finish tag of the round as the
@@ -592,11 +593,11 @@ the new finish tag with that of the next T-CONT at stage 7.
 
 The T-CONT scheduler keeps an allocation count ``N[p][t]`` per port and
 tenant, the number of the tenant's calendar entries that hold an allocation
-in the build, in 11 bits. The allocation flags of a port are all cleared at
-its boundary, and the counts of the port are cleared when its pass phase
-starts. By then the close of the previous surplus phase has ended, because
-the boundary work waits for it, and every operation of a cut pass has left
-the pipeline, so no change from the previous build can land after the clear.
+in the build, in 11 bits. The allocation flags of a port and its counts
+are both cleared when its pass phase starts. By then the close of the
+previous surplus phase has ended, because the boundary work waits for it,
+and every operation of a cut pass has left the pipeline, so no change from
+the previous build can land after the clear.
 The pass sets ``alloc`` only for a visit whose allocation it sends to the
 grant table, and clears it for a visit whose allocation it drops after an
 abort. The operations below change the count at stage 7, and a found answer
@@ -615,14 +616,14 @@ found answer of a select          -1 when the answer's ``has`` is set
 ================================  ===========================================
 
 A T-CONT visited by the pass held no allocation before its visit, because
-the flags were cleared at the boundary, so a removal by a pass update never
-lowers the count. An entry with an allocation gets it in the pass or in a
-round, and a round ends only at a dispatch, so a round end that inserts its
-T-CONT always adds one. No allocation flag of a calendar entry changes during
-the surplus phase, since only a current T-CONT receives words. The filings of
-the close change no count, because no take reads a count between the close
-and the clear at the next pass. Each count keeps a registered zero flag,
-which the take reads and which goes to the tenant scheduler as
+the flags were cleared when the pass started, so a removal by a pass update
+never lowers the count. An entry with an allocation gets it in the pass or
+in a round, and a round ends only at a dispatch, so a round end that inserts
+its T-CONT always adds one. No allocation flag of a calendar entry changes
+during the surplus phase, since only a current T-CONT receives words. The
+filings of the close change no count, because no take reads a count between
+the close and the clear at the next pass. Each count keeps a registered zero
+flag, which the take reads and which goes to the tenant scheduler as
 ``tcs_tns_count_zero[p][t]``.
 
 A set-aside command, a select command with ``spent`` set, and the take of a
@@ -701,13 +702,20 @@ last three passes carry ``late`` in ``cal_req_t``, which puts the node at
 the head of the late list of the ready calendar (section 5.3). A tenant's
 set-asides were always taken out of its calendar before its current T-CONT,
 and that before its next T-CONT, so putting them at the head in the reverse
-order leaves the late list in the order in which they were taken out. The
-set-aside list is a ring in one RAM per port, so it is read from its tail
-as easily as from its head. A held command is not replaced by the close
-command. The T-CONT scheduler reports the port idle to the tenant scheduler
-only when all of these are clear and no close is running. The close gives its
-phase done only when every request that it pushed has been answered, so the
-request queue of the port is empty when the next pass starts.
+order leaves the late list in the order in which they were taken out. A
+held command is not replaced by the close command. The T-CONT scheduler
+reports the port idle to the tenant scheduler only when all of these are
+clear and no close is running. The close gives its phase done only when
+every request that it pushed has been answered, so the request queue of the
+port is empty when the next pass starts.
+
+A round received words when the ``served`` count of its round state is not
+zero, so the close keeps no flag of its own for it. The unserved current
+T-CONT is put back by a restore operation, which clears the current T-CONT
+at stage 0 and files the tag entry unchanged at stage 7. The set-aside list
+of a port is one RAM written at its tail. A register holds the address of
+the last entry beside the tail pointer, so the drain reads the last T-CONT
+set aside first without a decrement on the memory address.
 
 The commands, set-aside answers, set-aside lists, phase-end sequences and
 request counts are all held per port, so no state of one port waits on
@@ -862,9 +870,14 @@ and not at an abort. A set-aside chain that an abort finds under way is
 completed before the close, and with the flags cleared it would set aside
 every entry of its ready calendar and then raise ``v[t]`` through the wait
 calendar. Held until the pass, the flags give the chain the same end as
-in an uncut phase. It is the
-bit that the packer gives on ``pck_tns_query_tcont_has`` in the cycle in
-which it answers a query of that T-CONT.
+in an uncut phase. It is the bit that the packer gives on
+``pck_tns_query_tcont_has`` in the cycle in which it answers a query of
+that T-CONT, and the bit from which the grant table decides that an
+allocation opens a new T-CONT. The tenant scheduler queries only in its
+surplus turns and the grant table takes allocations only in the pass and
+surplus phases, so holding the flags from the boundary to the pass changes
+neither. An allocation taken in the cycle of the pass start sets its bit
+over the clear and counts as a new T-CONT.
 
 5.2 Port turn
 -------------
