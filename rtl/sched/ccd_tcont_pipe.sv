@@ -306,11 +306,11 @@ module ccd_tcont_pipe
       decision_pass_s5.entry.start  = rebase_start_s5;
       decision_pass_s5.entry.finish = rebase_finish_s5;
 
-      // A T-CONT that kept its place gets an insert when the window moves
-      // its tags, and the calendar unlinks it before filing it again.
+      // A T-CONT that kept its place gets a reinsert when the window moves
+      // its tags, so that one in a late list stays where it is.
       if (rebase_moved_s5 && decision_s[5].mode == REBASE_HOLD) begin
         decision_pass_s5.first_valid = 1'b1;
-        decision_pass_s5.first_op    = CAL_INSERT;
+        decision_pass_s5.first_op    = CAL_REINSERT;
       end
     end
   end
@@ -540,6 +540,8 @@ module ccd_tcont_pipe
     first_req_s7.vtime      = (op_s[7].op == OP_ROUND_END) ? vtime_new_s7 :
                               tcs_pipe_vtime[port_s7][decision_s7.first_tenant];
     first_req_s7.spent = op_s[7].spent && decision_s7.first_op == CAL_SELECT;
+    first_req_s7.late = op_s[7].op == OP_RETURN || op_s[7].op == OP_RESTORE ||
+                        op_s[7].op == OP_DRAIN;
     if (decision_s7.first_op == CAL_REMOVE) begin
       first_req_s7.key_start  = decision_s7.old_start;
       first_req_s7.key_finish = decision_s7.old_finish;
