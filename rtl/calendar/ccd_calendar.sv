@@ -126,7 +126,8 @@ module ccd_calendar
   always_comb begin
     unique case (uop_s1.kind)
       UOP_INSERT: begin
-        target_calendar_s1 = tag_le(uop_s1.key_start, uop_s1.vtime) ? CAL_SEL_READY : CAL_SEL_WAIT;
+        target_calendar_s1 = (uop_s1.late || tag_le(uop_s1.key_start, uop_s1.vtime)) ?
+            CAL_SEL_READY : CAL_SEL_WAIT;
       end
       UOP_NORMALIZE, UOP_WALK: target_calendar_s1 = uop_s1.calendar;
       default: target_calendar_s1 = CAL_SEL_READY;
@@ -251,6 +252,7 @@ module ccd_calendar
   logic                             insert_s3;
   logic                             emptied_s3;
   logic                             same_calendar_s3;
+  logic                             keep_s3;
   logic           [    BUCKETS-1:0] old_bucket_mask_s3;
   logic           [    BUCKETS-1:0] map_after_s3;
   logic                             overflow_after_s3;
@@ -306,12 +308,18 @@ module ccd_calendar
   assign aside_s3 = valid_s3 && (uop_s3.kind == UOP_POP) && uop_s3.spent && !check_due_s3 &&
       !stage_s3.allocated;
 
-  assign unlink_s3 = valid_s3 && (
+  // A reinsert into the calendar whose late list holds the node leaves it in
+  // place, so that a pass update cannot push an owed T-CONT back.
+  assign keep_s3 = valid_s3 && (uop_s3.kind == UOP_INSERT) && stage_s3.info.linked &&
+      same_calendar_s3 && old_list_s3.late;
+
+  assign unlink_s3 = valid_s3 && !keep_s3 && (
       (((uop_s3.kind == UOP_INSERT) || (uop_s3.kind == UOP_REMOVE)) && stage_s3.info.linked) ||
       move_taken_s3 || (uop_s3.kind == UOP_POP) || walk_moves_s3);
   assign remove_s3 = unlink_s3 && !check_due_s3;
 
-  assign insert_s3 = valid_s3 && ((uop_s3.kind == UOP_INSERT) || move_taken_s3 || walk_moves_s3);
+  assign insert_s3 = valid_s3 && !keep_s3 &&
+      ((uop_s3.kind == UOP_INSERT) || move_taken_s3 || walk_moves_s3);
 
   assign emptied_s3 = unlink_s3 && !stage_s3.prev.valid && !stage_s3.next.valid;
 
@@ -340,7 +348,9 @@ module ccd_calendar
       };
 
   always_comb begin
-    if (calendar_empty_s3) begin
+    if (uop_s3.late || keep_s3) begin
+      target_list_s3 = '{late: 1'b1, overflow: 1'b0, bucket: '0};
+    end else if (calendar_empty_s3) begin
       target_list_s3 = key_list_s3;
     end else if (stage_s3.behind) begin
       target_list_s3 = '{late: 1'b1, overflow: 1'b0, bucket: '0};
@@ -423,6 +433,8 @@ module ccd_calendar
     stage_s4_next.prev_index = stage_s3.prev.index;
     stage_s4_next.next_index = stage_s3.next.index;
     stage_s4_next.merge = merge_s3;
+    stage_s4_next.prepend = uop_s3.late;
+    stage_s4_next.keep = keep_s3;
     stage_s4_next.rewrite_old = rewrite_old_s3 && !check_due_s3;
     stage_s4_next.old_tenant = old_tenant_s3;
     stage_s4_next.old_calendar = old_calendar_s3;
@@ -438,7 +450,7 @@ module ccd_calendar
         ((uop_s3.kind == UOP_MOVE) || (uop_s3.kind == UOP_POP));
     stage_s4_next.rebase_calendar = uop_s3.calendar;
     stage_s4_next.rebase_base = uop_s3.base;
-    stage_s4_next.info.linked = insert_s3;
+    stage_s4_next.info.linked = insert_s3 || keep_s3;
     stage_s4_next.info.tenant = uop_s3.tenant;
     stage_s4_next.info.calendar = stage_s3.target_calendar;
     stage_s4_next.info.list = target_list_s3;
@@ -504,6 +516,7 @@ module ccd_calendar
   state_update_t pipe_state_update_s4;
   list_access_t  link_list_access_s4;
   link_access_t  link_next_access_s4;
+  link_access_t  link_prev_access_s4;
   list_access_t  link_list_access_s5;
   list_access_t  link_list_access_s6;
   link_access_t  link_next_access_s6;
@@ -519,6 +532,7 @@ module ccd_calendar
       .link_state_update_s4(pipe_state_update_s4),
       .link_list_access_s4 (link_list_access_s4),
       .link_next_access_s4 (link_next_access_s4),
+      .link_prev_access_s4 (link_prev_access_s4),
       .link_list_access_s5 (link_list_access_s5),
       .link_list_access_s6 (link_list_access_s6),
       .link_next_access_s6 (link_next_access_s6),
@@ -545,12 +559,14 @@ module ccd_calendar
   //   list  read W                        read old      read new      write old  write new     read (L3)
   //
   // n is the node of the turn and P and X its neighbours before it is
-  // unlinked. Every filing, the late list included, appends n behind the old
-  // tail T. The old list word is read and written only when n leaves its
-  // list from one end without emptying it. A pop or empty answer that
-  // checks the first wait entry W reads the word of the first wait list in
-  // cycle 0 and W's entry in cycle 2, and a pop with that check writes
-  // X.prev in cycle 4.
+  // unlinked. A filing appends n behind the old tail T. A late insert is its
+  // mirror and puts n ahead of the old head H, writing n.prev in cycle 4 and
+  // n.next and H.prev in cycle 6. A reinsert that keeps its place in a late
+  // list writes n's entry alone. The old list word is read and written only
+  // when n leaves its list from one end without emptying it. A pop or empty
+  // answer that checks the first wait entry W reads the word of the first
+  // wait list in cycle 0 and W's entry in cycle 2, and a pop with that check
+  // writes X.prev in cycle 4.
   // Calendar registers are written at the end of cycle 4 and read in cycle 1
   // and L1.
 
@@ -609,6 +625,7 @@ module ccd_calendar
 
     // Stages 4 to 7 list words and links
     next_access[2] = link_next_access_s4;
+    prev_access[4] = link_prev_access_s4;
     list_access[1] = link_list_access_s4;
     list_access[2] = link_list_access_s5;
     list_access[3] = link_list_access_s6;

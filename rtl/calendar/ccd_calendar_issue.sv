@@ -125,6 +125,7 @@ module ccd_calendar_issue
     request_uop_s0.vtime      = request_s0.request.vtime;
     request_uop_s0.may_raise  = request_s0.may_raise;
     request_uop_s0.spent      = request_s0.request.spent;
+    request_uop_s0.late       = request_s0.request.late;
     unique case (request_s0.request.op)
       CAL_SELECT: request_uop_s0.kind = UOP_START;
       CAL_REMOVE: request_uop_s0.kind = UOP_REMOVE;

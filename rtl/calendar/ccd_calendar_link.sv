@@ -15,6 +15,7 @@ module ccd_calendar_link
     output state_update_t             link_state_update_s4,
     output list_access_t              link_list_access_s4,
     output link_access_t              link_next_access_s4,
+    output link_access_t              link_prev_access_s4,
     output list_access_t              link_list_access_s5,
     output list_access_t              link_list_access_s6,
     output link_access_t              link_next_access_s6,
@@ -29,6 +30,8 @@ module ccd_calendar_link
     logic [TCONT_W-1:0] node;
     logic               remove;
     logic               insert;
+    logic               prepend;
+    logic               keep;
     node_info_t         info;
     logic               respond;
     cal_resp_t          response;
@@ -57,6 +60,7 @@ module ccd_calendar_link
   logic    [LIST_ADDR_W-1:0] target_list_address_s4;
   logic                      append_s4;
   logic                      end_write_s4;
+  logic                      head_write_s4;
   logic                      valid_s5;
   stage5_t                   stage_s5;
 
@@ -71,8 +75,11 @@ module ccd_calendar_link
   logic unused_late_s4;
   assign unused_late_s4 = pipe_link_stage_s4.late_unlink;
 
-  // Every filing appends, so the node ends its new list
-  assign end_write_s4 = pipe_link_valid_s4 && pipe_link_stage_s4.insert;
+  // The node ends its new list, or heads it for a late insert
+  assign end_write_s4 = pipe_link_valid_s4 && pipe_link_stage_s4.insert &&
+      !pipe_link_stage_s4.prepend;
+  assign head_write_s4 = pipe_link_valid_s4 && pipe_link_stage_s4.insert &&
+      pipe_link_stage_s4.prepend;
 
   always_comb begin
     link_state_update_s4                 = '0;
@@ -107,6 +114,8 @@ module ccd_calendar_link
       stage_s5.link.node <= pipe_link_stage_s4.node;
       stage_s5.link.remove <= pipe_link_stage_s4.remove;
       stage_s5.link.insert <= pipe_link_stage_s4.insert;
+      stage_s5.link.prepend <= pipe_link_stage_s4.prepend;
+      stage_s5.link.keep <= pipe_link_stage_s4.keep;
       stage_s5.link.info <= pipe_link_stage_s4.info;
       stage_s5.link.respond <= pipe_link_stage_s4.respond;
       stage_s5.link.response <= pipe_link_stage_s4.response;
@@ -158,12 +167,19 @@ module ccd_calendar_link
   assign target_tail_s5 = (stage_s5.merge && stage_s5.was_tail) ? stage_s5.prev_index :
       target_entry_s5.tail;
 
-  // New list word and the entry that the node is linked to
+  // New list word and the entry that the node is linked to, the old tail or
+  // for a late insert the old head
   always_comb begin
     neighbour_s5.valid = stage_s5.link.insert && stage_s5.target_occupied;
-    neighbour_s5.index = target_tail_s5;
-    new_entry_s5.head  = stage_s5.target_occupied ? target_head_s5 : stage_s5.link.node;
+    new_entry_s5.head  = stage_s5.link.node;
     new_entry_s5.tail  = stage_s5.link.node;
+    if (stage_s5.link.prepend) begin
+      neighbour_s5.index = target_head_s5;
+      if (stage_s5.target_occupied) new_entry_s5.tail = target_tail_s5;
+    end else begin
+      neighbour_s5.index = target_tail_s5;
+      if (stage_s5.target_occupied) new_entry_s5.head = target_head_s5;
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -217,6 +233,13 @@ module ccd_calendar_link
           pipe_link_stage_s4.node,
           '0
       };
+  assign link_prev_access_s4 = '{
+          head_write_s4,
+          1'b1,
+          pipe_link_stage_s4.port,
+          pipe_link_stage_s4.node,
+          '0
+      };
   assign link_list_access_s4 = '{
           pipe_link_valid_s4 && append_s4,
           1'b0,
@@ -234,7 +257,26 @@ module ccd_calendar_link
           old_entry_after_s5
       };
 
-  // Stage 6 target list word, link behind the old tail, node entry
+  // Stage 6 target list word, links to the neighbour, node entry. A late
+  // insert swaps the roles of the two link banks.
+  link_access_t node_link_s6;
+  link_access_t neighbour_link_s6;
+
+  assign node_link_s6 = '{
+          valid_s6 && stage_s6.insert,
+          1'b1,
+          stage_s6.port,
+          stage_s6.node,
+          neighbour_s6
+      };
+  assign neighbour_link_s6 = '{
+          valid_s6 && neighbour_s6.valid,
+          1'b1,
+          stage_s6.port,
+          neighbour_s6.index,
+          '{1'b1, stage_s6.node}
+      };
+
   assign link_list_access_s6 = '{
           valid_s6 && stage_s6.insert,
           1'b1,
@@ -242,22 +284,10 @@ module ccd_calendar_link
           target_list_address_s6,
           new_entry_s6
       };
-  assign link_next_access_s6 = '{
-          valid_s6 && neighbour_s6.valid,
-          1'b1,
-          stage_s6.port,
-          neighbour_s6.index,
-          '{1'b1, stage_s6.node}
-      };
-  assign link_prev_access_s6 = '{
-          valid_s6 && stage_s6.insert,
-          1'b1,
-          stage_s6.port,
-          stage_s6.node,
-          neighbour_s6
-      };
+  assign link_next_access_s6 = stage_s6.prepend ? node_link_s6 : neighbour_link_s6;
+  assign link_prev_access_s6 = stage_s6.prepend ? neighbour_link_s6 : node_link_s6;
   assign link_info_access_s6 = '{
-          valid_s6 && (stage_s6.insert || stage_s6.remove),
+          valid_s6 && (stage_s6.insert || stage_s6.remove || stage_s6.keep),
           1'b1,
           stage_s6.port,
           stage_s6.node,

@@ -91,7 +91,7 @@ package ccd_calendar_pkg;
   // ===========================================================================
 
   localparam int unsigned INFO_CLIENTS = 3;
-  localparam int unsigned PREV_CLIENTS = 4;
+  localparam int unsigned PREV_CLIENTS = 5;
   localparam int unsigned NEXT_CLIENTS = 4;
   localparam int unsigned LIST_CLIENTS = 6;
 
@@ -144,7 +144,8 @@ package ccd_calendar_pkg;
   // One operation of one port turn. A pop or empty answer with wait_check
   // set first checks the head of wait_list, the first wait list, and stands
   // back when that entry is due. A pop with spent set answers an entry without an
-  // allocation as set aside, and the select goes on.
+  // allocation as set aside, and the select goes on. An insert with late set
+  // puts its node at the head of the ready late list.
   typedef struct packed {
     uop_e                    kind;
     cal_op_e                 op;
@@ -159,6 +160,7 @@ package ccd_calendar_pkg;
     logic [BASE_W-1:0]       base;
     logic                    may_raise;
     logic                    spent;
+    logic                    late;
     tag_t                    key_start;
     tag_t                    key_finish;
     tag_t                    vtime;
@@ -201,6 +203,8 @@ package ccd_calendar_pkg;
     logic [TCONT_W-1:0]  prev_index;
     logic [TCONT_W-1:0]  next_index;
     logic                merge;
+    logic                prepend;
+    logic                keep;
     logic                rewrite_old;
     logic [TENANT_W-1:0] old_tenant;
     cal_sel_e            old_calendar;
