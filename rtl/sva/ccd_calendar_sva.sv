@@ -37,6 +37,7 @@ module ccd_calendar_sva
     input logic                             remove_s3,
     input logic                             valid_s4,
     input logic                             insert_s4,
+    input logic                             prepend_s4,
     input logic          [      PORT_W-1:0] port_s4,
     input logic          [     TCONT_W-1:0] node_s4,
     input logic          [    TENANT_W-1:0] target_tenant_s4,
@@ -518,20 +519,77 @@ module ccd_calendar_sva
   assert property (@(posedge clk) disable iff (!rst_n)
     (valid_s3 && (uop_s3.kind == UOP_NORMALIZE)) |-> !step_state_s3.late);
 
-  // A filing into a calendar that keeps its base goes to the late list
-  // exactly when the key is behind that base.
+  // A filing without late into a calendar that keeps its base goes to the
+  // late list exactly when the key is behind that base.
   cal_state_t        target_state_s4;
+  logic              target_empty_s4;
   tag_t              filed_key_s4;
   logic [BASE_W-1:0] filed_distance_s4;
 
   assign target_state_s4 = tenant_state[port_s4][target_tenant_s4][target_calendar_s4];
+  assign target_empty_s4 = (target_state_s4.map == '0) && !target_state_s4.late &&
+      !target_state_s4.overflow;
   assign filed_key_s4 = filed_key(target_calendar_s4, info_s4.key_start, info_s4.key_finish);
   assign filed_distance_s4 = filed_key_s4[TAG_W-1:BUCKET_SHIFT] - target_state_s4.base;
 
   late_filed_behind_base_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (valid_s4 && insert_s4 && !base_write_s4) |->
+    (valid_s4 && insert_s4 && !prepend_s4 && !base_write_s4) |->
         (target_list_s4.late == filed_distance_s4[BASE_W-1]));
+
+  // An insert with late finds its node unlinked and puts it at the head of
+  // the ready late list, setting the base only of an empty calendar. The
+  // list word is written in cycle 6 by client 3.
+  close_filed_late_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (valid_s3 && (uop_s3.kind == UOP_INSERT) && uop_s3.late) |->
+        !info_s3.linked && (target_calendar_s3 == CAL_SEL_READY) ##1
+        (valid_s4 && insert_s4 && prepend_s4 && target_list_s4.late &&
+         (target_calendar_s4 == CAL_SEL_READY) && (base_write_s4 == target_empty_s4)) ##2
+        (list_access[3].enable && list_access[3].write &&
+         (list_access[3].data.head == $past(uop_s3.node, 3))));
+
+  // A reinsert of a node in a late list into the same calendar of the same
+  // tenant writes no link, list word or register. The banks of a port belong
+  // to its step from cycle 1 to cycle 8, so any write to them in cycles 3 to
+  // 6 would be this step's.
+  logic     [PORTS-1:0] link_write;
+  cal_sel_e             insert_calendar_s3;
+  logic                 late_reinsert_s3;
+
+  always_comb begin
+    link_write = '0;
+    for (int client = 0; client < PREV_CLIENTS; client++) begin
+      link_write[prev_access[client].port] |= prev_access[client].enable &&
+          prev_access[client].write;
+    end
+    for (int client = 0; client < NEXT_CLIENTS; client++) begin
+      link_write[next_access[client].port] |= next_access[client].enable &&
+          next_access[client].write;
+    end
+    for (int client = 0; client < LIST_CLIENTS; client++) begin
+      link_write[list_access[client].port] |= list_access[client].enable &&
+          list_access[client].write;
+    end
+  end
+
+  assign insert_calendar_s3 = (uop_s3.late || tag_le(uop_s3.key_start, uop_s3.vtime)) ?
+      CAL_SEL_READY : CAL_SEL_WAIT;
+  assign late_reinsert_s3 = valid_s3 && (uop_s3.kind == UOP_INSERT) && info_s3.linked &&
+      info_s3.list.late && (info_s3.tenant == uop_s3.tenant) &&
+      (info_s3.calendar == insert_calendar_s3);
+
+  for (genvar port = 0; port < PORTS; port++) begin : g_late_reinsert
+    late_reinsert_in_place_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (late_reinsert_s3 && (uop_s3.port == PORT_W'(port))) |->
+          !remove_s3 && !link_write[port] ##1
+          (!link_write[port] && !(pipe_state_update_s4.valid &&
+            (pipe_state_update_s4.port == PORT_W'(port)) &&
+            (pipe_state_update_s4.clear || pipe_state_update_s4.set ||
+             pipe_state_update_s4.base_write || pipe_state_update_s4.rebase))) ##1
+          !link_write[port] ##1 !link_write[port]);
+  end
 
   filed_list_one_kind_a :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -662,6 +720,7 @@ bind ccd_calendar ccd_calendar_sva u_ccd_calendar_sva (
     .remove_s3            (remove_s3),
     .valid_s4             (valid_s4),
     .insert_s4            (stage_s4.insert),
+    .prepend_s4           (stage_s4.prepend),
     .port_s4              (stage_s4.port),
     .node_s4              (stage_s4.node),
     .target_tenant_s4     (stage_s4.target_tenant),
