@@ -186,8 +186,7 @@ module ccd_cover_calendar_step
     input uop_t       uop_s3,
     input logic       check_due_s3,
     input logic       insert_s3,
-    input logic       merge_s3,
-    input list_t      old_list_s3,
+    input logic       keep_s3,
     input list_t      target_list_s3,
     input list_t      head_list_s3,
     input cal_state_t ready_state_s3,
@@ -219,7 +218,7 @@ module ccd_cover_calendar_step
       rst_n && valid_s3 && check_due_s3);
 
   // Late lists: a walk that files behind the new base, a late head popped
-  // ahead of an occupied base bucket, and a reinsert within a late list
+  // ahead of an occupied base bucket, and a reinsert that keeps its place
   cover_calendar_walk_to_late: cover property (@(posedge clk)
       rst_n && valid_s3 && (uop_s3.kind == UOP_WALK) && insert_s3 && target_list_s3.late);
 
@@ -228,7 +227,7 @@ module ccd_cover_calendar_step
       ready_state_s3.map[ready_state_s3.base[BUCKET_IDX_W-1:0]]);
 
   cover_calendar_late_reinsert: cover property (@(posedge clk)
-      rst_n && valid_s3 && merge_s3 && old_list_s3.late);
+      rst_n && keep_s3);
 
   // Chains of set-asides of a select made with the budget spent
   logic [PORTS-1:0] chain_aside;
@@ -261,8 +260,7 @@ bind ccd_calendar ccd_cover_calendar_step u_ccd_cover_calendar_step (
     .uop_s3        (uop_s3),
     .check_due_s3  (check_due_s3),
     .insert_s3     (insert_s3),
-    .merge_s3      (merge_s3),
-    .old_list_s3   (old_list_s3),
+    .keep_s3       (keep_s3),
     .target_list_s3(target_list_s3),
     .head_list_s3  (stage_s3.info.list),
     .ready_state_s3(stage_s3.target),

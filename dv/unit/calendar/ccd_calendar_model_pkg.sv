@@ -42,6 +42,8 @@ package ccd_calendar_model_pkg;
     int   overflow_filed;
     int   late_filed;
     int   late_walk_filed;
+    int   late_prepends;
+    int   late_keeps;
     int   walk_returns;
     int   wait_moves;
     int   vtime_raises;
@@ -113,6 +115,25 @@ package ccd_calendar_model_pkg;
       node_calendar[port][tcont] = calendar;
     endfunction
 
+    // A T-CONT given back unserved goes to the head of the ready late list
+    // whatever its key, and sets the base of an empty calendar first
+    function void prepend_late(int port, int tenant, int tcont);
+      if (empty(port, tenant, Ready)) begin
+        base[port][tenant][Ready] = base_of(filed_key(port, tcont, Ready));
+      end
+      late_list[port][tenant][Ready].push_front(tcont);
+      late_prepends++;
+      linked[port][tcont]        = 1;
+      node_tenant[port][tcont]   = tenant;
+      node_calendar[port][tcont] = Ready;
+    endfunction
+
+    function bit in_late_list(int port, int tenant, int calendar, int tcont);
+      int where[$];
+      where = late_list[port][tenant][calendar].find_first_index(entry) with (entry == tcont);
+      return where.size() != 0;
+    endfunction
+
     function bit unlink(int port, int tcont);
       int tenant;
       int calendar;
@@ -178,13 +199,25 @@ package ccd_calendar_model_pkg;
     // Operations
     // =========================================================================
 
+    // An entry of a late list that is inserted again into the same calendar
+    // of the same tenant keeps its place and takes the new keys
     function model_result_t insert(int port, int tenant, int tcont, tag_t key_start,
-                                   tag_t key_finish, tag_t vtime);
+                                   tag_t key_finish, tag_t vtime, bit late = 1'b0);
       model_result_t result;
-      result.found             = unlink(port, tcont);
+      int            calendar = (late || before_or_at(key_start, vtime)) ? Ready : Wait;
+      bit            keep;
+      keep = linked[port][tcont] && (node_tenant[port][tcont] == tenant) &&
+          (node_calendar[port][tcont] == calendar) && in_late_list(port, tenant, calendar, tcont);
+      result.found             = keep || unlink(port, tcont);
       node_start[port][tcont]  = key_start;
       node_finish[port][tcont] = key_finish;
-      place(port, tenant, before_or_at(key_start, vtime) ? Ready : Wait, tcont, 0);
+      if (keep) begin
+        late_keeps++;
+      end else if (late) begin
+        prepend_late(port, tenant, tcont);
+      end else begin
+        place(port, tenant, calendar, tcont, 0);
+      end
       result.tenant     = tenant;
       result.tcont      = tcont;
       result.key_start  = key_start;

@@ -113,6 +113,7 @@ module ccd_calendar_tb #(
   int                longest_chain;
   int                random_left;
   int                random_moves;
+  int                late_random;
   int                refused_offers;
 
   function automatic void error(string message);
@@ -173,7 +174,8 @@ module ccd_calendar_tb #(
             int'(request.tcont),
             request.key_start,
             request.key_finish,
-            request.vtime
+            request.vtime,
+            request.late
         );
       end
       CAL_REMOVE: begin
@@ -289,6 +291,7 @@ module ccd_calendar_tb #(
     if (choice < 32) begin
       request.op    = CAL_INSERT;
       request.tcont = TCONT_W'(pick_node(port, choice >= 2 ? 1'b0 : 1'b1));
+      request.late  = (choice >= 2) && ($urandom_range(3, 0) == 0);
     end else if (choice < 47) begin
       request.op    = CAL_REINSERT;
       request.tcont = TCONT_W'(pick_node(port, 1'b1));
@@ -372,6 +375,8 @@ module ccd_calendar_tb #(
             ) != 0))) begin
           offer[port]       = pending[port].pop_front();
           offer_valid[port] = 1'b1;
+          // Only an unlinked node is given back at the close
+          if (model.linked[port][offer[port].request.tcont]) offer[port].request.late = 1'b0;
           issued[port]++;
         end
         tcs_cal_req[port]           = offer[port].request;
@@ -387,6 +392,7 @@ module ccd_calendar_tb #(
                int'(offer[port].request.tenant))) begin
             random_moves++;
           end
+          late_random += int'(flags_random && offer[port].request.late);
           predict(offer[port]);
           if (offer[port].request.op == CAL_SELECT) begin
             tenant_vtime[port][offer[port].request.tenant] = expected[port][$].response.vtime;
@@ -413,11 +419,17 @@ module ccd_calendar_tb #(
   int cancelled_steps;
   int late_heads;
   int late_checks;
-  int late_merges;
+  int late_keeps;
+  int late_inserts;
+  int late_prepends;
   int cross_moves;
   int cross_same_lists;
 
   always @(posedge clk) begin
+    if (rst_n) begin
+      late_prepends += int'(u_dut.u_link.valid_s5 && u_dut.u_link.stage_s5.link.prepend &&
+                            u_dut.u_link.neighbour_s5.valid);
+    end
     if (rst_n && u_dut.valid_s3) begin
       based_steps += int'(u_dut.uop_s3.from_map &&
                           (u_dut.uop_s3.kind inside {ccd_calendar_pkg::UOP_MOVE, ccd_calendar_pkg::UOP_POP}) && !u_dut.check_due_s3);
@@ -427,7 +439,8 @@ module ccd_calendar_tb #(
                          (u_dut.uop_s3.kind inside {ccd_calendar_pkg::UOP_MOVE,
                                                     ccd_calendar_pkg::UOP_POP}));
       late_checks += int'(u_dut.uop_s3.wait_check && u_dut.uop_s3.wait_list.late);
-      late_merges += int'(u_dut.merge_s3 && u_dut.old_list_s3.late);
+      late_keeps += int'(u_dut.keep_s3);
+      late_inserts += int'(u_dut.insert_s3 && u_dut.uop_s3.late);
       cross_moves += int'(u_dut.unlink_s3 && u_dut.insert_s3 &&
                           (u_dut.old_tenant_s3 != u_dut.uop_s3.tenant));
       cross_same_lists += int'(u_dut.unlink_s3 && u_dut.insert_s3 &&
@@ -450,7 +463,7 @@ module ccd_calendar_tb #(
 
   function automatic request_t make(cal_op_e op, int port, int tenant, int tcont, tag_t key_start,
                                     tag_t key_finish, tag_t vtime, bit may_raise = 1'b1,
-                                    bit spent = 1'b0);
+                                    bit spent = 1'b0, bit late = 1'b0);
     request_t item;
     cal_req_t request;
     request            = '0;
@@ -462,6 +475,7 @@ module ccd_calendar_tb #(
     request.key_finish = key_finish;
     request.vtime      = vtime;
     request.spent      = spent;
+    request.late       = late;
     item.request       = request;
     item.may_raise     = may_raise;
     return item;
@@ -471,6 +485,14 @@ module ccd_calendar_tb #(
                         tag_t vtime);
     cal_resp_t response;
     run(make(CAL_INSERT, port, tenant, tcont, key_start, key_finish, vtime), response);
+  endtask
+
+  task automatic late_insert(int port, int tenant, int tcont, tag_t key_start, tag_t key_finish,
+                             tag_t vtime);
+    cal_resp_t response;
+    run(make(CAL_INSERT, port, tenant, tcont, key_start, key_finish, vtime, 1'b1, 1'b0, 1'b1),
+        response);
+    if (response.found) error($sformatf("late insert of %0d found it linked", tcont));
   endtask
 
   task automatic reinsert(int port, int tenant, int tcont, tag_t key_start, tag_t key_finish,
@@ -651,8 +673,8 @@ module ccd_calendar_tb #(
   endtask
 
   // Moves within one bucket: the tail, head and a middle entry go to the end.
-  // Then keys behind the base fill the late list, and a reinsert of its head
-  // or its tail puts the node at its end.
+  // Then keys behind the base fill the late list, where a reinsert of its
+  // head leaves the node in place.
   task automatic test_same_list();
     tag_t vtime = 32'h6000_0000;
     tag_t behind = vtime - 5 * Bucket;
@@ -666,20 +688,20 @@ module ccd_calendar_tb #(
     reinsert(6, 8, 700, vtime, behind + 1, vtime);
     reinsert(6, 8, 702, vtime, behind + 2, vtime);
     reinsert(6, 8, 702, vtime, behind + 3, vtime);
-    expect_select(6, 8, vtime, 1, 1, 700, vtime);
     expect_select(6, 8, vtime, 1, 1, 702, vtime);
+    expect_select(6, 8, vtime, 1, 1, 700, vtime);
     expect_select(6, 8, vtime, 1, 1, 701, vtime);
     expect_select(6, 8, vtime, 1, 0, 0, vtime);
   endtask
 
-  // Reinserts within the late list: a lone late node while buckets are
-  // occupied, the tail, the head and a middle node, and a lone node of a
-  // bucket filed into the same bucket. The list word is rewritten after the
-  // target word is read, so each case checks the merge of the two.
+  // Reinserts within the late list, which keep their places: a lone late
+  // node while buckets are occupied, the tail, the head and a middle node.
+  // Then a reinsert within a bucket, where the list word is rewritten after
+  // the target word is read, so the case checks the merge of the two.
   task automatic test_late_reinsert();
     tag_t vtime = 32'h0800_0000;
     tag_t start = vtime - 32'h20;
-    int   order[7] = '{433, 435, 432, 430, 434, 431, -1};
+    int   order[7] = '{432, 433, 435, 430, 434, 431, -1};
     insert(1, 9, 430, start, vtime + 32'h10, vtime);
     insert(1, 9, 431, start, vtime + Bucket + 32'h10, vtime);
     insert(1, 9, 432, start, vtime - 2 * Bucket, vtime);
@@ -1028,6 +1050,90 @@ module ccd_calendar_tb #(
     end
   endtask
 
+  // Selects of one tenant that must take the T-CONTs in the order given
+  // and then find the ready calendar empty
+  task automatic expect_order(int port, int tenant, tag_t vtime, int order[$]);
+    foreach (order[index]) begin
+      expect_select(port, tenant, vtime, 1'b0, 1'b1, order[index], vtime);
+    end
+    expect_select(port, tenant, vtime, 1'b0, 1'b0, 0, vtime);
+  endtask
+
+  // Late inserts put the node at the head of the ready late list whatever
+  // its keys: into an empty calendar, which takes its base from the key,
+  // ahead of entries filed behind the base, with keys ahead of the base and
+  // beyond the horizon, several in a row, and beside occupied buckets and an
+  // occupied overflow list
+  task automatic test_late_insert();
+    int   port = 6;
+    tag_t vtime = 32'h4800_0000;
+    tag_t ahead = vtime + 3 * Bucket;
+    tag_t start = vtime - 32'h20;
+    ccd_calendar_pkg::cal_state_t state;
+
+    late_insert(port, 0, 980, ahead, vtime + 2 * Bucket + 32'h10, vtime);
+    check_registers(port, 0, "late insert into an empty calendar");
+    state = u_dut.u_state.tenant_state[port][0][ccd_calendar_pkg::CAL_SEL_READY];
+    checks++;
+    if (!state.late || state.map != '0 || state.overflow ||
+        state.base != ccd_calendar_pkg::BASE_W'((vtime + 2 * Bucket) >> BUCKET_SHIFT)) begin
+      error($sformatf("late insert into an empty calendar left late %0d map %h base %h",
+                      state.late, state.map, state.base));
+    end
+    expect_order(port, 0, vtime, '{980});
+
+    insert(port, 1, 984, start, vtime + 2 * Bucket, vtime);
+    insert(port, 1, 985, start, vtime, vtime);
+    insert(port, 1, 986, start, vtime + Bucket, vtime);
+    late_insert(port, 1, 987, start, vtime + Bucket + 32'h40, vtime);
+    check_registers(port, 1, "late insert ahead of late entries");
+    expect_order(port, 1, vtime, '{987, 985, 986, 984});
+
+    insert(port, 2, 988, start, vtime + 32'h10, vtime);
+    late_insert(port, 2, 989, ahead, vtime + 3 * Horizon, vtime);
+    late_insert(port, 2, 990, start, vtime + 3 * Bucket, vtime);
+    check_registers(port, 2, "late inserts ahead of the base");
+    expect_order(port, 2, vtime, '{990, 989, 988});
+
+    for (int node = 0; node < 4; node++) begin
+      late_insert(port, 3, 991 + node, start, vtime + tag_t'(node) * Bucket, vtime);
+    end
+    expect_order(port, 3, vtime, '{994, 993, 992, 991});
+
+    insert(port, 4, 995, start, vtime + 32'h10, vtime);
+    insert(port, 4, 996, start, vtime + 2 * Bucket, vtime);
+    insert(port, 4, 997, start, vtime + Horizon + 3 * Bucket, vtime);
+    insert(port, 4, 998, start, vtime - 2 * Bucket, vtime);
+    late_insert(port, 4, 999, start, vtime + 4 * Bucket, vtime);
+    check_registers(port, 4, "late insert beside buckets and overflow");
+    expect_order(port, 4, vtime, '{999, 998, 995, 996, 997});
+  endtask
+
+  // Reinserts of the head, a middle node and the tail of a late list keep
+  // their places whatever their new finish keys, and take the new keys. A
+  // late node whose new start key is after v[t] moves to the wait calendar.
+  task automatic test_late_keep();
+    int   port = 6;
+    int   tenant = 5;
+    tag_t vtime = 32'h4C00_0000;
+    tag_t start = vtime - 32'h20;
+    tag_t later = vtime + 3 * Bucket;
+
+    insert(port, tenant, 1000, start, vtime + 32'h10, vtime);
+    insert(port, tenant, 1001, start, vtime - Bucket, vtime);
+    insert(port, tenant, 1002, start, vtime - 2 * Bucket, vtime);
+    insert(port, tenant, 1003, start, vtime - 3 * Bucket, vtime);
+    late_insert(port, tenant, 1004, start, vtime + Bucket, vtime);
+    reinsert(port, tenant, 1004, start - 1, vtime + 5 * Bucket, vtime);
+    reinsert(port, tenant, 1002, start - 2, vtime + 2 * Horizon, vtime);
+    reinsert(port, tenant, 1003, start - 3, vtime - 10 * Bucket, vtime);
+    check_registers(port, tenant, "late reinserts kept");
+    reinsert(port, tenant, 1001, later, later + Bucket, vtime);
+    check_registers(port, tenant, "late node moved to wait");
+    expect_order(port, tenant, vtime, '{1004, 1002, 1003, 1000});
+    expect_select(port, tenant, later, 1'b0, 1'b1, 1001, later);
+  endtask
+
   // Calendar registers of both calendars of a tenant against the model. The
   // base of an empty calendar is not compared, because it is set again by the
   // next insert.
@@ -1279,6 +1385,8 @@ module ccd_calendar_tb #(
     test_behind();
     test_same_list();
     test_late_reinsert();
+    test_late_insert();
+    test_late_keep();
     test_moved_base();
     test_wait_late();
     test_walk_late();
@@ -1317,8 +1425,10 @@ module ccd_calendar_tb #(
     $display("model: %0d wait moves, %0d raises", model.wait_moves, model.vtime_raises);
     $display("steps: %0d with a base move, %0d with a wait check, %0d cancelled by a due entry",
              based_steps, checked_steps, cancelled_steps);
-    $display("late lists: %0d heads taken, %0d checks of a late wait head, %0d reinserts within",
-             late_heads, late_checks, late_merges);
+    $display("late lists: %0d heads taken, %0d checks of a late wait head, %0d reinserts kept",
+             late_heads, late_checks, late_keeps);
+    $display("late lists: %0d late inserts (%0d ahead of an entry, %0d in the random stream)",
+             late_inserts, late_prepends, late_random);
     $display("set-asides: %0d answers, %0d chains with one or more, %0d of them ended empty, longest %0d",
              aside_answers, chains_aside, chains_empty, longest_chain);
     $display("tenant moves: %0d unlinked from another tenant, %0d into a list of that number,",
@@ -1326,7 +1436,7 @@ module ccd_calendar_tb #(
     $display("tenant moves: %0d in the random stream", random_moves);
     if (errors == 0 && checks > 8 * operations && model.walk_returns > 0 && refused_offers > 0 &&
         model.late_filed > 0 && model.late_walk_filed > 0 && late_heads > 0 && late_checks > 0 &&
-        late_merges > 0 && model.vtime_raises > 0 && most_queued_ports > 1 &&
+        late_keeps > 0 && late_prepends > 0 && late_random > 0 && model.vtime_raises > 0 && most_queued_ports > 1 &&
         based_steps > 0 && checked_steps > 0 && cancelled_steps > 0 && chains_aside > 0 &&
         chains_empty > 0 && chains_aside > chains_empty && longest_chain > 2 &&
         cross_same_lists > 0 && random_moves > 0) begin
