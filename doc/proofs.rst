@@ -152,7 +152,10 @@ only, and the other ports stay idle. Port 4 is chosen because the initialization
 The memory banks of the seven idle ports are cut, and the harness asserts
 that no stage of the pipeline and no response ever names an idle port. The
 allocation flags from the grant table are free in every cycle, so a select
-made with the budget spent may set aside any entry that it takes.
+made with the budget spent may set aside any entry that it takes. The
+``late`` field of a request is free on an insert of a node that is in no
+list when its step issues, which is how the close sends it, and clear
+otherwise.
 
 3.2 Properties
 --------------
@@ -197,6 +200,12 @@ checked in every cycle up to the depth.
    * - set-aside answer
      - a set-aside answer is a found answer of a select, and the select is
        still under way in its cycle
+   * - late insert
+     - an insert with ``late`` links its node into the ready late list of
+       its tenant
+   * - late reinsert
+     - an insert of a node in a late list whose target is that calendar
+       neither unlinks nor links it
    * - node entry matches
      - the node entry read at stage 1 is linked exactly when the node is
        listed, and names its list, the late list told apart from the
@@ -212,8 +221,9 @@ checked in every cycle up to the depth.
      - the head or tail that a node is linked to is on the target list
 
 The outstanding requests, update, remove, select and raising select
-properties are also concurrent assertions of the calendar checker. The last
-five match assertions that the checker makes against its own shadow of
+properties are also concurrent assertions of the calendar checker, and the
+late insert and late reinsert properties are parts of ``close_filed_late_a``
+and ``late_reinsert_in_place_a``. The last five match assertions that the checker makes against its own shadow of
 list membership.
 
 3.3 Depth and reach
@@ -237,9 +247,10 @@ wait check that finds its entry due                    16
 pop that carries a wait check of an entry not due      24
 set-aside answer of a spent select                     20
 spent select that sets one aside and ends empty        28
-insert filed into a late list                          17
-pop or wait move of a late head                        24
-reinsert of a node into its own late list              24
+insert filed into a late list                          9
+pop or wait move of a late head                        16
+reinsert that keeps its node in a late list            16
+late insert ahead of an occupied late list             18
 =====================================================  =======
 
 A ``WALK`` that files an overflow entry into the late list needs an entry

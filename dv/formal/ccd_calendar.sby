@@ -11,7 +11,8 @@ reach_aside
 reach_chain_empty
 reach_late_filed
 reach_late_head
-reach_late_merge
+reach_late_keep
+reach_late_prepend
 
 [options]
 mode bmc
@@ -28,7 +29,8 @@ reach_aside: depth 30
 reach_chain_empty: depth 30
 reach_late_filed: depth 30
 reach_late_head: depth 30
-reach_late_merge: depth 30
+reach_late_keep: depth 30
+reach_late_prepend: depth 30
 reach_select: expect fail
 reach_remove: expect fail
 reach_empty: expect fail
@@ -40,7 +42,8 @@ reach_aside: expect fail
 reach_chain_empty: expect fail
 reach_late_filed: expect fail
 reach_late_head: expect fail
-reach_late_merge: expect fail
+reach_late_keep: expect fail
+reach_late_prepend: expect fail
 
 [engines]
 abc bmc3
@@ -58,7 +61,8 @@ reach_aside: read_slang -DFORMAL -GREACH=8 ccd_reset_sync.sv ccd_init_sweep.sv c
 reach_chain_empty: read_slang -DFORMAL -GREACH=9 ccd_reset_sync.sv ccd_init_sweep.sv ccd_ram_sp.sv ccd_ram_1r1w.sv ccd_pkg.sv ccd_calendar_pkg.sv ccd_calendar_bank.sv ccd_calendar_memory.sv ccd_calendar_state.sv ccd_calendar_issue.sv ccd_calendar_plan.sv ccd_calendar_link.sv ccd_calendar.sv ccd_formal_wheel.sv ccd_calendar_formal.sv --top ccd_calendar_formal
 reach_late_filed: read_slang -DFORMAL -GREACH=10 ccd_reset_sync.sv ccd_init_sweep.sv ccd_ram_sp.sv ccd_ram_1r1w.sv ccd_pkg.sv ccd_calendar_pkg.sv ccd_calendar_bank.sv ccd_calendar_memory.sv ccd_calendar_state.sv ccd_calendar_issue.sv ccd_calendar_plan.sv ccd_calendar_link.sv ccd_calendar.sv ccd_formal_wheel.sv ccd_calendar_formal.sv --top ccd_calendar_formal
 reach_late_head: read_slang -DFORMAL -GREACH=11 ccd_reset_sync.sv ccd_init_sweep.sv ccd_ram_sp.sv ccd_ram_1r1w.sv ccd_pkg.sv ccd_calendar_pkg.sv ccd_calendar_bank.sv ccd_calendar_memory.sv ccd_calendar_state.sv ccd_calendar_issue.sv ccd_calendar_plan.sv ccd_calendar_link.sv ccd_calendar.sv ccd_formal_wheel.sv ccd_calendar_formal.sv --top ccd_calendar_formal
-reach_late_merge: read_slang -DFORMAL -GREACH=12 ccd_reset_sync.sv ccd_init_sweep.sv ccd_ram_sp.sv ccd_ram_1r1w.sv ccd_pkg.sv ccd_calendar_pkg.sv ccd_calendar_bank.sv ccd_calendar_memory.sv ccd_calendar_state.sv ccd_calendar_issue.sv ccd_calendar_plan.sv ccd_calendar_link.sv ccd_calendar.sv ccd_formal_wheel.sv ccd_calendar_formal.sv --top ccd_calendar_formal
+reach_late_keep: read_slang -DFORMAL -GREACH=12 ccd_reset_sync.sv ccd_init_sweep.sv ccd_ram_sp.sv ccd_ram_1r1w.sv ccd_pkg.sv ccd_calendar_pkg.sv ccd_calendar_bank.sv ccd_calendar_memory.sv ccd_calendar_state.sv ccd_calendar_issue.sv ccd_calendar_plan.sv ccd_calendar_link.sv ccd_calendar.sv ccd_formal_wheel.sv ccd_calendar_formal.sv --top ccd_calendar_formal
+reach_late_prepend: read_slang -DFORMAL -GREACH=13 ccd_reset_sync.sv ccd_init_sweep.sv ccd_ram_sp.sv ccd_ram_1r1w.sv ccd_pkg.sv ccd_calendar_pkg.sv ccd_calendar_bank.sv ccd_calendar_memory.sv ccd_calendar_state.sv ccd_calendar_issue.sv ccd_calendar_plan.sv ccd_calendar_link.sv ccd_calendar.sv ccd_formal_wheel.sv ccd_calendar_formal.sv --top ccd_calendar_formal
 prep -top ccd_calendar_formal
 # The banks of the idle ports answer freely, which only widens what is checked
 cutpoint ccd_calendar_formal/u_dut.u_memory.u_*_bank.g_port?[0123567]?.* t:* %i

@@ -241,6 +241,17 @@ module ccd_calendar_formal
   assign next_valid_s3 = u_dut.stage_s3.next.valid;
   assign next_index_s3 = u_dut.stage_s3.next.index;
 
+  // An insert of a node in a late list whose target is that calendar
+  cal_sel_e insert_calendar_s3;
+  logic     late_reinsert_s3;
+
+  assign insert_calendar_s3 = (u_dut.uop_s3.late || tag_le(u_dut.uop_s3.key_start,
+                                                           u_dut.uop_s3.vtime)) ?
+      CAL_SEL_READY : CAL_SEL_WAIT;
+  assign late_reinsert_s3 = valid_s3 && (u_dut.uop_s3.kind == UOP_INSERT) && info_linked_s3 &&
+      u_dut.stage_s3.info.list.late && (u_dut.stage_s3.info.tenant == u_dut.uop_s3.tenant) &&
+      (u_dut.stage_s3.info.calendar == insert_calendar_s3);
+
   // Pops and wait moves take the first node of a list
   assign head_step_s3 = valid_s3 && ((u_dut.uop_s3.kind == UOP_MOVE) || (u_dut.uop_s3.kind == UOP_POP));
 
@@ -276,6 +287,16 @@ module ccd_calendar_formal
   always_ff @(posedge clk) begin
     if (insert_s4) begin
       member_list[node_s4] <= target_list_s4;
+    end
+  end
+
+  // Only the close sets late, on an insert of a node that is in no list.
+  // The previous step of the port has left stage 4 by the issue cycle, so
+  // the pipeline shadow is current there.
+  always_comb begin
+    assume (!tcs_cal_req[REQUEST_PORT].late || (tcs_cal_req[REQUEST_PORT].op == CAL_INSERT));
+    if (u_dut.request_issue_s0 && u_dut.request_s0.request.late) begin
+      assume (!member[u_dut.request_s0.request.tcont]);
     end
   end
 
@@ -326,6 +347,16 @@ module ccd_calendar_formal
       end
       if (neighbour_valid_s5) begin
         assert (member[neighbour_s5] && (member_list[neighbour_s5] == target_list_s5));
+      end
+
+      // A late insert goes to the ready late list of its tenant, and a
+      // reinsert into the late list that holds its node leaves it there
+      if (insert_s4 && u_dut.stage_s4.prepend) begin
+        assert (target_list_s4 == list_id(u_dut.stage_s4.target_tenant, CAL_SEL_READY,
+                                          '{late: 1'b1, overflow: 1'b0, bucket: '0}));
+      end
+      if (late_reinsert_s3) begin
+        assert (!remove_s3 && !u_dut.insert_s3);
       end
     end
   end
@@ -403,7 +434,7 @@ module ccd_calendar_formal
 
   // A reach run sets REACH to one of the cases below and turns the proof off.
   // Its assertion must fail within the depth, which shows the case reachable.
-  logic [11:0] reach_case;
+  logic [12:0] reach_case;
   logic       chain_open;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -427,7 +458,8 @@ module ccd_calendar_formal
   assign reach_case[8] = select_response && !cal_tcs_resp.found && chain_open;
   assign reach_case[9] = insert_s4 && u_dut.stage_s4.target_list.late;
   assign reach_case[10] = head_step_s3 && u_dut.stage_s3.info.list.late;
-  assign reach_case[11] = valid_s3 && u_dut.merge_s3 && u_dut.stage_s3.info.list.late;
+  assign reach_case[11] = late_reinsert_s3;
+  assign reach_case[12] = neighbour_valid_s5 && u_dut.u_link.stage_s5.link.prepend;
 
   always_comb begin
     if (rst_n && started && (REACH != 0)) begin
