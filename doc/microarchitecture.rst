@@ -914,7 +914,7 @@ The planner registers the late flag of each calendar at L1 beside its map.
 At L2 the flag adds one level of selection to the head address and to the
 ``NORMALIZE`` decision, and the find-first is unchanged. With it,
 ``make synth SYNTH_BUILD=calendar`` meets 3.215 ns at the slow corner with
-a worst setup slack of +146.2 ps, on a path from the planner's port register
+a worst setup slack of +232.9 ps, on a path from the planner's port register
 through the register lookup of L1 to ``look_l2``.
 
 One step per turn is issued. An insert with the planner's read can take
@@ -992,7 +992,9 @@ clears a map bit or the overflow flag.
 A reinsert of a node that is in a late list, into the same calendar of the
 same tenant, leaves the node where it is (Interface Specification, section
 13.4). The step writes no link, no list word and no register, and gives its
-answer. The outcomes in a late list are given below.
+answer. It still writes the node entry in cycle 6 with the new keys, because
+a later wait check, ``MOVE`` or answer reads them there. The outcomes in a
+late list are given below.
 
 =============================  ========  ===================
 Late list before               Reinsert  Late list after
@@ -1003,7 +1005,8 @@ Late list before               Reinsert  Late list after
 =============================  ========  ===================
 
 A node can also be filed into the bucket that already holds it, when its
-new key falls in the same bucket. The step unlinks and appends in
+new key falls in the same bucket, or into the overflow list when its new
+key is still beyond the horizon. The step unlinks and appends in
 one pass over the list word. The unlink would write the old list word in
 cycle 5, after the append has read the same word in cycle 4, so in this
 case the old word is not written. The append takes the old head from the
@@ -1155,7 +1158,8 @@ calendar whose first list is empty costs a ``MOVE`` with the base move, and
 
 The late list adds no step and no term. Its head is taken by the ``MOVE`` or
 ``POP`` that would otherwise take the head of the base bucket, a filing into
-it is an append, and an overflow entry that falls behind the base goes there
+it is an append or, for an insert with ``late``, a filing at its head, one
+step either way, and an overflow entry that falls behind the base goes there
 in the ``WALK`` that counts for it in ``w``.
 
 A select with ``spent`` set that sets ``a`` T-CONTs aside makes ``a + 1``
@@ -1250,11 +1254,20 @@ Assertion                            Rule
 
 The calendar proof harness carries the bound, the planned next step and the
 idle turn check for one port, and its list shadow holds the late list as a
-list of its own. The calendar unit testbench checks that the answers of a
-chain whose passes need only their ``POP`` or ``EMPTY`` come exactly one
-turn apart, also behind an insert of the same tenant. Its directed cases
-file into a late list by an insert, a reinsert and a ``WALK``, reinsert the
-head, the tail, a middle node and a lone node of a late list and a lone
-node of a bucket, check a wait late head both not due and due while
-``v[t]`` is behind the wait base, and leave a wait entry not due after a
-base move, with later keys filed behind the moved base.
+list of its own. It lets ``late`` be set only on an ``INSERT`` of a node
+that is in no list when the step issues, as the close sends it. The
+calendar unit testbench checks that the answers of a chain whose passes need
+only their ``POP`` or ``EMPTY`` come exactly one turn apart, also behind an
+insert of the same tenant. Its directed cases file into a late list by an
+insert, a reinsert and a ``WALK``, and reinsert the head, the tail, a middle
+node and a lone node of a late list, which keep their places, and a lone
+node of a bucket. They put nodes at the head of the ready late list by
+inserts with ``late``: into an empty calendar, ahead of entries filed behind
+the base, with keys ahead of the base and beyond the horizon, several in a
+row, and beside occupied buckets and an overflow list, each followed by the
+selects that take them in order. A late node whose new start key is after
+``v[t]`` moves to the wait calendar. The directed cases also check a wait
+late head both not due and due while ``v[t]`` is behind the wait base, and
+leave a wait entry not due after a base move, with later keys filed behind
+the moved base. The random stream sends inserts with ``late`` for nodes
+that are in no list.

@@ -390,8 +390,8 @@ Point                                      Event                                
                                            base, into the late list
 ``cover_calendar_late_pop_over_bucket``    a POP takes the late head while the ready base  ``top_full_load``
                                            bucket is occupied
-``cover_calendar_late_reinsert``           a reinsert files a node of a late list into     ``calendar``
-                                           the same late list
+``cover_calendar_late_reinsert``           a reinsert into the calendar whose late list    ``calendar``
+                                           holds its node leaves the node in place
 ``cover_calendar_several_ports_queued``    requests of two or more ports held in their     ``top_review_close_take``
                                            calendar queues at once
 ``cover_calendar_every_port_queued``       requests of all eight ports held at once        ``top_review_close_take``

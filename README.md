@@ -271,7 +271,7 @@ release 1.0.
 
 | Unit | Build | Worst setup slack (ps) |
 | --- | --- | --- |
-| `ccd_calendar` | `calendar` | +146.2 |
+| `ccd_calendar` | `calendar` | +232.9 |
 | `ccd_cfg_bank` | `host_cfg_bank` | +252.4 |
 | `ccd_frame_seq` | `frame_seq` | +1,891.4 |
 | `ccd_map_writer` | `map_writer` | +600.8 |
