@@ -763,7 +763,9 @@ fixed as given before the RTL was written.
      - The allocation flags of a port are held from the abort until its
        pass phase starts, so the chain ends as it would have in an uncut
        phase. The grant table's allocations are still cleared at the abort.
-     - ``make test``: ``tenant_sched``, an abort during a set-aside chain
+     - ``make test``: ``packer``, the flags held from an abort until the
+       pass phase starts. ``tenant_sched``, an abort during a set-aside
+       chain, against the testbench's own calendar model
    * - DR-54
      - minor
      - The specification said that a T-CONT that became eligible during a
