@@ -704,16 +704,19 @@ stored value plus one.
 -----------------
 
 The port keeps a virtual time ``V``. Each tenant ``t`` keeps a start tag
-``S[t]`` and, for the current frame, max-rate tokens ``K[t]``, the minimum
-rate left ``MIN[t]`` and a sit-out flag. Its finish tag is
-``F[t] = S[t] + INC(grain, w[t])``, where ``w[t]`` is the tenant's weight.
-Tenant tags and ``V`` are zero after reset.
+``S[t]``, a charge remainder ``r[t]`` below ``w[t]`` and, for the current
+frame, max-rate tokens ``K[t]``, the minimum rate left ``MIN[t]`` and a
+sit-out flag. Its finish tag is ``F[t] = S[t] + INC(l, w[t])``, where
+``w[t]`` is the tenant's weight and ``l`` the smaller of ``grain`` and
+``max_alloc``, which is the largest dispatch but for the last 15 words of a
+round. Tenant tags, remainders and ``V`` are zero after reset.
 
 At the boundary of each build, before the pass:
 
-* a tenant newly enabled by the flip gets ``S[t] = V``;
+* a tenant newly enabled by the flip gets ``S[t] = V`` and ``r[t] = 0``;
 * a tenant without backlogged T-CONTs, or whose ``K[t]`` was below 16 at the
-  end of the previous surplus phase, gets ``S[t] = max(S[t], V)``;
+  end of the previous surplus phase, gets ``S[t] = V`` and ``r[t] = 0`` when
+  ``V`` is after ``S[t]``;
 * ``K[t] = max_rate`` and the sit-out flag is cleared.
 
 After the pass, ``MIN[t] = max(0, min_rate - g_t)``, where ``g_t`` is the sum
@@ -906,8 +909,10 @@ capacity ``C`` is below ``16 + HMAX`` or there is no candidate.
    grows by ``q``, and ``C``, ``K[t]`` and ``R`` fall by ``q``.
    ``MIN[t] = max(0, MIN[t] - q)``. ``served`` grows by ``q``.
    ``na[i]`` falls by ``min(q, na[i])`` and ``be[i]`` by the rest.
-6. ``S[t] = S[t] + INC(q, w[t])``. If the winner came from the minimum-rate
-   rule, ``S[t] = min(S[t], V + INC(max_alloc, w[t]))``.
+6. With ``n = 4,096 * q + r[t]``, ``S[t] = S[t] + floor(n / w[t])`` and
+   ``r[t] = n mod w[t]``. If the winner came from the minimum-rate rule and
+   ``V + INC(max_alloc, w[t])`` is before the new ``S[t]``, ``S[t]`` becomes
+   that value and ``r[t] = 0``.
    ``v[t] = v[t] + INC(q, W[t])``. ``V = V + INC(q, WC)``, with ``WC`` as it
    stood in step 1.
 7. If ``R`` is zero or step 4 ended the round, the round ends.
@@ -1155,14 +1160,20 @@ records of different ports on the grant stream  order free
 20. Arithmetic bounds
 =====================
 
-Rounding. A tenant tag grows by ``INC(q, w)`` with ``w`` at most 64 and
-``q`` at least 16, so every increment is at least 1,024 units. The
-reciprocal of a weight up to 64 is within 0.003% of exact and the truncation
-loses less than one unit, so each charge is within 0.1% of ``q / w``. The
-error does not accumulate against the fluid share beyond that fraction,
-because every tenant is charged by the same rule. Over 64 frames the
-rounding therefore moves no tenant's share by more than 0.1%, well inside
-the 1% window. A T-CONT tag grows by ``INC(served, wr)`` with ``wr`` at most
+Rounding. A tenant's start tag is charged exactly. The remainder ``r[t]``
+carries the fraction of a unit that a division by ``w[t]`` leaves, so after
+any number of dispatches ``S[t]`` has grown by the sum of ``4,096 * q / w[t]``
+less ``r[t] / w[t]``, which is below one unit. A charge rounded down in every
+dispatch, as ``INC`` rounds, would let a tenant whose weight divides 4,096
+unevenly run ahead of the others by a fixed fraction of its words, about
+0.7 words a frame for a weight-63 tenant at full load, and its lead over a
+long run would pass the tenant lag bound of the requirements. The dividend
+``n`` is below ``2^25``, because ``q`` is at most 4,111 words. The finish
+tag ``F[t]`` and the clamp of the minimum-rate rule use ``INC``, and their
+rounding does not accumulate, because each is formed again from ``S[t]``.
+``INC`` is within 0.1% of ``q / w`` for ``w`` at most 64 and ``q`` at least
+16, because the reciprocal of such a weight is within 0.003% of exact and
+the truncation loses less than one unit. A T-CONT tag grows by ``INC(served, wr)`` with ``wr`` at most
 64, and every round that charges words serves at least 16, so the same 0.1%
 holds for each T-CONT charge.
 

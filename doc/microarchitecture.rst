@@ -317,6 +317,25 @@ end, and drops the done pulse of the statistics beats when they are still
 being sent. The boundary work of the new build waits for the close as above,
 so the next pass reads the same scheduler state as after an uncut close.
 
+2.3 Tenant charge
+-----------------
+
+A dispatch charges its tenant's start tag by ``floor(n / w[t])`` with
+``n = 4,096 * q + r[t]``, and keeps ``n mod w[t]`` as the new remainder
+(Interface Specification, section 13.5). The remainder is six bits per port
+and tenant, held in registers beside ``S[t]``. The quotient is formed by a
+multiply with a table of 64 constants, ``M[w] = ceil(2^(25 + e) / w)`` with
+``e = ceil(log2(w))``, and a shift of ``25 + e``. The table is built at
+elaboration. The quotient is exact for every ``n`` below ``2^25``, which an
+exhaustive check over ``w`` from 1 to 64 confirms in the tenant scheduler's
+unit test, and ``q`` of at most 4,111 words keeps ``n`` below that. The
+remainder is ``n`` less the quotient times ``w[t]``, a product of a six-bit
+factor. The charge must land in ``S[t]`` and ``r[t]`` before the port's next
+turn reads them, as the rounded charge did. The finish tag
+``F[t] = S[t] + INC(l, w[t])`` takes its increment from the product formed
+at the boundary, now over ``l``, the smaller of ``grain`` and
+``max_alloc``.
+
 3. Channels between units
 =========================
 
