@@ -326,9 +326,10 @@ A dispatch charges its tenant's start tag by ``floor(n / w[t])`` with
 and tenant, held in registers beside ``S[t]``. The quotient is formed by a
 multiply with a table of 64 constants, ``M[w] = ceil(2^(25 + e) / w)`` with
 ``e = ceil(log2(w))``, and a shift of ``25 + e``. The table is built at
-elaboration. The quotient is exact for every ``n`` below ``2^25``, which an
-exhaustive check over ``w`` from 1 to 64 confirms in the tenant scheduler's
-unit test, and ``q`` of at most 4,111 words keeps ``n`` below that. The
+elaboration. The quotient is exact for every ``n`` below ``2^25``, because
+``M[w] * w`` exceeds ``2^(25 + e)`` by less than ``w``, which is at most
+``2^e``, so the error of the product stays below one part in ``w`` of a
+unit. A ``q`` of at most 4,111 words keeps ``n`` below ``2^25``. The
 remainder is ``n`` less the quotient times ``w[t]``, a product of a six-bit
 factor. The charge must land in ``S[t]`` and ``r[t]`` before the port's next
 turn reads them, as the rounded charge did. The finish tag
