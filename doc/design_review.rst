@@ -774,3 +774,71 @@ fixed as given before the RTL was written.
      - The statement names the late list ahead of such a T-CONT.
      - None, a statement of the rule
 
+
+10. Review of the tenant charge
+===============================
+
+A run of the model over 200 frames at a round and grain of 32 words showed
+the tenant lag passing the bound of the requirements from frame 110, with
+no tenant sitting out. The charge ``INC(q, w[t])`` rounds down, so a
+tenant whose weight divides 4,096 unevenly (40, 48, 56 or 63) was charged
+0.024% less than its words and ran ahead of the others by about 0.7 words a
+frame. The start tag is now charged exactly with a carried remainder, and
+the finish tag is taken over the smaller of the grain and ``max_alloc``
+(Interface Specification, sections 13.2 and 13.5). The change was reviewed
+with only the requirements, the Interface Specification and the plan before
+the RTL was changed. The table lists what was found.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 9 35 30 20
+
+   * - ID
+     - Severity
+     - Failing case
+     - Fix
+     - Test or run
+   * - DR-55
+     - major
+     - A backlogged tenant of weight 63 with ``r[t] = 32`` gets a commit
+       that sets its weight to 16. No rule cleared the remainder, so it
+       stood above the new weight and the next charge of 32 words was two
+       units too large.
+     - A flip that changes a tenant's weight clears its remainder.
+     - ``make test``: ``tenant_sched``, a weight change with a remainder
+       above the new weight, and checker assertion that the remainder stays
+       below the weight
+   * - DR-56
+     - major
+     - Nothing showed that the exact charge meets the lag bound. With a
+       32-word ``max_alloc`` a dispatch can take 47 words, and section 20
+       bounded the lag by one grain per competing tenant.
+     - Section 20 states the WF2Q+ bound of one dispatch of ``l + 15``
+       words, when it is within the requirements' bound, and that the
+       model's lag runs measure the rest.
+     - ``make test-long``: ``model_lag_soak``, ``model_lag_soak_r32_g32``
+       and the sweep settings of the model's lag runs
+   * - DR-57
+     - minor
+     - The rules depended on a strict "before" of tags, which section 13.1
+       did not define, and on equal tags, for which the outcome was not
+       stated.
+     - Section 13.1 defines it, and equal tags keep ``S[t]`` and ``r[t]``.
+     - None, a statement of the rule
+   * - DR-58
+     - minor
+     - A dispatch decided in the turn before an overrun still charges its
+       tenant, and the specification said nothing of the tenant tags after
+       a cut surplus phase.
+     - Section 4.4 states that they are not specified, as for the T-CONTs
+       that a cut build visited.
+     - None, listed with the cuts of the surplus phase in the README
+   * - DR-59
+     - minor
+     - The plan gave no stage offsets for the new charge, whose quotient,
+       remainder and clamp must land before the port's next turn reads
+       ``S[t]``, and gave the remainder's factor as six bits where a weight
+       of 64 needs seven.
+     - The Microarchitecture gives the widths, and the stages are given
+       with the RTL (section 2.3).
+     - ``make synth SYNTH_BUILD=tenant_sched``

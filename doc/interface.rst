@@ -189,7 +189,8 @@ queued are still sent. No further record of it is queued, an abort record
 overrun is counted and raises interrupt cause ``OVERRUN``. If the overrun
 cut the build before its surplus phase ended, every T-CONT keeps a
 consistent scheduler state, but which T-CONTs the cut build visited is not
-specified. An overrun caused by a stalled grant stream cuts the build in its
+specified, and neither are the tenant tags, remainders and ``V`` that the
+cut surplus phase leaves. An overrun caused by a stalled grant stream cuts the build in its
 packing phase, and then the scheduler state is exactly as if the map had
 been sent whole.
 
@@ -684,9 +685,10 @@ allocation budget ``B`` at the start of the surplus phase.
 
 Tags are 32-bit unsigned numbers with 12 fraction bits. One tag unit is
 1/4,096 word at weight one. Addition wraps. Tag ``a`` is at or before tag
-``b``, written ``a <= b``, when ``(b - a) mod 2^32`` is below 2^31. ``max``
-and ``min`` of tags use this order, and ``max`` returns the first argument
-when the two are equal.
+``b``, written ``a <= b``, when ``(b - a) mod 2^32`` is below 2^31, and
+``a`` is before ``b`` when ``a <= b`` and the two differ. ``max`` and
+``min`` of tags use this order, and ``max`` returns the first argument when
+the two are equal.
 
 The reciprocal table holds, for ``n`` from 1 to 1,023,
 ``RECIP(n) = floor((2^20 + floor(n / 2)) / n)`` in 21 bits. The increment
@@ -716,7 +718,9 @@ At the boundary of each build, before the pass:
 * a tenant newly enabled by the flip gets ``S[t] = V`` and ``r[t] = 0``;
 * a tenant without backlogged T-CONTs, or whose ``K[t]`` was below 16 at the
   end of the previous surplus phase, gets ``S[t] = V`` and ``r[t] = 0`` when
-  ``V`` is after ``S[t]``;
+  ``S[t]`` is before ``V``, and keeps both otherwise;
+* a tenant whose weight the flip changed gets ``r[t] = 0``, so that
+  ``r[t]`` stays below ``w[t]``;
 * ``K[t] = max_rate`` and the sit-out flag is cleared.
 
 After the pass, ``MIN[t] = max(0, min_rate - g_t)``, where ``g_t`` is the sum
@@ -912,7 +916,8 @@ capacity ``C`` is below ``16 + HMAX`` or there is no candidate.
 6. With ``n = 4,096 * q + r[t]``, ``S[t] = S[t] + floor(n / w[t])`` and
    ``r[t] = n mod w[t]``. If the winner came from the minimum-rate rule and
    ``V + INC(max_alloc, w[t])`` is before the new ``S[t]``, ``S[t]`` becomes
-   that value and ``r[t] = 0``.
+   that value and ``r[t] = 0``. When the two are equal, ``S[t]`` and
+   ``r[t]`` are kept.
    ``v[t] = v[t] + INC(q, W[t])``. ``V = V + INC(q, WC)``, with ``WC`` as it
    stood in step 1.
 7. If ``R`` is zero or step 4 ended the round, the round ends.
@@ -1169,8 +1174,21 @@ unevenly run ahead of the others by a fixed fraction of its words, about
 0.7 words a frame for a weight-63 tenant at full load, and its lead over a
 long run would pass the tenant lag bound of the requirements. The dividend
 ``n`` is below ``2^25``, because ``q`` is at most 4,111 words. The finish
-tag ``F[t]`` and the clamp of the minimum-rate rule use ``INC``, and their
-rounding does not accumulate, because each is formed again from ``S[t]``.
+tag ``F[t]`` uses ``INC`` and is formed again from ``S[t]``, and the clamp
+of the minimum-rate rule replaces ``S[t]`` and clears ``r[t]``, so the
+rounding of neither accumulates.
+
+Tenant lag. With exact charges, the lag of a backlogged tenant behind a
+fluid reference that starts with it is bounded by WF2Q+ to one dispatch,
+and the largest dispatch is ``l + 15`` words (section 13.5, step 4). That
+is within the requirements' bound of ``max_alloc`` plus one burst overhead
+when the overhead is 15 words or more. A reference started later, after a
+tenant has already taken a dispatch ahead or behind, can see up to two
+dispatches. The finish tag's ``l`` is too small by up to 15 words for a
+dispatch that takes the whole round. No proof covers the rounded ``V`` and
+the allocation budget, so the model's lag runs measure the lag against the
+bound (Test Plan, section 6.3), and the settings at which they exceed it are
+listed in the README.
 ``INC`` is within 0.1% of ``q / w`` for ``w`` at most 64 and ``q`` at least
 16, because the reciprocal of such a weight is within 0.003% of exact and
 the truncation loses less than one unit. A T-CONT tag grows by ``INC(served, wr)`` with ``wr`` at most
@@ -1195,9 +1213,10 @@ the first start tag when no T-CONT is eligible.
 
 Tag range. ``V`` advances by at most ``INC(q, 1)`` per dispatch, which is
 4,096 units per word, so by less than ``2^28`` in one frame. A backlogged
-tenant's start tag is at most one grain and one ``max_alloc`` ahead of
-``V`` after the minimum-rate clamp, and is behind ``V`` by at most the
-service it is owed, which WF2Q+ bounds by one grain per competing tenant.
+tenant's start tag is at most one dispatch of ``l + 15`` words and one
+``max_alloc`` ahead of ``V`` after the minimum-rate clamp, and is behind
+``V`` by at most the service it is owed, which WF2Q+ bounds by one such
+dispatch per competing tenant.
 An idle or rate-limited tenant is clamped to ``V`` at every boundary. The
 pass holds the start tag of every T-CONT in a calendar within
 ``INC(FRAME_WORDS, wc[i])`` of its tenant's ``v[t]``, which is under ``2^28``

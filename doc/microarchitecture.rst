@@ -330,8 +330,8 @@ elaboration. The quotient is exact for every ``n`` below ``2^25``, because
 ``M[w] * w`` exceeds ``2^(25 + e)`` by less than ``w``, which is at most
 ``2^e``, so the error of the product stays below one part in ``w`` of a
 unit. A ``q`` of at most 4,111 words keeps ``n`` below ``2^25``. The
-remainder is ``n`` less the quotient times ``w[t]``, a product of a six-bit
-factor. The charge must land in ``S[t]`` and ``r[t]`` before the port's next
+remainder is the low six bits of ``n`` less the quotient times ``w[t]``,
+with ``w[t]`` in seven bits and ``M[w]`` in 26. The charge must land in ``S[t]`` and ``r[t]`` before the port's next
 turn reads them, as the rounded charge did. The finish tag
 ``F[t] = S[t] + INC(l, w[t])`` takes its increment from the product formed
 at the boundary, now over ``l``, the smaller of ``grain`` and
