@@ -719,8 +719,9 @@ At the boundary of each build, before the pass:
 * a tenant without backlogged T-CONTs, or whose ``K[t]`` was below 16 at the
   end of the previous surplus phase, gets ``S[t] = V`` and ``r[t] = 0`` when
   ``S[t]`` is before ``V``, and keeps both otherwise;
-* a tenant whose weight the flip changed gets ``r[t] = 0``, so that
-  ``r[t]`` stays below ``w[t]``;
+* a tenant whose weight after the flip differs from its weight before it
+  gets ``r[t] = 0``, so that ``r[t]`` stays below ``w[t]``, and a tenant
+  whose entry the commit wrote with the same weight keeps ``r[t]``;
 * ``K[t] = max_rate`` and the sit-out flag is cleared.
 
 After the pass, ``MIN[t] = max(0, min_rate - g_t)``, where ``g_t`` is the sum
