@@ -206,6 +206,7 @@ package ccd_model_pkg;
     int ev_dispatch;
     int ev_clamp;
     int ev_hold;
+    int ev_sit_out;
 
     // set-asides, holds and the T-CONTs kept at the last hold, by tenant
     int aside_tenant[TENANTS];
@@ -273,6 +274,7 @@ package ccd_model_pkg;
       ev_dispatch    = 0;
       ev_clamp       = 0;
       ev_hold        = 0;
+      ev_sit_out     = 0;
       last_capacity  = 0;
       last_budget    = 0;
       last_hmax      = 0;
@@ -516,7 +518,7 @@ package ccd_model_pkg;
     endfunction
 
     // Scheduler events since reset: overflow, base_wrap, tag_wrap, aside, dispatch, clamp,
-    // hold
+    // hold, sit_out
     function int events(int port, string name);
       if (!port_ok(port)) return 0;
       case (name)
@@ -527,6 +529,7 @@ package ccd_model_pkg;
         "dispatch":  return port_model[port].st.ev_dispatch;
         "clamp":     return port_model[port].st.ev_clamp;
         "hold":      return port_model[port].st.ev_hold;
+        "sit_out":   return port_model[port].st.ev_sit_out;
         default:     $fatal(1, "model: no event named %s", name);
       endcase
       return 0;

@@ -467,7 +467,7 @@
       end
 
       if (st.current[winner] < 0 && !take_tcont(winner)) begin
-        st.sit_out[winner] = 1'b1;
+        sit_out(winner);
         continue;
       end
       dispatch(winner, any_min, weight_candidates, weight[winner], grain, max_alloc);
@@ -494,6 +494,11 @@
       st.aside[t].delete();
       st.tokens_low[t] = st.tokens[t] < MinGrant;
     end
+  endfunction
+
+  local function void sit_out(int t);
+    st.sit_out[t] = 1'b1;
+    if (backlogged(t)) st.ev_sit_out++;
   endfunction
 
   local function void dispatch(int t, bit from_min, int weight_candidates, int weight, int grain,
@@ -565,6 +570,6 @@
     // round end
     if (st.round_left[t] == 0 || round_cut) begin
       end_round(t, 1'b0);
-      if (st.current[t] < 0 && !take_tcont(t)) st.sit_out[t] = 1'b1;
+      if (st.current[t] < 0 && !take_tcont(t)) sit_out(t);
     end
   endfunction

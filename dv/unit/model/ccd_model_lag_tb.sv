@@ -22,6 +22,7 @@ module ccd_model_lag_tb;
   int from_frame;
   int seed;
   int errors;
+  bit trace;
 
   // Occupancy reports waiting for their round trip, by port and release count
   typedef struct {
@@ -50,6 +51,7 @@ module ccd_model_lag_tb;
   int aside_base[PORTS];
   int hold_base[PORTS];
   int clamp_base[PORTS];
+  int sit_base[PORTS];
 
   function automatic void fail(string text);
     errors++;
@@ -203,6 +205,12 @@ module ccd_model_lag_tb;
 
     // Tenant lag
     tenant_limit = ccd_gps_pkg::tenant_lag_bound(int'(plan.port.max_alloc), plan.hmax());
+    if (trace && p == 0) begin
+      string line;
+      line = $sformatf("trace frame %0d surplus %0d tenant lag", frame, capacity);
+      foreach (backlogged[t]) line = {line, $sformatf(" %0.1f", gps.lag(p, t))};
+      $display("%s", line);
+    end
     foreach (backlogged[t]) begin
       if (!backlogged[t]) continue;
       if (gps.lag(p, t) > tenant_lag_max) tenant_lag_max = gps.lag(p, t);
@@ -280,6 +288,7 @@ module ccd_model_lag_tb;
     int asides;
     int holds;
     int clamps;
+    int sits;
     int varied;
     int tenant_limit;
 
@@ -294,14 +303,17 @@ module ccd_model_lag_tb;
     window_max       = -1.0e30;
     if (!$value$plusargs("frames=%d", frames)) frames = 200;
     if (!$value$plusargs("from=%d", from_frame)) from_frame = 13;
+    trace = $test$plusargs("trace");
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
 
     plan = ccd_plan::full();
     if ($value$plusargs("round=%d", round)) plan.port.max_alloc = 16'(round);
     if ($value$plusargs("grain=%d", grain)) plan.port.grain = 16'(grain);
+    if ($test$plusargs("mix"))
+      plan = ccd_plan::sweep(int'(plan.port.max_alloc), int'(plan.port.grain), 1'b1);
     $display(
-        "plan: full load, round %0d words, grain %0d words, HMAX %0d, %0d frames from frame %0d",
-        plan.port.max_alloc, plan.port.grain, plan.hmax(), frames, from_frame);
+        "plan: full load%s, round %0d words, grain %0d words, HMAX %0d, %0d frames from frame %0d",
+        $test$plusargs("mix") ? " with mixed T-CONTs" : "", plan.port.max_alloc, plan.port.grain, plan.hmax(), frames, from_frame);
 
     model = new();
     gps   = new(PORTS);
@@ -334,6 +346,7 @@ module ccd_model_lag_tb;
           aside_base[p] = model.events(p, "aside");
           hold_base[p]  = model.events(p, "hold");
           clamp_base[p] = model.events(p, "clamp");
+          sit_base[p]   = model.events(p, "sit_out");
         end
         if (frame >= from_frame) lag(p, frame, recs);
 
@@ -350,11 +363,13 @@ module ccd_model_lag_tb;
     asides = 0;
     holds  = 0;
     clamps = 0;
+    sits   = 0;
     varied = 0;
     for (int p = 0; p < PORTS; p++) begin
       asides += model.events(p, "aside") - aside_base[p];
       holds += model.events(p, "hold") - hold_base[p];
       clamps += model.events(p, "clamp") - clamp_base[p];
+      sits += model.events(p, "sit_out") - sit_base[p];
       for (int t = 0; t < TENANTS; t++) if (!gps.tenant_steady(p, t)) varied++;
     end
     if (model.errors() != 0) fail($sformatf("%0d model errors", model.errors()));
@@ -368,8 +383,8 @@ module ccd_model_lag_tb;
     $display("FIGURE model_lag_r%0d_g%0d_margin: least margin %0.1f words at %s",
              plan.port.max_alloc, plan.port.grain, -tcont_excess_max, tcont_excess_where);
     $display(
-        "FIGURE model_lag_r%0d_g%0d_conditions: %0d set-asides, %0d holds with T-CONTs kept, %0d window clamps, %0d tenants with varied T-CONT weights or demand",
-        plan.port.max_alloc, plan.port.grain, asides, holds, clamps, varied);
+        "FIGURE model_lag_r%0d_g%0d_conditions: %0d set-asides, %0d holds with T-CONTs kept, %0d sit-outs of backlogged tenants, %0d window clamps, %0d tenants with varied T-CONT weights or demand",
+        plan.port.max_alloc, plan.port.grain, asides, holds, sits, clamps, varied);
     if (first_fail_frame >= 0)
       $display("first T-CONT over the bound in frame %0d", first_fail_frame);
     $display("%0d errors", errors);
