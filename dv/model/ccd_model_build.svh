@@ -159,8 +159,14 @@
     // -------------------------------------------------------------------------
 
     foreach (tn[t]) begin
-      if (last_newly[t]) st.start_tag[t] = st.vtime;
-      if (!backlogged(t) || st.tokens_low[t]) st.start_tag[t] = tag_max(st.start_tag[t], st.vtime);
+      if (last_newly[t]) begin
+        st.start_tag[t]  = st.vtime;
+        st.start_rest[t] = 0;
+      end
+      if ((!backlogged(t) || st.tokens_low[t]) && !tag_le(st.vtime, st.start_tag[t])) begin
+        st.start_tag[t]  = st.vtime;
+        st.start_rest[t] = 0;
+      end
       st.tokens[t]  = int'(tn[t].max_rate);
       st.sit_out[t] = 1'b0;
     end

@@ -33,6 +33,7 @@ package ccd_model_pkg;
   localparam int OverflowList = BUCKETS;
   localparam int LateList = BUCKETS + 1;
   localparam int Horizon = BUCKETS << BUCKET_SHIFT;
+  localparam int TagOne = 1 << TAG_FRAC;
 
   localparam int HistSlots = 8;
   localparam int StatRows = TENANTS + 1;
@@ -166,6 +167,7 @@ package ccd_model_pkg;
     // tenant level
     tag_t vtime;
     tag_t start_tag[TENANTS];
+    int start_rest[TENANTS];
     int tokens[TENANTS];
     int min_left[TENANTS];
     bit sit_out[TENANTS];
@@ -238,6 +240,7 @@ package ccd_model_pkg;
       vtime = '0;
       foreach (start_tag[t]) begin
         start_tag[t]     = '0;
+        start_rest[t]    = 0;
         tokens[t]        = 0;
         min_left[t]      = 0;
         sit_out[t]       = 1'b0;

@@ -501,6 +501,19 @@
     if (backlogged(t)) st.ev_sit_out++;
   endfunction
 
+  // The start tag is charged q / w[t] exactly. The remainder below w[t] is
+  // carried to the next charge, because a truncated charge lets the tenants
+  // whose weights round down run ahead without bound.
+  local function void charge_start(int t, int q, int weight);
+    longint units;
+    tag_t   new_start;
+    units = longint'(st.start_rest[t]) + longint'(q) * TagOne;
+    new_start = st.start_tag[t] + tag_t'(units / weight);
+    if (new_start < st.start_tag[t]) st.ev_tag_wrap++;
+    st.start_tag[t]  = new_start;
+    st.start_rest[t] = int'(units % weight);
+  endfunction
+
   local function void dispatch(int t, bit from_min, int weight_candidates, int weight, int grain,
                                int max_alloc);
     int i;
@@ -510,7 +523,7 @@
     int q;
     int n;
     bit round_cut;
-    tag_t new_start;
+    tag_t cap;
 
     i   = st.current[t];
     onu = int'(gen_tcont[active][i].onu);
@@ -560,10 +573,14 @@
 
     // tags
     st.ev_dispatch++;
-    new_start = st.start_tag[t] + tag_inc(q, weight);
-    if (new_start < st.start_tag[t]) st.ev_tag_wrap++;
-    st.start_tag[t] = new_start;
-    if (from_min) st.start_tag[t] = tag_min(st.start_tag[t], st.vtime + tag_inc(max_alloc, weight));
+    charge_start(t, q, weight);
+    if (from_min) begin
+      cap = st.vtime + tag_inc(max_alloc, weight);
+      if (!tag_le(st.start_tag[t], cap)) begin
+        st.start_tag[t]  = cap;
+        st.start_rest[t] = 0;
+      end
+    end
     st.tenant_vtime[t] = st.tenant_vtime[t] + tag_inc(q, st.weight_sum[t]);
     st.vtime = st.vtime + tag_inc(q, weight_candidates);
 
