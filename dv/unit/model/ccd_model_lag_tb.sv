@@ -284,6 +284,8 @@ module ccd_model_lag_tb;
   initial begin
     int round;
     int grain;
+    int assured;
+    string plan_text;
     int last;
     int asides;
     int holds;
@@ -311,9 +313,24 @@ module ccd_model_lag_tb;
     if ($value$plusargs("grain=%d", grain)) plan.port.grain = 16'(grain);
     if ($test$plusargs("mix"))
       plan = ccd_plan::sweep(int'(plan.port.max_alloc), int'(plan.port.grain), 1'b1);
-    $display(
-        "plan: full load%s, round %0d words, grain %0d words, HMAX %0d, %0d frames from frame %0d",
-        $test$plusargs("mix") ? " with mixed T-CONTs" : "", plan.port.max_alloc, plan.port.grain, plan.hmax(), frames, from_frame);
+
+    // Assured words on the first T-CONTs of tenants 0 to 7 only, so that the
+    // guaranteed allocations leave a small budget and tenants 8 to 15 hold none
+    if ($value$plusargs("assured=%d", assured)) begin
+      int given;
+      given = 0;
+      foreach (plan.tcont[i]) begin
+        plan.tcont[i].assured = 16'd0;
+        if (int'(plan.tcont[i].tenant) < TENANTS / 2 && given < assured) begin
+          plan.tcont[i].assured = 16'd64;
+          given++;
+        end
+      end
+    end
+    if ($test$plusargs("mix")) plan_text = {plan_text, " with mixed T-CONTs"};
+    if ($test$plusargs("assured=")) plan_text = {plan_text, " with assured words on tenants 0 to 7"};
+    $display("plan: full load%s, round %0d words, grain %0d words, HMAX %0d, %0d frames from frame %0d",
+             plan_text, plan.port.max_alloc, plan.port.grain, plan.hmax(), frames, from_frame);
 
     model = new();
     gps   = new(PORTS);
