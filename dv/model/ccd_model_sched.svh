@@ -411,10 +411,16 @@
     int          weight[TENANTS];
     int          grain;
     int          max_alloc;
+    int          length;
 
     tn        = gen_tenant[active];
     grain     = int'(gen_port[active].grain);
     max_alloc = int'(gen_port[active].max_alloc);
+
+    // A dispatch is at most one round, so the finish tag is taken over the
+    // smaller of the grain and the round. Over the grain alone, a light tenant
+    // would wait behind every heavier one until it trails by about a grain.
+    length = min2(grain, max_alloc);
     foreach (weight[t]) weight[t] = int'(tn[t].weight) + 1;
 
     forever begin
@@ -454,7 +460,7 @@
         tag_t finish;
         if (!candidate[t]) continue;
         if (any_min ? (st.min_left[t] == 0) : !tag_le(st.start_tag[t], st.vtime)) continue;
-        finish = st.start_tag[t] + tag_inc(grain, weight[t]);
+        finish = st.start_tag[t] + tag_inc(length, weight[t]);
         if (winner < 0 || (tag_le(finish, best_finish) && finish != best_finish)) begin
           winner = t;
           best_finish = finish;
