@@ -163,10 +163,11 @@
         st.start_tag[t]  = st.vtime;
         st.start_rest[t] = 0;
       end
-      if ((!backlogged(t) || st.tokens_low[t]) && !tag_le(st.vtime, st.start_tag[t])) begin
+      if ((!backlogged(t) || st.tokens_low[t]) && tag_before(st.start_tag[t], st.vtime)) begin
         st.start_tag[t]  = st.vtime;
         st.start_rest[t] = 0;
       end
+      if (last_reweighed[t]) st.start_rest[t] = 0;
       st.tokens[t]  = int'(tn[t].max_rate);
       st.sit_out[t] = 1'b0;
     end

@@ -81,6 +81,7 @@ class ccd_model_port;
   bit              saved_valid;
   logic [15:0]     last_k;
   bit              last_newly[TENANTS];
+  bit              last_reweighed[TENANTS];
   bit              saved_qw_pending;
   logic [15:0]     saved_qw_frame;
   int              saved_qw_length;
@@ -136,6 +137,7 @@ class ccd_model_port;
     saved_valid  = 1'b0;
     last_k       = '0;
     foreach (last_newly[t]) last_newly[t] = 1'b0;
+    foreach (last_reweighed[t]) last_reweighed[t] = 1'b0;
   endfunction
 
   local function void clear_dirty();
@@ -520,19 +522,29 @@ class ccd_model_port;
     k = frame_count;
 
     // commit decision
-    foreach (last_newly[t]) last_newly[t] = 1'b0;
+    foreach (last_newly[t]) begin
+      last_newly[t]     = 1'b0;
+      last_reweighed[t] = 1'b0;
+    end
     snapshot_at_last = 1'b0;
     if (commit_pending && frame_before(commit_stamp, k)) begin
       commit_pending = 1'b0;
       if (admission_ok()) begin
-        bit was_enabled[TENANTS];
-        foreach (was_enabled[t]) was_enabled[t] = gen_tenant[active][t].enable;
+        bit                  was_enabled[TENANTS];
+        logic [WEIGHT_W-1:0] was_weight[TENANTS];
+        foreach (was_enabled[t]) begin
+          was_enabled[t] = gen_tenant[active][t].enable;
+          was_weight[t]  = gen_tenant[active][t].weight;
+        end
         take_snapshot();
         snapshot_at_last = 1'b1;
         active = 1 - active;
         copy_dirty_to_shadow();
         copy_busy = 1'b1;
-        foreach (last_newly[t]) last_newly[t] = gen_tenant[active][t].enable && !was_enabled[t];
+        foreach (last_newly[t]) begin
+          last_newly[t]     = gen_tenant[active][t].enable && !was_enabled[t];
+          last_reweighed[t] = gen_tenant[active][t].weight != was_weight[t];
+        end
         commits_accepted++;
         flags = (flags & ~3) | 1;
         irq |= 1 << IRQ_COMMIT_DONE;

@@ -582,7 +582,7 @@
     charge_start(t, q, weight);
     if (from_min) begin
       cap = st.vtime + tag_inc(max_alloc, weight);
-      if (!tag_le(st.start_tag[t], cap)) begin
+      if (tag_before(cap, st.start_tag[t])) begin
         st.start_tag[t]  = cap;
         st.start_rest[t] = 0;
       end
