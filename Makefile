@@ -83,6 +83,13 @@ TEST.model_lag_r32_g32 := ccd_model_lag_tb dv/unit/model/ccd_model_lag_tb.f +see
 # The model's T-CONT lag over the 200 frames of the full-load soak, without the RTL
 LONG_TEST.model_lag_soak         := ccd_model_lag_tb dv/unit/model/ccd_model_lag_tb.f +seed=1 +frames=200
 LONG_TEST.model_lag_soak_r32_g32 := ccd_model_lag_tb dv/unit/model/ccd_model_lag_tb.f +seed=1 +frames=200 +round=32 +grain=32
+LONG_TEST.model_lag_soak_r32_g32_mix := ccd_model_lag_tb dv/unit/model/ccd_model_lag_tb.f +seed=1 +frames=200 +round=32 +grain=32 +mix
+LONG_TEST.model_lag_soak_r1024_g4096 := ccd_model_lag_tb dv/unit/model/ccd_model_lag_tb.f +seed=1 +frames=200 +round=1024 +grain=4096
+
+# Assured words on 240 or 250 T-CONTs of tenants 0 to 7 leave 16 or 6
+# allocations of the budget for the surplus phase
+LONG_TEST.model_lag_soak_budget16 := ccd_model_lag_tb dv/unit/model/ccd_model_lag_tb.f +seed=1 +frames=200 +round=32 +grain=32 +assured=240
+LONG_TEST.model_lag_soak_budget6  := ccd_model_lag_tb dv/unit/model/ccd_model_lag_tb.f +seed=1 +frames=200 +round=32 +grain=32 +assured=250
 
 # Top-level tests: TEST entries run in CI, LONG_TEST entries in test-long
 include dv/tests.mk
@@ -110,7 +117,10 @@ MUTANT_LISTED := $(patsubst MUTANT_WAIVED.%,%,$(filter MUTANT_WAIVED.%,$(.VARIAB
 # KNOWN_FAILURE.test-name := reason
 # -----------------------------------------------------------------------------
 
-KNOWN_FAILURE.model_lag_soak_r32_g32 := at a round and grain of 32 words the allocation budget is spent in every frame and T-CONTs are set aside, and the model's tenant lag exceeds max_alloc + HMAX from frame 127 and reaches 140.3 words against 80, while its T-CONT lag stays within the Test Plan's bound
+KNOWN_FAILURE.model_lag_soak_r32_g32_mix := with heavy and light T-CONTs at a round and grain of 32 words the allocation budget is spent in every frame and T-CONTs are set aside, and the model's T-CONT lag exceeds the Test Plan's bound from frame 157 (T-CONT 723, 470.9 words against 463.3) and reaches 522.2 words against 463.4 in frame 163, while its tenant lag stays within 80 words at 36.6
+KNOWN_FAILURE.model_lag_soak_r1024_g4096 := a dispatch takes a whole round of up to 1,039 words, and a fluid reference started after a tenant took a dispatch ahead can see two dispatches of lag, so the model's tenant lag exceeds max_alloc + HMAX from frame 33 and reaches 1,265.9 words against 1,072, while its T-CONT lag stays within the Test Plan's bound
+KNOWN_FAILURE.model_lag_soak_budget16 := the 16 allocations left by the guaranteed ones are spent early in every frame, so T-CONTs are set aside and tenants 8 to 15, which hold no guaranteed allocation, sit out, and the model's tenant lag reaches 3,413.9 words against 80 and its T-CONT lag 19,347.4 words against 2,068.2
+KNOWN_FAILURE.model_lag_soak_budget6 := the 6 allocations left by the guaranteed ones are spent early in every frame, so T-CONTs are set aside and tenants 8 to 15, which hold no guaranteed allocation, sit out, and the model's tenant lag reaches 8,648.9 words against 80 and its T-CONT lag 19,086.5 words against 2,067.6
 
 # -----------------------------------------------------------------------------
 # Rules
