@@ -202,17 +202,25 @@ frames, and then an occupancy report of 1,000,000 words from every T-CONT
 granted in a map, taken one to three frames later as set by its ONU. It
 checks every map from frame 13 on against the fluid reference and the two
 bounds above, with the accounting of the map checker, and fails when a
-tenant or a T-CONT is over its bound or the model reports an error. The
-runs are listed in the table below.
+tenant or a T-CONT is over its bound or the model reports an error. With
+``+mix`` it takes the heavy and light T-CONTs of the ``_mix`` sweep tests
+(section 5). With ``+assured=N`` only the first ``N`` T-CONTs of tenants 0
+to 7 keep 64 assured words, so that the guaranteed allocations leave
+``256 - N`` allocations of the budget to the surplus phase and tenants 8 to
+15 hold none. The runs are listed in the table below.
 
-==========================  =============  =============  ======  =================
-Run                         Round (words)  Grain (words)  Frames  Target
-==========================  =============  =============  ======  =================
-``model_lag``               1,024          64             24      ``make test``
-``model_lag_r32_g32``       32             32             24      ``make test``
-``model_lag_soak``          1,024          64             200     ``make test-long``
-``model_lag_soak_r32_g32``  32             32             200     ``make test-long``
-==========================  =============  =============  ======  =================
+================================  =============  =============  ======  ==================  =================
+Run                               Round (words)  Grain (words)  Frames  T-CONTs             Target
+================================  =============  =============  ======  ==================  =================
+``model_lag``                     1,024          64             24      full-load plan      ``make test``
+``model_lag_r32_g32``             32             32             24      full-load plan      ``make test``
+``model_lag_soak``                1,024          64             200     full-load plan      ``make test-long``
+``model_lag_soak_r32_g32``        32             32             200     full-load plan      ``make test-long``
+``model_lag_soak_r32_g32_mix``    32             32             200     heavy and light     ``make test-long``
+``model_lag_soak_r1024_g4096``    1,024          4,096          200     full-load plan      ``make test-long``
+``model_lag_soak_budget16``       32             32             200     ``+assured=240``    ``make test-long``
+``model_lag_soak_budget6``        32             32             200     ``+assured=250``    ``make test-long``
+================================  =============  =============  ======  ==================  =================
 
 3. Line and branch coverage
 ===========================
@@ -774,35 +782,66 @@ revision.
 6.3 Surplus lag of the reference model
 --------------------------------------
 
-The figures below were printed by the model-only runs of section 2.4 on
-this revision (``make build/test/model_lag_soak/result`` and
-``make build/test/model_lag_soak_r32_g32/result``, both part of
-``make test-long``), with the rules of the Changchun-DBA Interface
-Specification, sections 13.3 to 13.5, the late list and the hold of a tenant
-with no allocation left included, and the bound of section 2.3. Neither
-run made a hold that kept a T-CONT, because every tenant of the full-load
-plan keeps four assured T-CONTs with 8,192 non-assured words in its
-calendars, and both printed the same figures as without the hold.
+The figures below were printed on this revision by the model-only runs of
+section 2.4, each measured by ``make build/test/<run>/result`` and all part
+of ``make test-long``. The model follows the Changchun-DBA Interface
+Specification, sections 13.2 to 13.5, with the exact tenant charge and its
+remainder, the finish tag over the smaller of ``grain`` and ``max_alloc``,
+the late list and the hold of a tenant with no allocation left. The limits
+are the bounds of section 2.3. The sit-outs count the backlogged tenants
+that sat out, and in these runs each of them was a hold that kept a T-CONT.
 
-==========================  =====  ================  ==================  =========================  ===========  =============
-Run                         Maps   Tenant lag        T-CONT lag          T-CONT with the            Set-asides   Window moves
-                                   (limit)           (limit)             largest lag
-==========================  =====  ================  ==================  =========================  ===========  =============
-``model_lag_soak``          1,600  98.6 (1,072)      2,586.3 (6,303.9)   port 0, tenant 1,          0            0
-                                                                         T-CONT 881, frame 56
-``model_lag_soak_r32_g32``  1,600  140.3 (80)        1,438.5 (2,193.2)   port 0, tenant 7,          717,448      0
-                                                                         T-CONT 39, frame 124
-==========================  =====  ================  ==================  =========================  ===========  =============
+==================================  =====  ================  ===================  =========================  ===========  ========  =============
+Run                                 Maps   Tenant lag        T-CONT lag           T-CONT with the            Set-asides   Sit-outs  Window moves
+                                           (limit)           (limit)              largest lag
+==================================  =====  ================  ===================  =========================  ===========  ========  =============
+``model_lag_soak``                  1,600  84.7 (1,072)      2,655.6 (6,354.6)    port 0, tenant 9,          0            0         0
+                                                                                  T-CONT 9, frame 142
+``model_lag_soak_r32_g32``          1,600  43.6 (80)         1,337.1 (2,194.6)    port 0, tenant 7,          704,912      0         0
+                                                                                  T-CONT 231, frame 171
+``model_lag_soak_r32_g32_mix``      1,600  36.6 (80)         1,516.4 (2,338.4)    port 0, tenant 3,          259,624      0         0
+                                                                                  T-CONT 323, frame 91
+``model_lag_soak_r1024_g4096``      1,600  1,265.9 (1,072)   3,672.0 (10,004.6)   port 0, tenant 5,          0            0         0
+                                                                                  T-CONT 309, frame 181
+``model_lag_soak_budget16``         1,600  3,413.9 (80)      19,347.4 (2,068.2)   port 0, tenant 14,         631,152      6,384     64,048
+                                                                                  T-CONT 14, frame 212
+``model_lag_soak_budget6``          1,600  8,648.9 (80)      19,086.5 (2,067.6)   port 0, tenant 14,         438,240      8,336     94,824
+                                                                                  T-CONT 14, frame 212
+==================================  =====  ================  ===================  =========================  ===========  ========  =============
 
-``model_lag_soak`` passes. Its largest T-CONT lag in the maps of frames 13
-to 112 and 113 to 212 is 2,586.3 and 2,544.7 words, so it did not grow over
-the run, and its least margin is 3,395.7 words, for T-CONT 506 at frame 138
-(lag 2,544.7, limit 5,940.4). The eight ports receive the same stimulus
-except for the stamps of the first reports.
+``model_lag_soak`` and ``model_lag_soak_r32_g32`` pass. Their least T-CONT
+margins are 3,660.0 words (T-CONT 213, frame 196) and 291.9 words (T-CONT
+704, frame 212). With the tenant start tag charged by ``INC(q, w[t])``, as
+in the revision before, ``model_lag_soak_r32_g32`` exceeded the tenant
+bound from frame 127 and reached 140.3 words, because the tenants whose
+weights divide 4,096 unevenly were charged less than their words and ran
+ahead. With the exact charge its tenant lag stays at 43.6 words over the
+200 frames, although the allocation budget is still spent in every frame.
 
-``model_lag_soak_r32_g32`` fails and is listed as a known failure. The
-allocation budget is spent in every frame, so the T-CONTs of a tenant that
-wins late are set aside, and the tenant lag exceeds its bound of
-``max_alloc + HMAX`` from frame 127 (tenant 1, 84.5 words) and reaches
-140.3 words. The T-CONT lag stays within the bound of section 2.3. Its
-largest value in the two halves of the run is 1,253.0 and 1,438.5 words.
+The other four runs fail and are listed as known failures in the
+``Makefile``:
+
+* ``model_lag_soak_r32_g32_mix`` keeps the tenant bound, but T-CONT 723 of
+  tenant 3 exceeds its T-CONT bound from frame 157 (470.9 words against
+  463.3) and reaches 522.2 words against 463.4 at frame 163. The run sets
+  T-CONTs aside in every frame, which is outside the conditions of the bound
+  (section 2.3). The same setting, run once outside make on the model of the
+  revision before with its rounded tenant charge, exceeded the T-CONT bound
+  from frame 126 and the tenant bound at 142.4 words.
+* ``model_lag_soak_r1024_g4096`` exceeds the tenant bound from frame 33
+  (tenant 11, 1,199.8 words) and reaches 1,265.9 words. A dispatch there is
+  a whole round of up to 1,039 words, and a reference started after a
+  tenant took a dispatch ahead can see two dispatches of lag (Interface
+  Specification, section 20). Its T-CONT lag stays within the bound.
+* ``model_lag_soak_budget16`` and ``model_lag_soak_budget6`` leave 16 and 6
+  allocations to the surplus phase. They are spent early in every frame, so
+  T-CONTs are set aside and tenants 8 to 15, which hold no guaranteed
+  allocation, sit out from frame 13 on. The window of the pass also moves
+  tags. Both bounds are exceeded by far, and the lag grows with the run.
+
+The other settings of the sweep of section 5 (rounds of 32, 80, 128, 1,024
+and 38,880 words at grains of 32, 64 and 4,096 words) were run once for 200
+frames on the same build with ``+round`` and ``+grain`` set, outside make,
+so no target repeats them. All twelve that no run above covers passed. The
+closest tenant margins were at a grain of 4,096 words, 112.8 words against
+128 at a round of 80 and 159.2 words against 176 at a round of 128.
