@@ -569,6 +569,12 @@ package ccd_model_pkg;
       return longint'($signed(port_model[port].st.start_tag[tenant] - port_model[port].st.vtime));
     endfunction
 
+    // Tenant charge remainder r[t]
+    function int tenant_remainder(int port, int tenant);
+      if (!port_ok(port) || tenant < 0 || tenant >= TENANTS) return 0;
+      return port_model[port].st.start_rest[tenant];
+    endfunction
+
   endclass
 
 endpackage

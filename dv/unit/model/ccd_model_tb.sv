@@ -816,6 +816,44 @@ module ccd_model_tb;
   endfunction
 
   // ===========================================================================
+  // Case 4i: charge remainder cleared on a weight change
+  // ===========================================================================
+
+  // The set-up of case 4 without tenant 1, and tenant 0 at weight 7. Tenant 0
+  // is the only candidate and takes all of C0 = 880 words, so its charges sum
+  // to n = 4,096 * 880 = 3,604,480 and r[0] = n mod 7 = 5.  The next commit
+  // sets weight 3, which clears r[0] at the boundary.  The build takes 880
+  // words again and leaves r[0] = 3,604,480 mod 3 = 1.  Had the remainder of 5
+  // been kept, it would leave (5 + 3,604,480) mod 3 = 0.
+  function automatic void case_reweight();
+    fresh();
+    put_tenant(2, 0, 7, 0, 65535);
+    put_tenant(2, 2, 1, 0, 0);
+    put_tcont(2, 0, 0, 0, 0, 5000, 500, 0, 0, 1'b1);
+    put_tcont(2, 100, 38000, 0, 0, 0, 600, 2, 2, 1'b1);
+    commit(2);
+    model.sync(2);
+    model.copy_done(2);
+    model.sync(2);
+    model.report(2, occupancy(0, 2, 5000), model.frame_count(2));
+    model.sync(2);
+    check(model.surplus_words(2, 0) == 880, $sformatf(
+          "reweight: surplus %0d at weight 7", model.surplus_words(2, 0)));
+    check(model.tenant_remainder(2, 0) == 5, $sformatf(
+          "reweight: remainder %0d at weight 7", model.tenant_remainder(2, 0)));
+
+    model.copy_done(2);
+    put_tenant(2, 0, 3, 0, 65535);
+    commit(2);
+    model.sync(2);
+    check(model.surplus_words(2, 0) == 880, $sformatf(
+          "reweight: surplus %0d at weight 3", model.surplus_words(2, 0)));
+    check(model.tenant_remainder(2, 0) == 1, $sformatf(
+          "reweight: remainder %0d at weight 3", model.tenant_remainder(2, 0)));
+    check(model.errors() == 0, "reweight: model errors");
+  endfunction
+
+  // ===========================================================================
   // Case 9: fluid reference
   // ===========================================================================
 
@@ -1204,6 +1242,7 @@ module ccd_model_tb;
       case_split();
       case_weights();
       case_rates();
+      case_reweight();
       case_rounds();
       case_share_rounds();
       case_overflow();
