@@ -33,6 +33,7 @@ package ccd_model_pkg;
   localparam int OverflowList = BUCKETS;
   localparam int LateList = BUCKETS + 1;
   localparam int Horizon = BUCKETS << BUCKET_SHIFT;
+  localparam int TagOne = 1 << TAG_FRAC;
 
   localparam int HistSlots = 8;
   localparam int StatRows = TENANTS + 1;
@@ -166,6 +167,7 @@ package ccd_model_pkg;
     // tenant level
     tag_t vtime;
     tag_t start_tag[TENANTS];
+    int start_rest[TENANTS];
     int tokens[TENANTS];
     int min_left[TENANTS];
     bit sit_out[TENANTS];
@@ -206,6 +208,7 @@ package ccd_model_pkg;
     int ev_dispatch;
     int ev_clamp;
     int ev_hold;
+    int ev_sit_out;
 
     // set-asides, holds and the T-CONTs kept at the last hold, by tenant
     int aside_tenant[TENANTS];
@@ -237,6 +240,7 @@ package ccd_model_pkg;
       vtime = '0;
       foreach (start_tag[t]) begin
         start_tag[t]     = '0;
+        start_rest[t]    = 0;
         tokens[t]        = 0;
         min_left[t]      = 0;
         sit_out[t]       = 1'b0;
@@ -273,6 +277,7 @@ package ccd_model_pkg;
       ev_dispatch    = 0;
       ev_clamp       = 0;
       ev_hold        = 0;
+      ev_sit_out     = 0;
       last_capacity  = 0;
       last_budget    = 0;
       last_hmax      = 0;
@@ -516,7 +521,7 @@ package ccd_model_pkg;
     endfunction
 
     // Scheduler events since reset: overflow, base_wrap, tag_wrap, aside, dispatch, clamp,
-    // hold
+    // hold, sit_out
     function int events(int port, string name);
       if (!port_ok(port)) return 0;
       case (name)
@@ -527,6 +532,7 @@ package ccd_model_pkg;
         "dispatch":  return port_model[port].st.ev_dispatch;
         "clamp":     return port_model[port].st.ev_clamp;
         "hold":      return port_model[port].st.ev_hold;
+        "sit_out":   return port_model[port].st.ev_sit_out;
         default:     $fatal(1, "model: no event named %s", name);
       endcase
       return 0;
@@ -561,6 +567,12 @@ package ccd_model_pkg;
     function longint tenant_lead(int port, int tenant);
       if (!port_ok(port) || tenant < 0 || tenant >= TENANTS) return 0;
       return longint'($signed(port_model[port].st.start_tag[tenant] - port_model[port].st.vtime));
+    endfunction
+
+    // Tenant charge remainder r[t]
+    function int tenant_remainder(int port, int tenant);
+      if (!port_ok(port) || tenant < 0 || tenant >= TENANTS) return 0;
+      return port_model[port].st.start_rest[tenant];
     endfunction
 
   endclass

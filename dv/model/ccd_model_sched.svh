@@ -411,10 +411,16 @@
     int          weight[TENANTS];
     int          grain;
     int          max_alloc;
+    int          length;
 
     tn        = gen_tenant[active];
     grain     = int'(gen_port[active].grain);
     max_alloc = int'(gen_port[active].max_alloc);
+
+    // A dispatch is at most one round, so the finish tag is taken over the
+    // smaller of the grain and the round. Over the grain alone, a light tenant
+    // would wait behind every heavier one until it trails by about a grain.
+    length = min2(grain, max_alloc);
     foreach (weight[t]) weight[t] = int'(tn[t].weight) + 1;
 
     forever begin
@@ -454,7 +460,7 @@
         tag_t finish;
         if (!candidate[t]) continue;
         if (any_min ? (st.min_left[t] == 0) : !tag_le(st.start_tag[t], st.vtime)) continue;
-        finish = st.start_tag[t] + tag_inc(grain, weight[t]);
+        finish = st.start_tag[t] + tag_inc(length, weight[t]);
         if (winner < 0 || (tag_le(finish, best_finish) && finish != best_finish)) begin
           winner = t;
           best_finish = finish;
@@ -467,7 +473,7 @@
       end
 
       if (st.current[winner] < 0 && !take_tcont(winner)) begin
-        st.sit_out[winner] = 1'b1;
+        sit_out(winner);
         continue;
       end
       dispatch(winner, any_min, weight_candidates, weight[winner], grain, max_alloc);
@@ -496,6 +502,24 @@
     end
   endfunction
 
+  local function void sit_out(int t);
+    st.sit_out[t] = 1'b1;
+    if (backlogged(t)) st.ev_sit_out++;
+  endfunction
+
+  // The start tag is charged q / w[t] exactly. The remainder below w[t] is
+  // carried to the next charge, because a truncated charge lets the tenants
+  // whose weights round down run ahead without bound.
+  local function void charge_start(int t, int q, int weight);
+    longint units;
+    tag_t   new_start;
+    units = longint'(st.start_rest[t]) + longint'(q) * TagOne;
+    new_start = st.start_tag[t] + tag_t'(units / weight);
+    if (new_start < st.start_tag[t]) st.ev_tag_wrap++;
+    st.start_tag[t]  = new_start;
+    st.start_rest[t] = int'(units % weight);
+  endfunction
+
   local function void dispatch(int t, bit from_min, int weight_candidates, int weight, int grain,
                                int max_alloc);
     int i;
@@ -505,7 +529,7 @@
     int q;
     int n;
     bit round_cut;
-    tag_t new_start;
+    tag_t cap;
 
     i   = st.current[t];
     onu = int'(gen_tcont[active][i].onu);
@@ -555,16 +579,20 @@
 
     // tags
     st.ev_dispatch++;
-    new_start = st.start_tag[t] + tag_inc(q, weight);
-    if (new_start < st.start_tag[t]) st.ev_tag_wrap++;
-    st.start_tag[t] = new_start;
-    if (from_min) st.start_tag[t] = tag_min(st.start_tag[t], st.vtime + tag_inc(max_alloc, weight));
+    charge_start(t, q, weight);
+    if (from_min) begin
+      cap = st.vtime + tag_inc(max_alloc, weight);
+      if (tag_before(cap, st.start_tag[t])) begin
+        st.start_tag[t]  = cap;
+        st.start_rest[t] = 0;
+      end
+    end
     st.tenant_vtime[t] = st.tenant_vtime[t] + tag_inc(q, st.weight_sum[t]);
     st.vtime = st.vtime + tag_inc(q, weight_candidates);
 
     // round end
     if (st.round_left[t] == 0 || round_cut) begin
       end_round(t, 1'b0);
-      if (st.current[t] < 0 && !take_tcont(t)) st.sit_out[t] = 1'b1;
+      if (st.current[t] < 0 && !take_tcont(t)) sit_out(t);
     end
   endfunction
