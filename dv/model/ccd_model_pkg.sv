@@ -181,6 +181,10 @@ package ccd_model_pkg;
     int next[TENANTS];
     int aside[TENANTS][$];
 
+    // filings of the last close into the late list, set-asides first
+    int filed_late[TENANTS][$];
+    int filed_aside[TENANTS];
+
     // calendars, index 2 * tenant + kind
     tag_t cal_base[Calendars];
     int cal_count[Calendars];
@@ -256,6 +260,7 @@ package ccd_model_pkg;
         aside_tenant[t]  = 0;
         hold_tenant[t]   = 0;
         hold_left[t]     = 0;
+        filed_aside[t]   = 0;
       end
       foreach (cal_base[c]) begin
         cal_base[c]  = '0;
@@ -543,6 +548,16 @@ package ccd_model_pkg;
         default: $fatal(1, "model: no tenant event named %s", name);
       endcase
       return 0;
+    endfunction
+
+    // T-CONTs the last close of a port filed into a tenant's late list, in
+    // filing order, and how many of them were set aside
+    function void tenant_filed(int port, int tenant, output int tconts[$], output int asides);
+      tconts.delete();
+      asides = 0;
+      if (!port_ok(port) || tenant < 0 || tenant >= TENANTS) return;
+      tconts = port_model[port].st.filed_late[tenant];
+      asides = port_model[port].st.filed_aside[tenant];
     endfunction
 
     // T-CONTs of a tenant held by the scheduler, in a calendar, current or next

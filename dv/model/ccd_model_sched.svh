@@ -64,6 +64,20 @@
     st.tc[i].place = ((c % 2) == CalReady) ? PLACE_READY : PLACE_WAIT;
   endfunction
 
+  // Close filing: end of the ready late list whatever the key, with the base
+  // set first when the calendar is empty
+  local function void cal_insert_late(int t, int i);
+    int c;
+    c = 2 * t + CalReady;
+    if (st.cal_count[c] == 0) st.cal_base[c] = st.tc[i].f & ~tag_t'((1 << BUCKET_SHIFT) - 1);
+    st.tc[i].cal_key = st.tc[i].f;
+    st.tc[i].cal = c;
+    st.cal_q[c*CalLists+LateList].push_back(i);
+    st.tc[i].cal_list = LateList;
+    st.cal_count[c]++;
+    st.tc[i].place = PLACE_READY;
+  endfunction
+
   local function void cal_remove(int i);
     int c;
     int q;
@@ -476,22 +490,30 @@
     // end of phase
     foreach (st.current[t]) begin
       if (st.current[t] >= 0) end_round(t, 1'b1);
-      if (st.next[t] >= 0) begin
-        int x;
-        x = st.next[t];
-        st.next[t] = -1;
-        insert_tcont(t, x);
-      end
+
+      // Set-asides and then the next T-CONT were taken out ahead of every
+      // entry that stayed, so they go to the late list in that order.
+      st.filed_late[t].delete();
+      st.filed_aside[t] = st.aside[t].size();
       foreach (st.aside[t][n]) begin
         int x;
         int wc;
         x  = st.aside[t][n];
         wc = round_weight_of(x);
-        insert_tcont(t, x);
+        cal_insert_late(t, x);
         st.weight_sum[t] += wc;
         st.tc[x].weight_in = wc;
+        st.filed_late[t].push_back(x);
       end
       st.aside[t].delete();
+      if (st.next[t] >= 0) begin
+        int x;
+        x = st.next[t];
+        st.next[t] = -1;
+        cal_insert_late(t, x);
+        st.filed_late[t].push_back(x);
+      end
+
       st.tokens_low[t] = st.tokens[t] < MinGrant;
     end
   endfunction
