@@ -573,6 +573,75 @@ module ccd_model_tb;
   endfunction
 
   // ===========================================================================
+  // Case 4f3: close order of a set-aside and a kept next T-CONT
+  // ===========================================================================
+
+  // The plan of case 4f2 with T-CONT 255 reporting 995 words, so its finish
+  // tag INC(995, 1) = 4,075,520 falls in bucket 62 with those of T-CONTs 0
+  // and 1 (4,096,000), behind them in the list.
+  //
+  // Build 1 is that of case 4f2. The close files T-CONT 0, set aside, and
+  // then T-CONT 255, the kept next T-CONT, into the late list of the empty
+  // ready calendar, although 255 has the smaller key. Filed by key, 255
+  // would come first.
+  //
+  // Build 2: B0 = 2. The take finds T-CONT 0 at the head of the late list
+  // and reserves, the look-ahead makes 255 next, and both drain in one
+  // round each. Map of frame 3: ONU 0 holds T-CONT 1 at 0 (16), T-CONT 0 at
+  // 16 (1,000) and T-CONT 255 at 1,016 (995), then T-CONTs 2 to 254 from
+  // 2,011.
+  function automatic void case_hold_order();
+    grant_rec_t expected[$];
+    grant_rec_t quiet;
+    int         filed[$];
+    int         asides;
+    fresh();
+    put_ok(4, TABLE_PORT, 0, {16'd1024, 16'd64}, {16'd0, 8'd0, 8'd16});
+    put_tenant(4, 0, 1, 0, 65535);
+    put_tenant(4, 2, 1, 0, 0);
+    put_tcont(4, 0, 0, 0, 0, 1000, 700, 0, 0, 1'b1);
+    put_tcont(4, 1, 16, 0, 0, 1000, 701, 0, 0, 1'b1);
+    for (int i = 2; i < 255; i++) put_tcont(4, i, 16, 0, 0, 0, 700 + i, i, 2, 1'b1);
+    put_tcont(4, 255, 0, 0, 0, 1000, 955, 0, 0, 1'b1);
+    model.report(4, occupancy(0, 0, 1000), model.frame_count(4));
+    model.report(4, occupancy(1, 0, 1000), model.frame_count(4));
+    model.report(4, occupancy(255, 0, 995), model.frame_count(4));
+    model.qw_set(2, 64, 99);
+    check(model.command(4, CMD_QUIET, model.frame_count(4)) == RESULT_OK,
+          "hold order: quiet request refused");
+    commit(4);
+    model.sync(4);
+    model.copy_done(4);
+    quiet          = '0;
+    quiet.kind     = GRANT_QUIET;
+    quiet.port     = 3'd4;
+    quiet.alloc_id = 14'd99;
+    quiet.start    = 16'd0;
+    quiet.size     = 16'd64;
+    expected.push_back(quiet);
+    expected.push_back(grant(4, 0, 1, 701, 64, 1016, 1'b1));
+    for (int i = 2; i < 255; i++) begin
+      expected.push_back(grant(4, 0, i, 700 + i, 1080 + 16 * (i - 2), 16, 1'b1));
+    end
+    check_map("hold order, build 1", 4, 2, expected);
+    model.tenant_filed(4, 0, filed, asides);
+    check(filed.size() == 2 && asides == 1 && filed[0] == 0 && filed[1] == 255,
+          $sformatf("hold order: close filed %p with %0d set-asides, expected '{0, 255} with 1",
+                    filed, asides));
+
+    model.sync(4);
+    expected.delete();
+    expected.push_back(grant(4, 0, 1, 701, 0, 16, 1'b1));
+    expected.push_back(grant(4, 0, 0, 700, 16, 1000, 1'b0));
+    expected.push_back(grant(4, 0, 255, 955, 1016, 995, 1'b0));
+    for (int i = 2; i < 255; i++) begin
+      expected.push_back(grant(4, 0, i, 700 + i, 2011 + 16 * (i - 2), 16, 1'b1));
+    end
+    check_map("hold order, build 2", 4, 3, expected);
+    check(model.errors() == 0, "hold order: model errors");
+  endfunction
+
+  // ===========================================================================
   // Case 4g: move mark
   // ===========================================================================
 
@@ -1209,6 +1278,7 @@ module ccd_model_tb;
       case_overflow();
       case_aside();
       case_hold();
+      case_hold_order();
       case_move();
       case_wrap();
       case_polls();
