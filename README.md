@@ -344,7 +344,7 @@ are reported as known failures without failing CI.
 | Filing order after a tenant sits out on a zero allocation count (Design Review, DR-43) | A tenant that sits out because none of its calendar entries holds an allocation keeps its entries in place, and the next T-CONT it keeps and the T-CONTs it set aside earlier in the phase are filed at the end of the phase behind them. A T-CONT set aside there can therefore be served later in the next frame than the entries it was ahead of. `top_review_spent_hold` reaches the case with every map equal to the model. Filing them at the head of their lists, or in the late list, would keep the old order. |
 | Set-aside T-CONTs of weight 32 wait behind the T-CONTs served (`top_all_granted_w32`, Design Review, DR-41) | A calendar bucket spans 2^16 tag units, which is 512 words of service of a T-CONT of weight 32. The T-CONTs served in a frame go back into the bucket during the phase, ahead of the T-CONTs set aside, which are filed at the close, so with the allocation budget spent in every frame the same T-CONTs are taken first again. In the all-granted plan with T-CONTs of weight 32, 5,458 of 8,192 backlogged T-CONTs were granted in 8 frames, every map equal to the model. The wait is within the bucket term of the Test Plan's lag bound. With T-CONTs of weight one every T-CONT is granted (`top_all_granted`). Filing the set-aside T-CONTs into the late list at the close would remove it. |
 | Refiling in visit order after a weight change (Design Review, DR-40) | A commit that changes the weights of a tenant's T-CONTs refiles each of them in the pass in visit order. With every weight of one tenant toggled between 1 and 2 in every frame, the review's model gave a longest wait of 32 frames with the late list. No test reaches it. |
-| Tenant lag with the allocation budget spent (`model_lag_soak_r32_g32`) | At a round and grain of 32 words with 1,024 backlogged T-CONTs per port, the allocation budget is spent in every frame, and a tenant whose remaining T-CONTs hold no allocation sits out for the rest of the phase. The model alone exceeds the tenant lag bound of the requirements, one allocation plus one overhead (80 words at that setting), from frame 127 and reaches 140.3 words over 200 frames (`make test-long`). Its T-CONT lag stays within the Test Plan's bound (1,438.5 against 2,193.2 words). The RTL has not been run at that setting for 200 frames. |
+| Tenant lag with the allocation budget spent (`model_lag_soak_r32_g32`) | At a round and grain of 32 words with 1,024 backlogged T-CONTs per port, the allocation budget is spent in every frame, and a tenant whose remaining T-CONTs hold no allocation sits out for the rest of the phase. The model alone exceeds the tenant lag bound of the requirements, one allocation plus one overhead (80 words at that setting), from frame 110 and reaches 144.6 words over 200 frames (`make test-long`). Its T-CONT lag stays within the Test Plan's bound (1,093.4 against 2,326.1 words). The RTL has not been run at that setting for 200 frames. |
 | Cuts of the pass and the surplus phase at the top level | Syncs of a port must be at least 34,000 cycles apart (Interface Specification, section 4.1), and builds end well before that, so a top-level test cuts a build only in its packing phase, with a stalled grant stream (`top_backpressure_overrun`, `top_review_close_take`). Which T-CONTs a build cut in its pass or surplus phase visited is not specified (section 4.4), so the model cannot predict the maps after such a cut, and no top-level test makes one. The tenant scheduler's unit test aborts surplus phases 0 to 10 cycles after their start and later, and `take_within_surplus_a` checks that no take carries into the next build. |
 | Token debits of a cut build | A T-CONT that the pass visited in a build cut by an overrun keeps the debits of its buckets, although no map is sent, as the Interface Specification allows (section 4.4). A T-CONT with 16 or more assured words per frame is refilled in full the next frame. One with fewer, which saves across frames to reach a grant, can lose what it saved. |
 | Mutants M07 and M25 are waived | M07 exchanges the flop and macro builds of one memory, which no test can tell apart by function. M25 changes only the cost that ranks macro tilings, so the behaviour is unchanged. |
