@@ -491,8 +491,7 @@
     foreach (st.current[t]) begin
       if (st.current[t] >= 0) end_round(t, 1'b1);
 
-      // Set-asides and then the next T-CONT were taken out ahead of every
-      // entry that stayed, so they go to the late list in that order.
+      // set-asides in their order, then the next T-CONT, to the ready late list
       st.filed_late[t].delete();
       st.filed_aside[t] = st.aside[t].size();
       foreach (st.aside[t][n]) begin
