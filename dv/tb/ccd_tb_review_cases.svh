@@ -48,6 +48,11 @@
   int review_holds      [PORTS][int];
   int review_kept       [PORTS][int];
 
+  // Tenant 0's T-CONTs filed into its late list by the close of each build,
+  // set-asides first, by frame of the map
+  typedef int review_list_t[$];
+  review_list_t review_filed[PORTS][int];
+
   function automatic int review_model_tcont_words(int p, int frame, int i);
     int key;
     key = frame * TCONTS + i;
@@ -69,6 +74,12 @@
           review_asides[p][e.frame] = model.tenant_events(p, 0, "aside");
           review_holds[p][e.frame]  = model.tenant_events(p, 0, "hold");
           review_kept[p][e.frame]   = model.tenant_events(p, 0, "held");
+          begin
+            int filed[$];
+            int filed_asides;
+            model.tenant_filed(p, 0, filed, filed_asides);
+            review_filed[p][e.frame] = filed;
+          end
           foreach (e.recs[n])
           if (e.recs[n].kind == GRANT_ALLOC) begin
             int key;
@@ -785,8 +796,11 @@
   // each T-CONT without an allocation must be served, set aside or kept.
   // The maps sent must give every assured T-CONT surplus words and exactly
   // two others words, and the checker holds every map to the model's.
+  // Each pair of measured maps is then checked for the close order.
   task automatic review_spent_hold(output int min_maps);
     int n, builds, wrong, asides, asides_min, kept_min, kept_max, unserved;
+    int pairs, out_of_order, repeated, short_filed;
+    string first_why;
     int first[PORTS];
     n = frames(6, 4);
     watchdog(longint'(n + 60) * FRAME_CYCLES);
@@ -852,6 +866,80 @@
     if (wrong > 0) fail($sformatf("%0d builds did not hold tenant 0 as planned", wrong));
     if (unserved > 0)
       fail($sformatf("%0d maps left an assured T-CONT without surplus words", unserved));
+
+    // Close order
+    pairs        = 0;
+    out_of_order = 0;
+    repeated     = 0;
+    short_filed  = 0;
+    first_why    = "";
+    for (int p = 0; p < PORTS; p++)
+    for (int f = first[p]; f < first[p] + n - 1; f++) begin
+      int filed[$];
+      int granted[$];
+      int owed;
+      string why;
+      why = "";
+      pairs++;
+
+      // A map gives its bursts in ONU order, so it cannot show which T-CONTs
+      // a build set aside or in what order. The close's filings are taken
+      // from the model, the executable form of the specification, and the
+      // next map sent must grant the first of them with the two records of
+      // its budget, ahead of every entry that stayed.
+      if (!review_filed[p].exists(f) || !review_budget[p].exists(f + 1)) begin
+        out_of_order++;
+        if (out_of_order <= 10)
+          fail($sformatf("review_spent_hold: port %0d build of frame %0d: no filings sampled", p, f));
+        continue;
+      end
+      foreach (review_filed[p][f][k])
+      if (review_filed[p][f][k] >= ReviewHoldAssured) filed.push_back(review_filed[p][f][k]);
+      for (int i = ReviewHoldAssured; i < ReviewHoldMembers; i++)
+      if (review_tcont_words(p, f + 1, i) > 0) granted.push_back(i);
+      owed = review_budget[p][f+1];
+      if (filed.size() == 0) why = "nothing filed at the close";
+      else
+        for (int k = 0; k < owed && k < filed.size(); k++) begin
+          int hits[$];
+          hits = granted.find_first_index(x) with (x == filed[k]);
+          if (hits.size() == 0) begin
+            why = $sformatf("T-CONT %0d, filed at %0d of %0d, not granted in the next map (granted %p)",
+                            filed[k], k, filed.size(), granted);
+            break;
+          end
+        end
+      if (why != "") begin
+        out_of_order++;
+        if (first_why == "") first_why = $sformatf("port %0d map of frame %0d: %s", p, f + 1, why);
+        if (out_of_order <= 10)
+          fail($sformatf("review_spent_hold: port %0d map of frame %0d: %s", p, f + 1, why));
+      end
+
+      // Without the model: a T-CONT served drains its surplus in one round and
+      // leaves, and the filed T-CONTs come first, so with enough of them filed
+      // no T-CONT without assured words is granted in two maps in a row.
+      if (filed.size() < owed) begin
+        short_filed++;
+        continue;
+      end
+      foreach (granted[k])
+      if (review_tcont_words(p, f, granted[k]) > 0) begin
+        repeated++;
+        if (repeated <= 10)
+          fail($sformatf("review_spent_hold: port %0d T-CONT %0d granted in the maps of frames %0d and %0d",
+                         p, granted[k], f, f + 1));
+      end
+    end
+    $display(
+        "FIGURE review_spent_hold_order: %0d of %0d map pairs granted the first T-CONTs filed at the close before, %0d T-CONTs granted in two maps in a row, %0d pairs with fewer filed than the budget",
+        pairs - out_of_order, pairs, repeated, short_filed);
+    if (first_why != "") $display("review_spent_hold_order: first out of order at %s", first_why);
+    if (pairs != PORTS * (n - 1)) fail($sformatf("%0d map pairs checked, %0d planned", pairs, PORTS * (n - 1)));
+    if (out_of_order > 0)
+      fail($sformatf("%0d maps did not grant the T-CONTs filed first at the close", out_of_order));
+    if (repeated > 0) fail($sformatf("%0d T-CONTs granted in two maps in a row", repeated));
+
     final_checks();
     min_maps = PORTS * (n + 5);
   endtask
