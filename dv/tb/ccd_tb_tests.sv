@@ -905,6 +905,7 @@ module ccd_tb_tests;
     plan.port.max_alloc = 16'(round);
     note($sformatf("least share %0.1f words a frame, round of %0d words", least, round));
     full_load_start(plan);
+    review_watch();
     from = count(0) + 1;
     wait_all_frames(from, '1);
     foreach (ccd_tb_top.u_checker.granted_ever[p, i])
@@ -928,10 +929,97 @@ module ccd_tb_tests;
     $display("FIGURE all_granted_backlogged_granted: %0d of %0d T-CONTs in %0d frames",
              checked - missing, checked, n);
     quiesce();
+    all_granted_order_bound(from + 1, n);
     void'(build_figure("all_granted_last_record", round));
     final_checks();
     min_maps = PORTS * n;
   endtask
+
+  // With the budget spent in every map a port creates A surplus allocations a
+  // map, and each tenant's set-aside and next T-CONTs are filed at the close
+  // ahead of the rest and taken first, so its allocations go round its
+  // T-CONTs. Every one of the N backlogged T-CONTs of a port is then granted
+  // within the first ceil(N / A) + 1 measured maps, one map being for the
+  // rotation under way when the measurement starts.
+  function automatic void all_granted_order_bound(int first, int n);
+    int applied, late, wait_max, bound_max;
+    applied   = 0;
+    late      = 0;
+    wait_max  = 0;
+    bound_max = 0;
+    for (int p = 0; p < PORTS; p++) begin
+      ccd_port_cfg c;
+      int backlogged, fresh_min, bound, short_map, cut;
+      c          = mirror.active[p];
+      fresh_min  = MAX_RECORDS;
+      short_map  = -1;
+      cut        = 0;
+      backlogged = 0;
+      for (int i = 0; i < TCONTS; i++)
+      if (c.serves(i) && population.mode[p][i] == QUEUE_BACKLOG) backlogged++;
+
+      // Surplus allocations of each map, and maps with budget left
+      for (int f = first; f < first + n; f++) begin
+        int total, fresh;
+        total = 0;
+        fresh = 0;
+        if (review_aborted[p].exists(f)) cut++;
+        for (int i = 0; i < TCONTS; i++) begin
+          if (review_tcont_words(p, f, i) == 0) continue;
+          total++;
+          if (c.tcont[i].fixed == 0 && c.tcont[i].assured < MIN_GRANT) fresh++;
+        end
+        if (total == 0) fail($sformatf("port %0d: no grant seen in the map of frame %0d", p, f));
+        if (fresh < fresh_min) fresh_min = fresh;
+        if (total < MAX_RECORDS && short_map < 0) short_map = f;
+      end
+      if (cut > 0) begin
+        fail($sformatf("port %0d: %0d measured maps cut, order bound not checked", p, cut));
+        continue;
+      end
+      if (short_map >= 0 || fresh_min == 0) begin
+        note($sformatf("port %0d: order bound not applied, the map of frame %0d left budget",
+                       p, short_map));
+        continue;
+      end
+      bound = (backlogged + fresh_min - 1) / fresh_min + 1;
+      if (bound > n) begin
+        fail($sformatf("port %0d: %0d measured maps, too few for the order bound of %0d",
+                       p, n, bound));
+        continue;
+      end
+      applied++;
+      if (bound > bound_max) bound_max = bound;
+
+      // First grant of each backlogged T-CONT in the window
+      for (int i = 0; i < TCONTS; i++) begin
+        int wait_maps;
+        if (!c.serves(i) || population.mode[p][i] != QUEUE_BACKLOG) continue;
+        wait_maps = n + 1;
+        for (int f = first; f < first + n; f++)
+        if (review_tcont_words(p, f, i) > 0) begin
+          wait_maps = f - first + 1;
+          break;
+        end
+        if (wait_maps > wait_max) wait_max = wait_maps;
+        if (wait_maps <= bound) continue;
+        late++;
+        if (late <= 10)
+          fail($sformatf(
+               "port %0d T-CONT %0d not granted in the first %0d measured maps (%0d backlogged, %0d surplus allocations a map)",
+               p,
+               i,
+               bound,
+               backlogged,
+               fresh_min
+               ));
+      end
+    end
+    $display(
+        "FIGURE all_granted_order_bound: bound of up to %0d maps applied on %0d of %0d ports, %0d T-CONTs past it, latest first grant in measured map %0d",
+        bound_max, applied, PORTS, late, wait_max);
+    if (late > 0) fail($sformatf("%0d backlogged T-CONTs granted later than the order bound", late));
+  endfunction
 
   // ==========================================================================
   // reconfig
