@@ -178,12 +178,15 @@ plans are built to meet them, and the checker prints what each run met
 * ``W[t]`` stays at or below 32,768, which keeps the late-virtual-time term
   within one round.
 
-One rule of the specification is not part of the bound. A key before the
+Two rules of the specification are not part of the bound. A key before the
 base of a calendar goes to the late list (13.3), whose entries are taken
 first filed first, whatever their keys. A T-CONT whose finish tag fell
 behind the base, because it is owed words, can then be selected after other
-late T-CONTs with later finish tags. A lag above the bound can come from
-this rule as well as from a fault.
+late T-CONTs with later finish tags. The close of a surplus phase files the
+set-aside T-CONTs and then the next T-CONT of each tenant at the end of that
+late list, also whatever their keys (13.5), so they are taken first in the
+next frame, ahead of bucket entries with earlier finish tags. A lag above the
+bound can come from these rules as well as from a fault.
 
 The checker counts the set-asides, the window moves and the tenants whose
 T-CONT weights or demand varied. A lag above the bound fails the test
@@ -507,7 +510,9 @@ Test                       Plan                                      Checks in e
                            and 24 without assured words with 64      at least one T-CONT, set-asides and kept
                            non-assured words, at weight 64 and 1 in  T-CONTs add up to 22, every assured
                            turn, 250 fixed T-CONTs of tenant 1       T-CONT gets surplus words and exactly 2
-                           leave a budget of 2, 6 measured frames    others get words
+                           leave a budget of 2, 6 measured frames    others get words, and the next map
+                                                                     grants the first T-CONTs filed at the
+                                                                     close
 ``top_review_late_drain``  1,024 T-CONTs of tenant 0 at weight 64    set-asides and kept T-CONTs add up to
                            with 32 non-assured words, rounds and     the T-CONTs the budget did not reach,
                            grain of 32 words, no guaranteed          at most one hold, at least one hold over
@@ -521,6 +526,19 @@ tags are 64 times further out and which are kept. The maps must also equal
 the model's. On a design that sets the kept T-CONTs aside the budget of the
 next builds reaches other T-CONTs, and the maps differ from the model's.
 
+The close then files the set-aside T-CONTs, in the order in which they were
+set aside, and the kept next T-CONT at the end of tenant 0's ready late list
+(Interface Specification, section 13.5, and Design Review, DR-43). Each
+measured map after the first must therefore grant, with its budget of 2, the
+first two T-CONTs without assured words that the close before it filed. A
+map gives its bursts in ONU order, so it shows which T-CONTs were granted
+but not the order in which they were taken, and the case takes the filings
+of each close from the model, sampled with the budget. A second check needs
+no model: a T-CONT without assured words drains in its round and leaves, so
+when the close filed at least two such T-CONTs none of the two granted in a
+map was granted in the map before. The case prints
+``FIGURE review_spent_hold_order`` with the map pairs checked.
+
 In ``top_review_late_drain`` a T-CONT that saved up two rates keeps 32 words
 after its first round and returns to its calendar holding an allocation, so
 the takes after it set aside every T-CONT ahead of it. The tenant is held
@@ -530,6 +548,28 @@ therefore checks the sum of the two counts in each build rather than the
 absence of set-asides. Its wait check on the maps sent is unchanged. On the
 present revision the run stops at the deadline check before its measured
 maps (section 6.1), so these checks have not yet been reached.
+
+``top_all_granted`` loads all eight ports with a plan in which each tenant
+holds T-CONTs in proportion to its weight, so that every T-CONT is owed
+about the same words a frame. The round is set so that the least owed
+T-CONT is owed two rounds over the measured frames, 8 in ``make test`` and
+in ``top_all_granted_w32``, which gives every T-CONT a weight of 32. The
+test fails when a backlogged T-CONT is not granted in the measured frames,
+and prints ``FIGURE all_granted_backlogged_granted``. On a port whose every
+measured map holds ``MAX_RECORDS`` allocations, so that the budget was spent,
+it also checks the order bound. With ``N`` backlogged T-CONTs and ``A`` the
+fewest T-CONTs without fixed or assured words granted in a measured map,
+every backlogged T-CONT must be granted within the first
+``ceil(N / A) + 1`` measured maps, because the close files each tenant's
+set-aside and next T-CONTs ahead of the rest and its allocations go round
+its T-CONTs. A run shorter than the bound fails, and a port whose budget
+was left in some map is named in the log and not held to the bound. The
+test prints ``FIGURE all_granted_order_bound``. The bound is not held over
+every window of a run, and the test counts only from the start of its
+measurement. A T-CONT whose finish tag crosses into the next bucket of its
+calendar while it is served is taken only once the bucket of the base is
+empty, so between two of its grants it can wait longer than one turn of its
+tenant's late list.
 
 The tenant move case, ``top_review_move_all``, loads all eight ports with
 the full-load plan of the sweep tests below at the reset round of 1,024
@@ -778,31 +818,32 @@ The figures below were printed by the model-only runs of section 2.4 on
 this revision (``make build/test/model_lag_soak/result`` and
 ``make build/test/model_lag_soak_r32_g32/result``, both part of
 ``make test-long``), with the rules of the Changchun-DBA Interface
-Specification, sections 13.3 to 13.5, the late list and the hold of a tenant
-with no allocation left included, and the bound of section 2.3. Neither
+Specification, sections 13.3 to 13.5, the late list, the hold of a tenant
+with no allocation left and the filing of set-aside and next T-CONTs into
+the late list at the close included, and the bound of section 2.3. Neither
 run made a hold that kept a T-CONT, because every tenant of the full-load
 plan keeps four assured T-CONTs with 8,192 non-assured words in its
-calendars, and both printed the same figures as without the hold.
+calendars.
 
 ==========================  =====  ================  ==================  =========================  ===========  =============
 Run                         Maps   Tenant lag        T-CONT lag          T-CONT with the            Set-asides   Window moves
                                    (limit)           (limit)             largest lag
 ==========================  =====  ================  ==================  =========================  ===========  =============
-``model_lag_soak``          1,600  98.6 (1,072)      2,586.3 (6,303.9)   port 0, tenant 1,          0            0
-                                                                         T-CONT 881, frame 56
-``model_lag_soak_r32_g32``  1,600  140.3 (80)        1,438.5 (2,193.2)   port 0, tenant 7,          717,448      0
-                                                                         T-CONT 39, frame 124
+``model_lag_soak``          1,600  92.3 (1,072)      2,224.0 (6,351.8)   port 0, tenant 9,          0            0
+                                                                         T-CONT 329, frame 92
+``model_lag_soak_r32_g32``  1,600  144.6 (80)        1,093.4 (2,326.1)   port 0, tenant 9,          918,728      0
+                                                                         T-CONT 841, frame 185
 ==========================  =====  ================  ==================  =========================  ===========  =============
 
 ``model_lag_soak`` passes. Its largest T-CONT lag in the maps of frames 13
-to 112 and 113 to 212 is 2,586.3 and 2,544.7 words, so it did not grow over
-the run, and its least margin is 3,395.7 words, for T-CONT 506 at frame 138
-(lag 2,544.7, limit 5,940.4). The eight ports receive the same stimulus
+to 112 and 113 to 212 is 2,224.0 and 2,015.1 words, so it did not grow over
+the run, and its least margin is 3,688.9 words, for T-CONT 533 at frame 194
+(lag 1,251.4, limit 4,940.3). The eight ports receive the same stimulus
 except for the stamps of the first reports.
 
 ``model_lag_soak_r32_g32`` fails and is listed as a known failure. The
 allocation budget is spent in every frame, so the T-CONTs of a tenant that
 wins late are set aside, and the tenant lag exceeds its bound of
-``max_alloc + HMAX`` from frame 127 (tenant 1, 84.5 words) and reaches
-140.3 words. The T-CONT lag stays within the bound of section 2.3. Its
-largest value in the two halves of the run is 1,253.0 and 1,438.5 words.
+``max_alloc + HMAX`` from frame 110 (tenant 1, 80.5 words) and reaches
+144.6 words. The T-CONT lag stays within the bound of section 2.3. Its
+largest value in the two halves of the run is 965.1 and 1,093.4 words.
