@@ -79,7 +79,9 @@ phase. The tenant scheduler issues no take in the turn that sees the abort,
 so that no take is left pending for the next build.
 
 The abort comes in the first cycle of the new boundary phase, and the grant
-table clears the port's allocations in that cycle. Work of the cut build
+table clears the port's allocations in that cycle, and keeps the
+allocation flags that the calendar reads until the pass phase starts
+(section 5.1). Work of the cut build
 that is already in a pipeline still completes, so that the scheduler state
 stays consistent, and its allocations must not reach the new build. The pass
 drops the allocation and the tenant beat of every visit that finishes after
@@ -154,9 +156,9 @@ are waiting when no other tenant can dispatch. With ``C = 38,880`` and
 chain of ``S`` T-CONTs ``S`` steps. A tenant that has no entry with an
 allocation left sits out in the turn of its take, so a port in which every
 T-CONT that receives surplus words leaves at the end of its round spends no
-turn on set-asides. The close files
-the next and the set-aside T-CONTs after the surplus done, while the packing phase runs, and
-must end before the boundary work of the next build (section 2.2). The
+turn on set-asides. The close puts the set-aside, next and unserved
+current T-CONTs back after the surplus done, while the packing phase runs,
+and must end before the boundary work of the next build (section 2.2). The
 latest last record of each setting, measured at full load with a commit in
 every frame, is in the README.
 
@@ -565,9 +567,12 @@ set aside                         the select, spent, or none when the
 select                            the select, spent when the command says so,
                                   or none when spent and the count is zero
 set-aside answer                  none
-close of a surplus phase          one insert per current T-CONT with 16
+close of a surplus phase          one insert per current T-CONT whose
+                                  round received words and that keeps 16
                                   words or more, then one late insert per
-                                  set-aside T-CONT, then one per next T-CONT
+                                  next T-CONT, per current T-CONT whose
+                                  round received none, and per set-aside
+                                  T-CONT, the last set aside first
 ================================  ===========================================
 
 The tags of a pass update are formed by the tag unit between stages 2 and
@@ -577,7 +582,8 @@ taken from a table of the 64 weights that is built at elaboration. The edges
 of the window are formed at stage 3 and compared with the start tag at stage
 4, and a moved start tag receives its new finish tag at stage 5 like any
 other. An update that would otherwise push no request then pushes one
-insert, which the calendar carries out as a removal and a new filing
+reinsert, so that a T-CONT in a late list keeps its place there (Interface
+Specification, section 13.4) and any other is unlinked and filed again
 (section 5.3). No pass update pushes more than one request.
 
 A round end that keeps its T-CONT writes the finish tag of the round as the
@@ -587,11 +593,11 @@ the new finish tag with that of the next T-CONT at stage 7.
 
 The T-CONT scheduler keeps an allocation count ``N[p][t]`` per port and
 tenant, the number of the tenant's calendar entries that hold an allocation
-in the build, in 11 bits. The allocation flags of a port are all cleared at
-its boundary, and the counts of the port are cleared when its pass phase
-starts. By then the close of the previous surplus phase has ended, because
-the boundary work waits for it, and every operation of a cut pass has left
-the pipeline, so no change from the previous build can land after the clear.
+in the build, in 11 bits. The allocation flags of a port and its counts
+are both cleared when its pass phase starts. By then the close of the
+previous surplus phase has ended, because the boundary work waits for it,
+and every operation of a cut pass has left the pipeline, so no change from
+the previous build can land after the clear.
 The pass sets ``alloc`` only for a visit whose allocation it sends to the
 grant table, and clears it for a visit whose allocation it drops after an
 abort. The operations below change the count at stage 7, and a found answer
@@ -610,14 +616,14 @@ found answer of a select          -1 when the answer's ``has`` is set
 ================================  ===========================================
 
 A T-CONT visited by the pass held no allocation before its visit, because
-the flags were cleared at the boundary, so a removal by a pass update never
-lowers the count. An entry with an allocation gets it in the pass or in a
-round, and a round ends only at a dispatch, so a round end that inserts its
-T-CONT always adds one. No allocation flag of a calendar entry changes during
-the surplus phase, since only a current T-CONT receives words. The filings of
-the close change no count, because no take reads a count between the close
-and the clear at the next pass. Each count keeps a registered zero flag,
-which the take reads and which goes to the tenant scheduler as
+the flags were cleared when the pass started, so a removal by a pass update
+never lowers the count. An entry with an allocation gets it in the pass or
+in a round, and a round ends only at a dispatch, so a round end that inserts
+its T-CONT always adds one. No allocation flag of a calendar entry changes
+during the surplus phase, since only a current T-CONT receives words. The
+filings of the close change no count, because no take reads a count between
+the close and the clear at the next pass. Each count keeps a registered zero
+flag, which the take reads and which goes to the tenant scheduler as
 ``tcs_tns_count_zero[p][t]``.
 
 A set-aside command, a select command with ``spent`` set, and the take of a
@@ -688,17 +694,28 @@ between stage 0 and stage 7.
 The close of a surplus phase is handed over before the port has settled.
 The phase-end sequence of the port first waits until the port holds no
 command, no operation between stages 0 and 7, no request unanswered and no
-set-aside answer, and only then ends the rounds, drains the set-aside list
-and files the next T-CONTs. The inserts of the set-aside and next T-CONTs
-carry ``late`` in ``cal_req_t``, which files them into the late list of the
-ready calendar (section 5.3). The set-aside list of a port is drained before
-any next T-CONT of the port is filed, because a tenant's set-asides were
-always taken out of its calendar before its next T-CONT was chosen, and the
-late list must keep that order. A held command is not replaced by the close
-command. The T-CONT scheduler reports the port idle to the tenant scheduler
-only when all of these are clear and no close is running. The close gives its
-phase done only when every request that it pushed has been answered, so the
-request queue of the port is empty when the next pass starts.
+set-aside answer. Only then does it go through four passes over the
+port. It ends the rounds of the current T-CONTs that received words, then
+files the next T-CONTs, then the current T-CONTs whose rounds received no
+words, and then drains the set-aside list from its tail. The inserts of the
+last three passes carry ``late`` in ``cal_req_t``, which puts the node at
+the head of the late list of the ready calendar (section 5.3). A tenant's
+set-asides were always taken out of its calendar before its current T-CONT,
+and that before its next T-CONT, so putting them at the head in the reverse
+order leaves the late list in the order in which they were taken out. A
+held command is not replaced by the close command. The T-CONT scheduler
+reports the port idle to the tenant scheduler only when all of these are
+clear and no close is running. The close gives its phase done only when
+every request that it pushed has been answered, so the request queue of the
+port is empty when the next pass starts.
+
+A round received words when the ``served`` count of its round state is not
+zero, so the close keeps no flag of its own for it. The unserved current
+T-CONT is put back by a restore operation, which clears the current T-CONT
+at stage 0 and files the tag entry unchanged at stage 7. The set-aside list
+of a port is one RAM written at its tail. A register holds the address of
+the last entry beside the tail pointer, so the drain reads the last T-CONT
+set aside first without a decrement on the memory address.
 
 The commands, set-aside answers, set-aside lists, phase-end sequences and
 request counts are all held per port, so no state of one port waits on
@@ -822,7 +839,8 @@ which they were taken. An answer leaves in cycle 7 after the issue cycle of
 its port, so two answers never meet.
 
 The ``late`` field of an insert is set only by the close of a surplus phase,
-for a set-aside or next T-CONT, whose node is never linked (section 3.7).
+for a set-aside, next or unserved current T-CONT, whose node is never linked
+(section 3.7).
 The ``spent`` field of a select is set by the T-CONT scheduler when the
 select is made for a take while the allocation budget is sure to be spent.
 An insert, reinsert, remove or select answers once. A select with ``spent``
@@ -847,9 +865,19 @@ wait until its final answer.
 ``pck_cal_tcont_has`` is the grant table's register of the T-CONTs that hold
 an allocation in the build, per port. A bit is set in the cycle after the
 grant table takes an allocation of the T-CONT, from the pass or a surplus
-dispatch, and every bit of a port is cleared at its boundary. It is the
-bit that the packer gives on ``pck_tns_query_tcont_has`` in the cycle in
-which it answers a query of that T-CONT.
+dispatch, and every bit of a port is cleared when its pass phase starts,
+and not at an abort. A set-aside chain that an abort finds under way is
+completed before the close, and with the flags cleared it would set aside
+every entry of its ready calendar and then raise ``v[t]`` through the wait
+calendar. Held until the pass, the flags give the chain the same end as
+in an uncut phase. It is the bit that the packer gives on
+``pck_tns_query_tcont_has`` in the cycle in which it answers a query of
+that T-CONT, and the bit from which the grant table decides that an
+allocation opens a new T-CONT. The tenant scheduler queries only in its
+surplus turns and the grant table takes allocations only in the pass and
+surplus phases, so holding the flags from the boundary to the pass changes
+neither. An allocation taken in the cycle of the pass start sets its bit
+over the clear and counts as a new T-CONT.
 
 5.2 Port turn
 -------------
@@ -899,7 +927,7 @@ The planner registers the late flag of each calendar at L1 beside its map.
 At L2 the flag adds one level of selection to the head address and to the
 ``NORMALIZE`` decision, and the find-first is unchanged. With it,
 ``make synth SYNTH_BUILD=calendar`` meets 3.215 ns at the slow corner with
-a worst setup slack of +146.2 ps, on a path from the planner's port register
+a worst setup slack of +232.9 ps, on a path from the planner's port register
 through the register lookup of L1 to ``look_l2``.
 
 One step per turn is issued. An insert with the planner's read can take
@@ -947,13 +975,14 @@ An ``INSERT``, a ``MOVE`` and a ``WALK`` file their node by its key ``x`` in
 the calendar as it stands after the node is unlinked. An ``INSERT`` goes to
 the ready calendar when its start key is at or before ``v[t]``, or when it
 carries ``late``, and to the wait calendar otherwise. The list is chosen as
-given below, and the node is appended at the tail of that list.
+given below. The node is put at the head of the late list when the insert
+carries ``late``, and appended at the tail of its list otherwise.
 
 ===============================================  =================  ===================
 Condition                                        List               Base
 ===============================================  =================  ===================
-``late`` is set and the calendar is empty        late               set to ``x >> 16``
-``late`` is set                                  late               kept
+``late`` is set and the calendar is empty        late, head         set to ``x >> 16``
+``late`` is set                                  late, head         kept
 the calendar is empty                            bucket of ``x``    set to ``x >> 16``
 ``x`` is behind the base                         late               kept
 ``x`` is ``64 * 2^16`` or more ahead of ``cb``   overflow           kept
@@ -966,29 +995,46 @@ signed reading of the specification because no key is ``2^31`` or more from
 ``cb``. A ``WALK`` leaves an entry that would go to the overflow list where
 it is. An append reads the target list word in cycle 4 when the list is
 occupied, writes the next link of the node in cycle 4, and links the node
-behind the old tail in cycle 6. A filing into the late list is such an
-append and sets ``late``. An unlink that empties the late list clears
-``late``, as it clears a map bit or the overflow flag.
+behind the old tail in cycle 6. A filing at the head of the late list is
+the mirror of an append. It reads the late list word in cycle 4 when the
+list is occupied, writes the prev link of the node in cycle 4, and links the
+node ahead of the old head in cycle 6. A filing into the late list sets
+``late``. An unlink that empties the late list clears ``late``, as it
+clears a map bit or the overflow flag.
 
-A node can be filed into the list that already holds it. A reinsert does
-this when its new key falls in the same bucket, or when an owed T-CONT's
-key moves while it stays behind the base. The step unlinks and appends in
+A reinsert of a node that is in a late list, into the same calendar of the
+same tenant, leaves the node where it is (Interface Specification, section
+13.4). The step writes no link, no list word and no register, and gives its
+answer. It still writes the node entry in cycle 6 with the new keys, because
+a later wait check, ``MOVE`` or answer reads them there. The outcomes in a
+late list are given below.
+
+=============================  ========  ===================
+Late list before               Reinsert  Late list after
+=============================  ========  ===================
+``[X, N]``                     ``N``     ``[X, N]``
+``[N, X]``                     ``N``     ``[N, X]``
+``[X, N, Y]``                  ``N``     ``[X, N, Y]``
+=============================  ========  ===================
+
+A node can also be filed into the bucket that already holds it, when its
+new key falls in the same bucket, or into the overflow list when its new
+key is still beyond the horizon. The step unlinks and appends in
 one pass over the list word. The unlink would write the old list word in
 cycle 5, after the append has read the same word in cycle 4, so in this
 case the old word is not written. The append takes the old head from the
 node's next link when the node was the head, and the old tail from its
 prev link when the node was the tail, and writes the one list word in
 cycle 6. A node that was alone in its list finds the list empty and
-becomes its only entry. The outcomes in a late list are given below, and a
-bucket behaves in the same way.
+becomes its only entry. The outcomes in a bucket are given below.
 
 =============================  ========  ===================
-Late list before               Reinsert  Late list after
+Bucket before                  Reinsert  Bucket after
 =============================  ========  ===================
 ``[X, N]``                     ``N``     ``[X, N]``
 ``[N, X]``                     ``N``     ``[X, N]``
 ``[X, N, Y]``                  ``N``     ``[X, Y, N]``
-``[N]``, buckets occupied      ``N``     ``[N]``
+``[N]``, other lists occupied  ``N``     ``[N]``
 =============================  ========  ===================
 
 When the calendar holds nothing but ``N``, it is empty once ``N`` is
@@ -1125,7 +1171,8 @@ calendar whose first list is empty costs a ``MOVE`` with the base move, and
 
 The late list adds no step and no term. Its head is taken by the ``MOVE`` or
 ``POP`` that would otherwise take the head of the base bucket, a filing into
-it is an append, and an overflow entry that falls behind the base goes there
+it is an append or, for an insert with ``late``, a filing at its head, one
+step either way, and an overflow entry that falls behind the base goes there
 in the ``WALK`` that counts for it in ``w``.
 
 A select with ``spent`` set that sets ``a`` T-CONTs aside makes ``a + 1``
@@ -1195,9 +1242,13 @@ Assertion                            Rule
                                      late list exactly when its key is behind
                                      that base
 ``close_filed_late_a``               an ``INSERT`` with ``late`` finds its
-                                     node unlinked, goes to the late list of
-                                     the ready calendar, and sets the base
-                                     only when that calendar was empty
+                                     node unlinked, goes to the head of the
+                                     late list of the ready calendar, and
+                                     sets the base only when that calendar
+                                     was empty
+``late_reinsert_in_place_a``         a reinsert of a node in a late list into
+                                     the same calendar of the same tenant
+                                     writes no link, list word or register
 ``filed_list_one_kind_a``            a filed node names at most one of the late
                                      and overflow lists, and bucket 0 with it
 ``normalize_with_late_clear_a``      a ``NORMALIZE`` is issued only for a
@@ -1216,11 +1267,20 @@ Assertion                            Rule
 
 The calendar proof harness carries the bound, the planned next step and the
 idle turn check for one port, and its list shadow holds the late list as a
-list of its own. The calendar unit testbench checks that the answers of a
-chain whose passes need only their ``POP`` or ``EMPTY`` come exactly one
-turn apart, also behind an insert of the same tenant. Its directed cases
-file into a late list by an insert, a reinsert and a ``WALK``, reinsert the
-head, the tail, a middle node and a lone node of a late list and a lone
-node of a bucket, check a wait late head both not due and due while
-``v[t]`` is behind the wait base, and leave a wait entry not due after a
-base move, with later keys filed behind the moved base.
+list of its own. It lets ``late`` be set only on an ``INSERT`` of a node
+that is in no list when the step issues, as the close sends it. The
+calendar unit testbench checks that the answers of a chain whose passes need
+only their ``POP`` or ``EMPTY`` come exactly one turn apart, also behind an
+insert of the same tenant. Its directed cases file into a late list by an
+insert, a reinsert and a ``WALK``, and reinsert the head, the tail, a middle
+node and a lone node of a late list, which keep their places, and a lone
+node of a bucket. They put nodes at the head of the ready late list by
+inserts with ``late``: into an empty calendar, ahead of entries filed behind
+the base, with keys ahead of the base and beyond the horizon, several in a
+row, and beside occupied buckets and an overflow list, each followed by the
+selects that take them in order. A late node whose new start key is after
+``v[t]`` moves to the wait calendar. The directed cases also check a wait
+late head both not due and due while ``v[t]`` is behind the wait base, and
+leave a wait entry not due after a base move, with later keys filed behind
+the moved base. The random stream sends inserts with ``late`` for nodes
+that are in no list.
