@@ -181,7 +181,8 @@ package ccd_model_pkg;
     int next[TENANTS];
     int aside[TENANTS][$];
 
-    // filings of the last close into the late list, set-asides first
+    // T-CONTs the last close put back at the head of the late list, in the
+    // order they then stand, set-asides first
     int filed_late[TENANTS][$];
     int filed_aside[TENANTS];
 
@@ -209,6 +210,7 @@ package ccd_model_pkg;
     int ev_aside;
     int ev_dispatch;
     int ev_clamp;
+    int ev_kept;
     int ev_hold;
 
     // set-asides, holds and the T-CONTs kept at the last hold, by tenant
@@ -277,6 +279,7 @@ package ccd_model_pkg;
       ev_aside       = 0;
       ev_dispatch    = 0;
       ev_clamp       = 0;
+      ev_kept        = 0;
       ev_hold        = 0;
       last_capacity  = 0;
       last_budget    = 0;
@@ -521,7 +524,7 @@ package ccd_model_pkg;
     endfunction
 
     // Scheduler events since reset: overflow, base_wrap, tag_wrap, aside, dispatch, clamp,
-    // hold
+    // hold, and kept, a pass reinsert left in its place in a late list
     function int events(int port, string name);
       if (!port_ok(port)) return 0;
       case (name)
@@ -531,6 +534,7 @@ package ccd_model_pkg;
         "aside":     return port_model[port].st.ev_aside;
         "dispatch":  return port_model[port].st.ev_dispatch;
         "clamp":     return port_model[port].st.ev_clamp;
+        "kept":      return port_model[port].st.ev_kept;
         "hold":      return port_model[port].st.ev_hold;
         default:     $fatal(1, "model: no event named %s", name);
       endcase
@@ -550,8 +554,9 @@ package ccd_model_pkg;
       return 0;
     endfunction
 
-    // T-CONTs the last close of a port filed into a tenant's late list, in
-    // filing order, and how many of them were set aside
+    // T-CONTs the last close of a port put back at the head of a tenant's
+    // late list, in the order they then stand there, and how many of them
+    // were set aside
     function void tenant_filed(int port, int tenant, output int tconts[$], output int asides);
       tconts.delete();
       asides = 0;

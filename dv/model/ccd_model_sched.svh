@@ -64,15 +64,15 @@
     st.tc[i].place = ((c % 2) == CalReady) ? PLACE_READY : PLACE_WAIT;
   endfunction
 
-  // Close filing: end of the ready late list whatever the key, with the base
-  // set first when the calendar is empty
-  local function void cal_insert_late(int t, int i);
+  // Close put-back: head of the ready late list whatever the key, with the
+  // base set first when the calendar is empty
+  local function void cal_put_head(int t, int i);
     int c;
     c = 2 * t + CalReady;
     if (st.cal_count[c] == 0) st.cal_base[c] = st.tc[i].f & ~tag_t'((1 << BUCKET_SHIFT) - 1);
     st.tc[i].cal_key = st.tc[i].f;
     st.tc[i].cal = c;
-    st.cal_q[c*CalLists+LateList].push_back(i);
+    st.cal_q[c*CalLists+LateList].push_front(i);
     st.tc[i].cal_list = LateList;
     st.cal_count[c]++;
     st.tc[i].place = PLACE_READY;
@@ -151,6 +151,20 @@
   local function void insert_tcont(int t, int i);
     if (tag_le(st.tc[i].s, st.tenant_vtime[t])) cal_insert(2 * t + CalReady, i, st.tc[i].f);
     else cal_insert(2 * t + CalWait, i, st.tc[i].s);
+  endfunction
+
+  // A pass reinsert into the calendar whose late list already holds the
+  // T-CONT leaves it in its place there with the new key
+  local function void reinsert_tcont(int t, int i);
+    int c;
+    c = tag_le(st.tc[i].s, st.tenant_vtime[t]) ? 2 * t + CalReady : 2 * t + CalWait;
+    if (st.tc[i].cal == c && st.tc[i].cal_list == LateList) begin
+      st.tc[i].cal_key = ((c % 2) == CalReady) ? st.tc[i].f : st.tc[i].s;
+      st.ev_kept++;
+      return;
+    end
+    cal_remove(i);
+    insert_tcont(t, i);
   endfunction
 
   local function bit backlogged(int t);
@@ -349,10 +363,9 @@
     high   = st.tenant_vtime[t] + window;
     if (tag_le(low, st.tc[i].s) && tag_le(st.tc[i].s, high)) return;
 
-    cal_remove(i);
     st.tc[i].s = tag_le(low, st.tc[i].s) ? high : low;
     st.tc[i].f = st.tc[i].s + tag_inc(round_length(i), wc);
-    insert_tcont(t, i);
+    reinsert_tcont(t, i);
     st.ev_clamp++;
   endfunction
 
@@ -391,9 +404,8 @@
       end else if (int'(c.weight_na) != st.tc[i].rec_weight_na ||
                    int'(c.weight_be) != st.tc[i].rec_weight_be) begin
         st.weight_sum[t] -= st.tc[i].weight_in;
-        cal_remove(i);
         st.tc[i].f = st.tc[i].s + tag_inc(round_length(i), wc);
-        insert_tcont(t, i);
+        reinsert_tcont(t, i);
         st.weight_sum[t] += wc;
         st.tc[i].weight_in = wc;
       end else begin
@@ -489,29 +501,40 @@
 
     // end of phase
     foreach (st.current[t]) begin
-      if (st.current[t] >= 0) end_round(t, 1'b1);
+      int unserved;
+      unserved = -1;
+      if (st.current[t] >= 0) begin
+        if (st.served[t] > 0) end_round(t, 1'b1);
+        else begin
+          unserved = st.current[t];
+          st.current[t] = -1;
+        end
+      end
 
-      // set-asides in their order, then the next T-CONT, to the ready late list
+      // Put back one at a time at the head, next first and the first set
+      // aside last, so the list then starts in the order they were taken out
       st.filed_late[t].delete();
       st.filed_aside[t] = st.aside[t].size();
-      foreach (st.aside[t][n]) begin
+      if (st.next[t] >= 0) begin
+        cal_put_head(t, st.next[t]);
+        st.filed_late[t].push_front(st.next[t]);
+        st.next[t] = -1;
+      end
+      if (unserved >= 0) begin
+        cal_put_head(t, unserved);
+        st.filed_late[t].push_front(unserved);
+      end
+      for (int n = st.aside[t].size() - 1; n >= 0; n--) begin
         int x;
         int wc;
         x  = st.aside[t][n];
         wc = round_weight_of(x);
-        cal_insert_late(t, x);
+        cal_put_head(t, x);
         st.weight_sum[t] += wc;
         st.tc[x].weight_in = wc;
-        st.filed_late[t].push_back(x);
+        st.filed_late[t].push_front(x);
       end
       st.aside[t].delete();
-      if (st.next[t] >= 0) begin
-        int x;
-        x = st.next[t];
-        st.next[t] = -1;
-        cal_insert_late(t, x);
-        st.filed_late[t].push_back(x);
-      end
 
       st.tokens_low[t] = st.tokens[t] < MinGrant;
     end

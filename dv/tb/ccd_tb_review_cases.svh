@@ -48,8 +48,8 @@
   int review_holds      [PORTS][int];
   int review_kept       [PORTS][int];
 
-  // Tenant 0's T-CONTs filed into its late list by the close of each build,
-  // set-asides first, by frame of the map
+  // Tenant 0's T-CONTs put back at the head of its late list by the close of
+  // each build, in the order they then stand, by frame of the map
   typedef int review_list_t[$];
   review_list_t review_filed[PORTS][int];
 
@@ -612,9 +612,10 @@
   // in a frame. A T-CONT that saved up two rates keeps 32 words after its
   // first round and goes back to the calendar holding an allocation, so the
   // take sets aside every T-CONT ahead of it. Once none of those is left the
-  // tenant sits out and keeps the rest in place. Set-aside T-CONTs are filed
-  // again at the close in set-aside order. Filed last set aside first, a
-  // quarter to a half of them would go eight maps or more without a grant.
+  // tenant sits out and keeps the rest in place. The close puts the
+  // set-aside T-CONTs back at the head of the late list in set-aside order.
+  // In the reverse order a quarter to a half of them would go eight maps or
+  // more without a grant.
   function automatic ccd_port_cfg review_late_drain_plan();
     ccd_port_cfg c;
     c = ccd_plan::common();
@@ -883,10 +884,10 @@
       pairs++;
 
       // A map gives its bursts in ONU order, so it cannot show which T-CONTs
-      // a build set aside or in what order. The close's filings are taken
-      // from the model, the executable form of the specification, and the
-      // next map sent must grant the first of them with the two records of
-      // its budget, ahead of every entry that stayed.
+      // a build set aside or in what order. The T-CONTs the close put back
+      // at the head of the late list are taken from the model, and the next
+      // map sent must grant the first of them with the two records of its
+      // budget, ahead of every entry that stayed.
       if (!review_filed[p].exists(f) || !review_budget[p].exists(f + 1)) begin
         out_of_order++;
         if (out_of_order <= 10)

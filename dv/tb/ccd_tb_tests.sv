@@ -936,9 +936,10 @@ module ccd_tb_tests;
   endtask
 
   // With the budget spent in every map a port creates A surplus allocations a
-  // map, and each tenant's set-aside and next T-CONTs are filed at the close
-  // ahead of the rest and taken first, so its allocations go round its
-  // T-CONTs. Every one of the N backlogged T-CONTs of a port is then granted
+  // map. The close puts each tenant's set-aside, unserved current and next
+  // T-CONTs back at the head of its late list, ahead of the rest and of the
+  // T-CONTs served in the phase, and they are taken first, so its
+  // allocations go round its T-CONTs. Every one of the N backlogged T-CONTs of a port is then granted
   // within the first ceil(N / A) + 1 measured maps, one map being for the
   // rotation under way when the measurement starts.
   function automatic void all_granted_order_bound(int first, int n);

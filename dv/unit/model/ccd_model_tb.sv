@@ -580,10 +580,10 @@ module ccd_model_tb;
   // tag INC(995, 1) = 4,075,520 falls in bucket 62 with those of T-CONTs 0
   // and 1 (4,096,000), behind them in the list.
   //
-  // Build 1 is that of case 4f2. The close files T-CONT 0, set aside, and
-  // then T-CONT 255, the kept next T-CONT, into the late list of the empty
-  // ready calendar, although 255 has the smaller key. Filed by key, 255
-  // would come first.
+  // Build 1 is that of case 4f2. The close puts T-CONT 255, the kept next
+  // T-CONT, into the late list of the empty ready calendar, which takes its
+  // base from 255's key, and then T-CONT 0, set aside, at the head ahead of
+  // it, although 255 has the smaller key. Filed by key, 255 would come first.
   //
   // Build 2: B0 = 2. The take finds T-CONT 0 at the head of the late list
   // and reserves, the look-ahead makes 255 next, and both drain in one
@@ -626,7 +626,7 @@ module ccd_model_tb;
     check_map("hold order, build 1", 4, 2, expected);
     model.tenant_filed(4, 0, filed, asides);
     check(filed.size() == 2 && asides == 1 && filed[0] == 0 && filed[1] == 255,
-          $sformatf("hold order: close filed %p with %0d set-asides, expected '{0, 255} with 1",
+          $sformatf("hold order: close put back %p with %0d set-asides, expected '{0, 255} with 1",
                     filed, asides));
 
     model.sync(4);
