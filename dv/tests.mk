@@ -114,7 +114,6 @@ LONG_TEST.top_sweep_r1024_g64_mix_long := ccd_tb_top dv/tb/ccd_tb.f +test=sweep 
 # Known failures of these tests, run and reported without failing CI
 # -----------------------------------------------------------------------------
 
-KNOWN_FAILURE.top_all_granted_w32 := with T-CONTs of weight 32 a calendar bucket spans 512 words of a T-CONT's service, and T-CONTs served in a frame go back into the bucket ahead of those set aside, so 5,458 of 8,192 backlogged T-CONTs were granted in 8 frames
 KNOWN_FAILURE.top_review_late_drain := with 1,024 T-CONTs of one tenant at a round and grain of 32 words, the 256 T-CONTs served first go back to their calendar holding an allocation, so a select with the budget spent still sets aside the 767 T-CONTs ahead of them, and a dispatch that ends a round takes four port turns; build_within_deadline_a fails on the port 0 map of frame 4, and the run stops there
 
 # Known failure of the full-length sweep, from its run on this revision

@@ -886,9 +886,9 @@ module ccd_tb_tests;
   //
   // The T-CONTs have weight one unless +tcont_weight says otherwise. A
   // calendar bucket then spans 16 words of a T-CONT's service, far less than
-  // the two rounds it is owed. At weight 32 a bucket spans 512 words, and
-  // T-CONTs served in a frame go back into the bucket ahead of those set
-  // aside, so a set-aside T-CONT can wait longer than the run.
+  // the two rounds it is owed. At weight 32 a bucket spans 512 words, so the
+  // T-CONTs served in a frame would be taken first again if the set-aside
+  // ones did not come back ahead of them at the close.
   task automatic test_all_granted(output int min_maps);
     ccd_port_cfg plan;
     int n, from, missing, round, checked, tcont_weight;
