@@ -110,7 +110,7 @@ MUTANT_LISTED := $(patsubst MUTANT_WAIVED.%,%,$(filter MUTANT_WAIVED.%,$(.VARIAB
 # KNOWN_FAILURE.test-name := reason
 # -----------------------------------------------------------------------------
 
-KNOWN_FAILURE.model_lag_soak_r32_g32 := at a round and grain of 32 words the allocation budget is spent in every frame and T-CONTs are set aside, and the model's tenant lag exceeds max_alloc + HMAX from frame 110 and reaches 144.6 words against 80, while its T-CONT lag stays within the Test Plan's bound
+KNOWN_FAILURE.model_lag_soak_r32_g32 := at a round and grain of 32 words the allocation budget is spent in every frame and T-CONTs are set aside, and the model's tenant lag exceeds max_alloc + HMAX from frame 147 and reaches 127.2 words against 80, while its T-CONT lag stays within the Test Plan's bound
 
 # -----------------------------------------------------------------------------
 # Rules

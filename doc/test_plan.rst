@@ -182,11 +182,13 @@ Two rules of the specification are not part of the bound. A key before the
 base of a calendar goes to the late list (13.3), whose entries are taken
 first filed first, whatever their keys. A T-CONT whose finish tag fell
 behind the base, because it is owed words, can then be selected after other
-late T-CONTs with later finish tags. The close of a surplus phase files the
-set-aside T-CONTs and then the next T-CONT of each tenant at the end of that
-late list, also whatever their keys (13.5), so they are taken first in the
-next frame, ahead of bucket entries with earlier finish tags. A lag above the
-bound can come from these rules as well as from a fault.
+late T-CONTs with later finish tags. The close of a surplus phase puts the
+T-CONTs it took out of a ready calendar and did not serve back at the head
+of that late list, also whatever their keys (13.5), so they are taken first
+in the next frame, ahead of the other late entries and of bucket entries with
+earlier finish tags. A pass update that would reinsert a T-CONT into the
+calendar whose late list holds it leaves it in its place there (13.4). A lag
+above the bound can come from these rules as well as from a fault.
 
 The checker counts the set-asides, the window moves and the tenants whose
 T-CONT weights or demand varied. A lag above the bound fails the test
@@ -511,8 +513,8 @@ Test                       Plan                                      Checks in e
                            non-assured words, at weight 64 and 1 in  T-CONTs add up to 22, every assured
                            turn, 250 fixed T-CONTs of tenant 1       T-CONT gets surplus words and exactly 2
                            leave a budget of 2, 6 measured frames    others get words, and the next map
-                                                                     grants the first T-CONTs filed at the
-                                                                     close
+                                                                     grants the first T-CONTs the close put
+                                                                     back
 ``top_review_late_drain``  1,024 T-CONTs of tenant 0 at weight 64    set-asides and kept T-CONTs add up to
                            with 32 non-assured words, rounds and     the T-CONTs the budget did not reach,
                            grain of 32 words, no guaranteed          at most one hold, at least one hold over
@@ -526,17 +528,19 @@ tags are 64 times further out and which are kept. The maps must also equal
 the model's. On a design that sets the kept T-CONTs aside the budget of the
 next builds reaches other T-CONTs, and the maps differ from the model's.
 
-The close then files the set-aside T-CONTs, in the order in which they were
-set aside, and the kept next T-CONT at the end of tenant 0's ready late list
-(Interface Specification, section 13.5, and Design Review, DR-43). Each
-measured map after the first must therefore grant, with its budget of 2, the
-first two T-CONTs without assured words that the close before it filed. A
-map gives its bursts in ONU order, so it shows which T-CONTs were granted
-but not the order in which they were taken, and the case takes the filings
-of each close from the model, sampled with the budget. A second check needs
-no model: a T-CONT without assured words drains in its round and leaves, so
-when the close filed at least two such T-CONTs none of the two granted in a
-map was granted in the map before. The case prints
+The close then puts the kept next T-CONT and the set-aside T-CONTs back at
+the head of tenant 0's ready late list, one at a time from the next T-CONT
+to the first set aside, so that the list starts with the set-aside T-CONTs
+in the order in which they were set aside (Interface Specification, section
+13.5, and Design Review, DR-43 and DR-50). Each measured map after the first
+must therefore grant, with its budget of 2, the first two T-CONTs without
+assured words in that order. A map gives its bursts in ONU order, so it
+shows which T-CONTs were granted but not the order in which they were
+taken, and the case takes the order left by each close from the model,
+sampled with the budget. A second check needs no model: a T-CONT without
+assured words drains in its round and leaves, so when the close put back at
+least two such T-CONTs none of the two granted in a map was granted in the
+map before. The case prints
 ``FIGURE review_spent_hold_order`` with the map pairs checked.
 
 In ``top_review_late_drain`` a T-CONT that saved up two rates keeps 32 words
@@ -560,11 +564,11 @@ measured map holds ``MAX_RECORDS`` allocations, so that the budget was spent,
 it also checks the order bound. With ``N`` backlogged T-CONTs and ``A`` the
 fewest T-CONTs without fixed or assured words granted in a measured map,
 every backlogged T-CONT must be granted within the first
-``ceil(N / A) + 1`` measured maps, because the close files each tenant's
-set-aside and next T-CONTs ahead of the rest and its allocations go round
-its T-CONTs. A run shorter than the bound fails, and a port whose budget
-was left in some map is named in the log and not held to the bound. The
-test prints ``FIGURE all_granted_order_bound``. The bound is not held over
+``ceil(N / A) + 1`` measured maps, because the close puts each tenant's
+set-aside, unserved current and next T-CONTs back at the head of its late
+list, ahead of the rest, and its allocations go round its T-CONTs. A run
+shorter than the bound fails, and a port whose budget was left in some map
+is named in the log and not held to the bound. The test prints ``FIGURE all_granted_order_bound``. The bound is not held over
 every window of a run, and the test counts only from the start of its
 measurement. A T-CONT whose finish tag crosses into the next bucket of its
 calendar while it is served is taken only once the bucket of the base is
@@ -819,31 +823,34 @@ this revision (``make build/test/model_lag_soak/result`` and
 ``make build/test/model_lag_soak_r32_g32/result``, both part of
 ``make test-long``), with the rules of the Changchun-DBA Interface
 Specification, sections 13.3 to 13.5, the late list, the hold of a tenant
-with no allocation left and the filing of set-aside and next T-CONTs into
-the late list at the close included, and the bound of section 2.3. Neither
-run made a hold that kept a T-CONT, because every tenant of the full-load
-plan keeps four assured T-CONTs with 8,192 non-assured words in its
-calendars.
+with no allocation left, the put-back of unserved T-CONTs at the head of the
+late list at the close and the pass reinsert kept in place included, and the
+bound of section 2.3. Neither run made a hold that kept a T-CONT, because
+every tenant of the full-load plan keeps four assured T-CONTs with 8,192
+non-assured words in its calendars.
 
 ==========================  =====  ================  ==================  =========================  ===========  =============
 Run                         Maps   Tenant lag        T-CONT lag          T-CONT with the            Set-asides   Window moves
                                    (limit)           (limit)             largest lag
 ==========================  =====  ================  ==================  =========================  ===========  =============
-``model_lag_soak``          1,600  92.3 (1,072)      2,224.0 (6,351.8)   port 0, tenant 9,          0            0
-                                                                         T-CONT 329, frame 92
-``model_lag_soak_r32_g32``  1,600  144.6 (80)        1,093.4 (2,326.1)   port 0, tenant 9,          918,728      0
-                                                                         T-CONT 841, frame 185
+``model_lag_soak``          1,600  78.1 (1,072)      1,957.6 (6,369.4)   port 0, tenant 11,         0            0
+                                                                         T-CONT 187, frame 80
+``model_lag_soak_r32_g32``  1,600  127.2 (80)        2,063.7 (2,326.7)   port 0, tenant 9,          878,064      0
+                                                                         T-CONT 73, frame 197
 ==========================  =====  ================  ==================  =========================  ===========  =============
 
-``model_lag_soak`` passes. Its largest T-CONT lag in the maps of frames 13
-to 112 and 113 to 212 is 2,224.0 and 2,015.1 words, so it did not grow over
-the run, and its least margin is 3,688.9 words, for T-CONT 533 at frame 194
-(lag 1,251.4, limit 4,940.3). The eight ports receive the same stimulus
-except for the stamps of the first reports.
+``model_lag_soak`` passes. Its least margin is 3,802.9 words, for T-CONT 149
+at frame 114 (lag 1,135.1, limit 4,938.0). The eight ports receive the same
+stimulus except for the stamps of the first reports.
 
 ``model_lag_soak_r32_g32`` fails and is listed as a known failure. The
 allocation budget is spent in every frame, so the T-CONTs of a tenant that
 wins late are set aside, and the tenant lag exceeds its bound of
-``max_alloc + HMAX`` from frame 110 (tenant 1, 80.5 words) and reaches
-144.6 words. The T-CONT lag stays within the bound of section 2.3. Its
-largest value in the two halves of the run is 965.1 and 1,093.4 words.
+``max_alloc + HMAX`` from frame 147 (tenant 1, 82.8 words) and reaches
+127.2 words. The T-CONT lag stays within the bound of section 2.3, with a
+least margin of 55.0 words, for T-CONT 185 at frame 212 (lag 1,437.5, limit
+1,492.5). Under the earlier close rule, which filed the set-aside and next
+T-CONTs at the end of the late list, the same run gave a largest T-CONT lag
+of 1,093.4 words, so the margin is now small. The halves of the run were
+not measured apart on this revision, so whether the lag grows with the run
+is not known.

@@ -191,7 +191,7 @@ figures of the use cases of the requirements.
 | One, full load | last record with a commit in every frame, 19 settings of round (32 to 38,880 words), grain (32 to 4,096 words) and mix, eight ports, 1,024 backlogged T-CONTs and 256 allocations a port | at most 34,000 cycles | 18 of 19 settings met it with every map equal to the model, latest 26,738 cycles (round and grain of 32 words), see the table below. At a round and grain of 32 words with heavy and light T-CONTs a map ended late (section 7) (revision before) | `make test-long` (`top_sweep_*_long`, 32 measured frames each) |
 | One, full load | the same at CI length, six settings | at most 34,000 cycles | every map equal to the model and on time in all six: 24,354 cycles at a round and grain of 32 words, 20,386 at 80 and 64, 15,914 at 128 and 4,096, 17,738 at 1,024 and 32, 15,140 at 1,024 and 64 with the mix, and 9,442 at 38,880 and 4,096, each the latest of 112 maps | `make test` (`top_sweep_*`, 3 measured frames each) |
 | One, full load | last record at the smallest round and grain with a commit in every frame, and with long set-aside chains | at most 34,000 cycles | 25,002 cycles, latest of 600 maps at a round and grain of 32 words (revision before), and 20,988 cycles with 46,936 set-asides in the chain test | `make test-long` (`top_worst_case_long`, 64 frames), `make test` (`top_review_chain_budget`) |
-| One, full load | every backlogged T-CONT granted, T-CONTs of weight one, round of 80 words | every T-CONT in 8 frames | 8,192 of 8,192 in 8 frames, and 8,192 of 8,192 in 128 frames at a round of 1,024 words (`top_all_granted_long`). With T-CONTs of weight 32, 5,458 of 8,192 (section 7) | `make test` (`top_all_granted`) |
+| One, full load | every backlogged T-CONT granted, T-CONTs of weight one, round of 80 words | every T-CONT in 8 frames | 8,192 of 8,192 in 8 frames, and 8,192 of 8,192 in 128 frames at a round of 1,024 words (`top_all_granted_long`). With T-CONTs of weight 32, 8,192 of 8,192 in 8 frames (`top_all_granted_w32`, `make test-long`) | `make test` (`top_all_granted`) |
 | Two, reconfiguration | each commit governs exactly the second frame after it | every commit | 1,536 of 1,536 accepted commits (release 1.0) | `make test-long` (`top_reconfig_long`, 200 frames, a commit in every frame) |
 | Two, reconfiguration | no untouched T-CONT misses an assured word | every map | 104,482 T-CONT maps checked (release 1.0) | `make test-long` (`top_reconfig_long`) |
 | Two, reconfiguration | no grant names a disabled T-CONT | every map | 3,584 maps of T-CONTs under a deleted tenant (release 1.0) | `make test-long` (`top_reconfig_long`) |
@@ -223,9 +223,10 @@ before this one.
 | 38,880 | 18,366 | 14,378 | 9,642 | |
 
 In the same run, `top_worst_case_long`, `top_all_granted_long` and
-`top_full_load_soak` passed, and `top_all_granted_w32` failed as listed in
-section 7, and the two model-only lag runs gave the figures of the Test
-Plan, section 6.3. A later run on that revision passed
+`top_full_load_soak` passed, and `top_all_granted_w32` failed under the close
+rule of that revision, granting 5,458 of 8,192 backlogged T-CONTs. The
+model-only lag runs of the Test Plan, section 6.3, were repeated on this
+revision. A later run on that revision passed
 `top_calendar_wrap_long`, `top_fronthaul_long`, `top_quiet_window_long`,
 `top_tenant_delete_long`,
 `top_move_report_long`, `top_merge_frame_end_long`, `top_weight_raise_long`
@@ -341,10 +342,8 @@ are reported as known failures without failing CI.
 | Deadline missed with one tenant draining at a 32-word round (`top_review_late_drain`) | With every T-CONT of a port in one tenant at a round and grain of 32 words, every dispatch ends a round and the tenant must wait for its next T-CONT's select, so a dispatch takes four port turns. Once a T-CONT has waited a frame it holds 64 saved words, so the 256 T-CONTs served first go back to their calendar holding an allocation, and when the budget is spent the take's select must set aside the 767 T-CONTs ahead of them, one per turn. The map of frame 4 misses 34,000 cycles on every port, latest 35,233 cycles, and later maps are on time (a run with the error limit raised; the test stops at the first failure). The allocation count, which lets a tenant with no allocation left sit out, shortens later frames (512, 256 and then no set-asides) but not this one (Design Review, DR-26, DR-45). A calendar that carries a round end's insert and the select of its take in one turn, or a choice of the next T-CONT two rounds ahead, would shorten the dispatch. |
 | Deadline missed at a 32-word round with light T-CONTs (`top_sweep_r32_g32_mix_long`) | In the full-length sweep at a round and grain of 32 words with heavy and light T-CONTs, `build_within_deadline_a` fails on the port 0 map of frame 4, the first after the queues are primed, and the run stops there. Three quarters of the T-CONTs hold 32 to 80 words, so most dispatches end a round. A run of that build on the revision before this one, with its turns counted, found the calendar busy in 93% of port 0's surplus turns: the insert and select of round ends took 62% of them, set-asides 21% and wait moves 9%, one calendar step per port turn. The full-length run was not repeated on this revision. The other 18 settings of the full-length sweep meet the deadline (section 5). |
 | Overflow walk without a bound (Design Review, DR-27) | A calendar base move walks the whole overflow list, one step per entry, including entries it leaves in place. In a case worked by hand in the review (two weight-64 T-CONTs and 1,000 weight-1 T-CONTs whose start tags are 2^23 ahead of the tenant virtual time, at the reset round) a frame takes about 17,000 walk steps, far past the deadline. No test reaches it. A second overflow level, filed when the base enters its span, would bound it. |
-| Filing order after a tenant sits out on a zero allocation count (Design Review, DR-43) | A tenant that sits out because none of its calendar entries holds an allocation keeps its entries in place, and the next T-CONT it keeps and the T-CONTs it set aside earlier in the phase are filed at the end of the phase behind them. A T-CONT set aside there can therefore be served later in the next frame than the entries it was ahead of. `top_review_spent_hold` reaches the case with every map equal to the model. Filing them at the head of their lists, or in the late list, would keep the old order. |
-| Set-aside T-CONTs of weight 32 wait behind the T-CONTs served (`top_all_granted_w32`, Design Review, DR-41) | A calendar bucket spans 2^16 tag units, which is 512 words of service of a T-CONT of weight 32. The T-CONTs served in a frame go back into the bucket during the phase, ahead of the T-CONTs set aside, which are filed at the close, so with the allocation budget spent in every frame the same T-CONTs are taken first again. In the all-granted plan with T-CONTs of weight 32, 5,458 of 8,192 backlogged T-CONTs were granted in 8 frames, every map equal to the model. The wait is within the bucket term of the Test Plan's lag bound. With T-CONTs of weight one every T-CONT is granted (`top_all_granted`). Filing the set-aside T-CONTs into the late list at the close would remove it. |
 | Refiling in visit order after a weight change (Design Review, DR-40) | A commit that changes the weights of a tenant's T-CONTs refiles each of them in the pass in visit order. With every weight of one tenant toggled between 1 and 2 in every frame, the review's model gave a longest wait of 32 frames with the late list. No test reaches it. |
-| Tenant lag with the allocation budget spent (`model_lag_soak_r32_g32`) | At a round and grain of 32 words with 1,024 backlogged T-CONTs per port, the allocation budget is spent in every frame, and a tenant whose remaining T-CONTs hold no allocation sits out for the rest of the phase. The model alone exceeds the tenant lag bound of the requirements, one allocation plus one overhead (80 words at that setting), from frame 110 and reaches 144.6 words over 200 frames (`make test-long`). Its T-CONT lag stays within the Test Plan's bound (1,093.4 against 2,326.1 words). The RTL has not been run at that setting for 200 frames. |
+| Tenant lag with the allocation budget spent (`model_lag_soak_r32_g32`) | At a round and grain of 32 words with 1,024 backlogged T-CONTs per port, the allocation budget is spent in every frame, and a tenant whose remaining T-CONTs hold no allocation sits out for the rest of the phase. The model alone exceeds the tenant lag bound of the requirements, one allocation plus one overhead (80 words at that setting), from frame 147 and reaches 127.2 words over 200 frames (`make test-long`). Its T-CONT lag stays within the Test Plan's bound (2,063.7 against 2,326.7 words). The RTL has not been run at that setting for 200 frames. |
 | Cuts of the pass and the surplus phase at the top level | Syncs of a port must be at least 34,000 cycles apart (Interface Specification, section 4.1), and builds end well before that, so a top-level test cuts a build only in its packing phase, with a stalled grant stream (`top_backpressure_overrun`, `top_review_close_take`). Which T-CONTs a build cut in its pass or surplus phase visited is not specified (section 4.4), so the model cannot predict the maps after such a cut, and no top-level test makes one. The tenant scheduler's unit test aborts surplus phases 0 to 10 cycles after their start and later, and `take_within_surplus_a` checks that no take carries into the next build. |
 | Token debits of a cut build | A T-CONT that the pass visited in a build cut by an overrun keeps the debits of its buckets, although no map is sent, as the Interface Specification allows (section 4.4). A T-CONT with 16 or more assured words per frame is refilled in full the next frame. One with fewer, which saves across frames to reach a grant, can lose what it saved. |
 | Mutants M07 and M25 are waived | M07 exchanges the flop and macro builds of one memory, which no test can tell apart by function. M25 changes only the cost that ranks macro tilings, so the behaviour is unchanged. |
