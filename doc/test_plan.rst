@@ -178,12 +178,17 @@ plans are built to meet them, and the checker prints what each run met
 * ``W[t]`` stays at or below 32,768, which keeps the late-virtual-time term
   within one round.
 
-One rule of the specification is not part of the bound. A key before the
+Two rules of the specification are not part of the bound. A key before the
 base of a calendar goes to the late list (13.3), whose entries are taken
 first filed first, whatever their keys. A T-CONT whose finish tag fell
 behind the base, because it is owed words, can then be selected after other
-late T-CONTs with later finish tags. A lag above the bound can come from
-this rule as well as from a fault.
+late T-CONTs with later finish tags. The close of a surplus phase puts the
+T-CONTs it took out of a ready calendar and did not serve back at the head
+of that late list, also whatever their keys (13.5), so they are taken first
+in the next frame, ahead of the other late entries and of bucket entries with
+earlier finish tags. A pass update that would reinsert a T-CONT into the
+calendar whose late list holds it leaves it in its place there (13.4). A lag
+above the bound can come from these rules as well as from a fault.
 
 The checker counts the set-asides, the window moves and the tenants whose
 T-CONT weights or demand varied. A lag above the bound fails the test
@@ -515,7 +520,9 @@ Test                       Plan                                      Checks in e
                            and 24 without assured words with 64      at least one T-CONT, set-asides and kept
                            non-assured words, at weight 64 and 1 in  T-CONTs add up to 22, every assured
                            turn, 250 fixed T-CONTs of tenant 1       T-CONT gets surplus words and exactly 2
-                           leave a budget of 2, 6 measured frames    others get words
+                           leave a budget of 2, 6 measured frames    others get words, and the next map
+                                                                     grants the first T-CONTs the close put
+                                                                     back
 ``top_review_late_drain``  1,024 T-CONTs of tenant 0 at weight 64    set-asides and kept T-CONTs add up to
                            with 32 non-assured words, rounds and     the T-CONTs the budget did not reach,
                            grain of 32 words, no guaranteed          at most one hold, at least one hold over
@@ -529,6 +536,21 @@ tags are 64 times further out and which are kept. The maps must also equal
 the model's. On a design that sets the kept T-CONTs aside the budget of the
 next builds reaches other T-CONTs, and the maps differ from the model's.
 
+The close then puts the kept next T-CONT and the set-aside T-CONTs back at
+the head of tenant 0's ready late list, one at a time from the next T-CONT
+to the first set aside, so that the list starts with the set-aside T-CONTs
+in the order in which they were set aside (Interface Specification, section
+13.5, and Design Review, DR-43 and DR-50). Each measured map after the first
+must therefore grant, with its budget of 2, the first two T-CONTs without
+assured words in that order. A map gives its bursts in ONU order, so it
+shows which T-CONTs were granted but not the order in which they were
+taken, and the case takes the order left by each close from the model,
+sampled with the budget. A second check needs no model: a T-CONT without
+assured words drains in its round and leaves, so when the close put back at
+least two such T-CONTs none of the two granted in a map was granted in the
+map before. The case prints
+``FIGURE review_spent_hold_order`` with the map pairs checked.
+
 In ``top_review_late_drain`` a T-CONT that saved up two rates keeps 32 words
 after its first round and returns to its calendar holding an allocation, so
 the takes after it set aside every T-CONT ahead of it. The tenant is held
@@ -538,6 +560,28 @@ therefore checks the sum of the two counts in each build rather than the
 absence of set-asides. Its wait check on the maps sent is unchanged. On the
 present revision the run stops at the deadline check before its measured
 maps (section 6.1), so these checks have not yet been reached.
+
+``top_all_granted`` loads all eight ports with a plan in which each tenant
+holds T-CONTs in proportion to its weight, so that every T-CONT is owed
+about the same words a frame. The round is set so that the least owed
+T-CONT is owed two rounds over the measured frames, 8 in ``make test`` and
+in ``top_all_granted_w32``, which gives every T-CONT a weight of 32. The
+test fails when a backlogged T-CONT is not granted in the measured frames,
+and prints ``FIGURE all_granted_backlogged_granted``. On a port whose every
+measured map holds ``MAX_RECORDS`` allocations, so that the budget was spent,
+it also checks the order bound. With ``N`` backlogged T-CONTs and ``A`` the
+fewest T-CONTs without fixed or assured words granted in a measured map,
+every backlogged T-CONT must be granted within the first
+``ceil(N / A) + 1`` measured maps, because the close puts each tenant's
+set-aside, unserved current and next T-CONTs back at the head of its late
+list, ahead of the rest, and its allocations go round its T-CONTs. A run
+shorter than the bound fails, and a port whose budget was left in some map
+is named in the log and not held to the bound. The test prints ``FIGURE all_granted_order_bound``. The bound is not held over
+every window of a run, and the test counts only from the start of its
+measurement. A T-CONT whose finish tag crosses into the next bucket of its
+calendar while it is served is taken only once the bucket of the base is
+empty, so between two of its grants it can wait longer than one turn of its
+tenant's late list.
 
 The tenant move case, ``top_review_move_all``, loads all eight ports with
 the full-load plan of the sweep tests below at the reset round of 1,024
@@ -791,57 +835,4 @@ the late list and the hold of a tenant with no allocation left. The limits
 are the bounds of section 2.3. The sit-outs count the backlogged tenants
 that sat out, and in these runs each of them was a hold that kept a T-CONT.
 
-==================================  =====  ================  ===================  =========================  ===========  ========  =============
-Run                                 Maps   Tenant lag        T-CONT lag           T-CONT with the            Set-asides   Sit-outs  Window moves
-                                           (limit)           (limit)              largest lag
-==================================  =====  ================  ===================  =========================  ===========  ========  =============
-``model_lag_soak``                  1,600  84.7 (1,072)      2,655.6 (6,354.6)    port 0, tenant 9,          0            0         0
-                                                                                  T-CONT 9, frame 142
-``model_lag_soak_r32_g32``          1,600  43.6 (80)         1,337.1 (2,194.6)    port 0, tenant 7,          704,912      0         0
-                                                                                  T-CONT 231, frame 171
-``model_lag_soak_r32_g32_mix``      1,600  36.6 (80)         1,516.4 (2,338.4)    port 0, tenant 3,          259,624      0         0
-                                                                                  T-CONT 323, frame 91
-``model_lag_soak_r1024_g4096``      1,600  1,265.9 (1,072)   3,672.0 (10,004.6)   port 0, tenant 5,          0            0         0
-                                                                                  T-CONT 309, frame 181
-``model_lag_soak_budget16``         1,600  3,413.9 (80)      19,347.4 (2,068.2)   port 0, tenant 14,         631,152      6,384     64,048
-                                                                                  T-CONT 14, frame 212
-``model_lag_soak_budget6``          1,600  8,648.9 (80)      19,086.5 (2,067.6)   port 0, tenant 14,         438,240      8,336     94,824
-                                                                                  T-CONT 14, frame 212
-==================================  =====  ================  ===================  =========================  ===========  ========  =============
-
-``model_lag_soak`` and ``model_lag_soak_r32_g32`` pass. Their least T-CONT
-margins are 3,660.0 words (T-CONT 213, frame 196) and 291.9 words (T-CONT
-704, frame 212). With the tenant start tag charged by ``INC(q, w[t])``, as
-in the revision before, ``model_lag_soak_r32_g32`` exceeded the tenant
-bound from frame 127 and reached 140.3 words, because the tenants whose
-weights divide 4,096 unevenly were charged less than their words and ran
-ahead. With the exact charge its tenant lag stays at 43.6 words over the
-200 frames, although the allocation budget is still spent in every frame.
-
-The other four runs fail and are listed as known failures in the
-``Makefile``:
-
-* ``model_lag_soak_r32_g32_mix`` keeps the tenant bound, but T-CONT 723 of
-  tenant 3 exceeds its T-CONT bound from frame 157 (470.9 words against
-  463.3) and reaches 522.2 words against 463.4 at frame 163. The run sets
-  T-CONTs aside in every frame, which is outside the conditions of the bound
-  (section 2.3). The same setting, run once outside make on the model of the
-  revision before with its rounded tenant charge, exceeded the T-CONT bound
-  from frame 126 and the tenant bound at 142.4 words.
-* ``model_lag_soak_r1024_g4096`` exceeds the tenant bound from frame 33
-  (tenant 11, 1,199.8 words) and reaches 1,265.9 words. A dispatch there is
-  a whole round of up to 1,039 words, and a reference started after a
-  tenant took a dispatch ahead can see two dispatches of lag (Interface
-  Specification, section 20). Its T-CONT lag stays within the bound.
-* ``model_lag_soak_budget16`` and ``model_lag_soak_budget6`` leave 16 and 6
-  allocations to the surplus phase. They are spent early in every frame, so
-  T-CONTs are set aside and tenants 8 to 15, which hold no guaranteed
-  allocation, sit out from frame 13 on. The window of the pass also moves
-  tags. Both bounds are exceeded by far, and the lag grows with the run.
-
-The other settings of the sweep of section 5 (rounds of 32, 80, 128, 1,024
-and 38,880 words at grains of 32, 64 and 4,096 words) were run once for 200
-frames on the same build with ``+round`` and ``+grain`` set, outside make,
-so no target repeats them. All twelve that no run above covers passed. The
-closest tenant margins were at a grain of 4,096 words, 112.8 words against
-128 at a round of 80 and 159.2 words against 176 at a round of 128.
+==================================  =====  ================  ===================  =========================  ===========  ========  ======

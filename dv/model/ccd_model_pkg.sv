@@ -183,6 +183,11 @@ package ccd_model_pkg;
     int next[TENANTS];
     int aside[TENANTS][$];
 
+    // T-CONTs the last close put back at the head of the late list, in the
+    // order they then stand, set-asides first
+    int filed_late[TENANTS][$];
+    int filed_aside[TENANTS];
+
     // calendars, index 2 * tenant + kind
     tag_t cal_base[Calendars];
     int cal_count[Calendars];
@@ -207,6 +212,7 @@ package ccd_model_pkg;
     int ev_aside;
     int ev_dispatch;
     int ev_clamp;
+    int ev_kept;
     int ev_hold;
     int ev_sit_out;
 
@@ -260,6 +266,7 @@ package ccd_model_pkg;
         aside_tenant[t]  = 0;
         hold_tenant[t]   = 0;
         hold_left[t]     = 0;
+        filed_aside[t]   = 0;
       end
       foreach (cal_base[c]) begin
         cal_base[c]  = '0;
@@ -276,6 +283,7 @@ package ccd_model_pkg;
       ev_aside       = 0;
       ev_dispatch    = 0;
       ev_clamp       = 0;
+      ev_kept        = 0;
       ev_hold        = 0;
       ev_sit_out     = 0;
       last_capacity  = 0;
@@ -521,7 +529,8 @@ package ccd_model_pkg;
     endfunction
 
     // Scheduler events since reset: overflow, base_wrap, tag_wrap, aside, dispatch, clamp,
-    // hold, sit_out
+    // hold, sit_out, and kept, a pass reinsert left in its place in a late
+    // list
     function int events(int port, string name);
       if (!port_ok(port)) return 0;
       case (name)
@@ -531,6 +540,7 @@ package ccd_model_pkg;
         "aside":     return port_model[port].st.ev_aside;
         "dispatch":  return port_model[port].st.ev_dispatch;
         "clamp":     return port_model[port].st.ev_clamp;
+        "kept":      return port_model[port].st.ev_kept;
         "hold":      return port_model[port].st.ev_hold;
         "sit_out":   return port_model[port].st.ev_sit_out;
         default:     $fatal(1, "model: no event named %s", name);
@@ -549,6 +559,17 @@ package ccd_model_pkg;
         default: $fatal(1, "model: no tenant event named %s", name);
       endcase
       return 0;
+    endfunction
+
+    // T-CONTs the last close of a port put back at the head of a tenant's
+    // late list, in the order they then stand there, and how many of them
+    // were set aside
+    function void tenant_filed(int port, int tenant, output int tconts[$], output int asides);
+      tconts.delete();
+      asides = 0;
+      if (!port_ok(port) || tenant < 0 || tenant >= TENANTS) return;
+      tconts = port_model[port].st.filed_late[tenant];
+      asides = port_model[port].st.filed_aside[tenant];
     endfunction
 
     // T-CONTs of a tenant held by the scheduler, in a calendar, current or next
