@@ -206,6 +206,9 @@ package ccd_model_pkg;
     int ev_dispatch;
     int ev_clamp;
     int ev_hold;
+    int ev_walk_moves;
+    int ev_walk_steps;
+    int ev_walk_longest;
 
     // set-asides, holds and the T-CONTs kept at the last hold, by tenant
     int aside_tenant[TENANTS];
@@ -261,22 +264,25 @@ package ccd_model_pkg;
         cal_base[c]  = '0;
         cal_count[c] = 0;
       end
-      visit_start    = 0;
-      frames         = 0;
-      stale          = 0;
-      quiet_placed   = 0;
-      quiet_deferred = 0;
-      ev_overflow    = 0;
-      ev_base_wrap   = 0;
-      ev_tag_wrap    = 0;
-      ev_aside       = 0;
-      ev_dispatch    = 0;
-      ev_clamp       = 0;
-      ev_hold        = 0;
-      last_capacity  = 0;
-      last_budget    = 0;
-      last_hmax      = 0;
-      errors         = 0;
+      visit_start     = 0;
+      frames          = 0;
+      stale           = 0;
+      quiet_placed    = 0;
+      quiet_deferred  = 0;
+      ev_overflow     = 0;
+      ev_base_wrap    = 0;
+      ev_tag_wrap     = 0;
+      ev_aside        = 0;
+      ev_dispatch     = 0;
+      ev_clamp        = 0;
+      ev_hold         = 0;
+      ev_walk_moves   = 0;
+      ev_walk_steps   = 0;
+      ev_walk_longest = 0;
+      last_capacity   = 0;
+      last_budget     = 0;
+      last_hmax       = 0;
+      errors          = 0;
     endfunction
 
   endclass
@@ -516,18 +522,22 @@ package ccd_model_pkg;
     endfunction
 
     // Scheduler events since reset: overflow, base_wrap, tag_wrap, aside, dispatch, clamp,
-    // hold
+    // hold, walk (base moves with a non-empty overflow list) and walk_step (overflow
+    // entries those moves examined), and walk_longest, the longest list walked
     function int events(int port, string name);
       if (!port_ok(port)) return 0;
       case (name)
-        "overflow":  return port_model[port].st.ev_overflow;
-        "base_wrap": return port_model[port].st.ev_base_wrap;
-        "tag_wrap":  return port_model[port].st.ev_tag_wrap;
-        "aside":     return port_model[port].st.ev_aside;
-        "dispatch":  return port_model[port].st.ev_dispatch;
-        "clamp":     return port_model[port].st.ev_clamp;
-        "hold":      return port_model[port].st.ev_hold;
-        default:     $fatal(1, "model: no event named %s", name);
+        "overflow":     return port_model[port].st.ev_overflow;
+        "base_wrap":    return port_model[port].st.ev_base_wrap;
+        "tag_wrap":     return port_model[port].st.ev_tag_wrap;
+        "aside":        return port_model[port].st.ev_aside;
+        "dispatch":     return port_model[port].st.ev_dispatch;
+        "clamp":        return port_model[port].st.ev_clamp;
+        "hold":         return port_model[port].st.ev_hold;
+        "walk":         return port_model[port].st.ev_walk_moves;
+        "walk_step":    return port_model[port].st.ev_walk_steps;
+        "walk_longest": return port_model[port].st.ev_walk_longest;
+        default:        $fatal(1, "model: no event named %s", name);
       endcase
       return 0;
     endfunction

@@ -113,6 +113,11 @@
 
     // overflow walk
     moving = st.cal_q[c*CalLists+OverflowList];
+    if (moving.size() > 0) begin
+      st.ev_walk_moves++;
+      st.ev_walk_steps += moving.size();
+      if (moving.size() > st.ev_walk_longest) st.ev_walk_longest = moving.size();
+    end
     st.cal_q[c*CalLists+OverflowList].delete();
     foreach (moving[n]) begin
       tag_t diff;
