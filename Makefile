@@ -84,6 +84,11 @@ TEST.model_lag_r32_g32 := ccd_model_lag_tb dv/unit/model/ccd_model_lag_tb.f +see
 LONG_TEST.model_lag_soak         := ccd_model_lag_tb dv/unit/model/ccd_model_lag_tb.f +seed=1 +frames=200
 LONG_TEST.model_lag_soak_r32_g32 := ccd_model_lag_tb dv/unit/model/ccd_model_lag_tb.f +seed=1 +frames=200 +round=32 +grain=32
 
+# The weight toggle and overflow walk review cases on the model alone
+LONG_TEST.model_weight_toggle := ccd_model_review_tb dv/unit/model/ccd_model_review_tb.f +case=weight_toggle +frames=200
+LONG_TEST.model_overflow_walk := ccd_model_review_tb dv/unit/model/ccd_model_review_tb.f +case=overflow_walk +frames=24
+LONG_TEST.model_overflow_walk_equal := ccd_model_review_tb dv/unit/model/ccd_model_review_tb.f +case=overflow_walk +frames=24 +step=0 +round=2048
+
 # Top-level tests: TEST entries run in CI, LONG_TEST entries in test-long
 include dv/tests.mk
 

@@ -40,6 +40,8 @@ TEST.top_review_late_drain    := ccd_tb_top dv/tb/ccd_tb.f +test=review_late_dra
 TEST.top_review_late_owed     := ccd_tb_top dv/tb/ccd_tb.f +test=review_late_owed +seed=1 +frames=2
 TEST.top_review_spent_hold    := ccd_tb_top dv/tb/ccd_tb.f +test=review_spent_hold +seed=1 +frames=6
 TEST.top_review_move_all      := ccd_tb_top dv/tb/ccd_tb.f +test=review_move_all +seed=1 +frames=4
+TEST.top_review_weight_toggle := ccd_tb_top dv/tb/ccd_tb.f +test=review_weight_toggle +seed=1 +frames=3
+TEST.top_review_overflow_walk := ccd_tb_top dv/tb/ccd_tb.f +test=review_overflow_walk +seed=1 +frames=4
 
 # Full load at six settings of the sweep, a commit in every frame. The other
 # settings run only at full length, to keep CI within its two-core budget.
@@ -88,6 +90,7 @@ LONG_TEST.top_worst_case_long           := ccd_tb_top dv/tb/ccd_tb.f +test=worst
 LONG_TEST.top_stats_snapshot_long       := ccd_tb_top dv/tb/ccd_tb.f +test=stats_snapshot +seed=1 +frames=64
 LONG_TEST.top_stats_snapshot_stall_long := ccd_tb_top dv/tb/ccd_tb.f +test=stats_snapshot +seed=1 +stall +frames=16
 LONG_TEST.top_review_move_all_long      := ccd_tb_top dv/tb/ccd_tb.f +test=review_move_all +seed=1 +frames=32
+LONG_TEST.top_review_weight_toggle_long := ccd_tb_top dv/tb/ccd_tb.f +test=review_weight_toggle +seed=1 +frames=40
 
 # Full load at each round and grain of the sweep, a commit in every frame
 LONG_TEST.top_sweep_r32_g32_long       := ccd_tb_top dv/tb/ccd_tb.f +test=sweep +seed=1 +round=32 +grain=32 +frames=32
@@ -115,6 +118,7 @@ LONG_TEST.top_sweep_r1024_g64_mix_long := ccd_tb_top dv/tb/ccd_tb.f +test=sweep 
 # -----------------------------------------------------------------------------
 
 KNOWN_FAILURE.top_all_granted_w32 := with T-CONTs of weight 32 a calendar bucket spans 512 words of a T-CONT's service, and T-CONTs served in a frame go back into the bucket ahead of those set aside, so 5,458 of 8,192 backlogged T-CONTs were granted in 8 frames
+KNOWN_FAILURE.top_review_overflow_walk := every base move of a calendar walks its whole overflow list (Design Review, DR-27); the model's build of the port 0 map of frame 4 walks 12,086 entries in 12 base moves over lists of 1,000 or more, and build_within_deadline_a fails on that map 34,000 cycles after its sync, at 452,744 ns, where the run stops
 KNOWN_FAILURE.top_review_late_drain := with 1,024 T-CONTs of one tenant at a round and grain of 32 words, the 256 T-CONTs served first go back to their calendar holding an allocation, so a select with the budget spent still sets aside the 767 T-CONTs ahead of them, and a dispatch that ends a round takes four port turns; build_within_deadline_a fails on the port 0 map of frame 4, and the run stops there
 
 # Known failure of the full-length sweep, from its run on this revision

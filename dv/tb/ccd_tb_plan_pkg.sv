@@ -177,6 +177,93 @@ package ccd_tb_plan_pkg;
       return least;
     endfunction
 
+    localparam int TOGGLE_MEMBERS = 32;
+    localparam int TOGGLE_ROOM = 12000;
+    localparam int TOGGLE_OPEN_FIRST = 200;
+    localparam int TOGGLE_OPEN_FIXED = 8;
+    localparam int TOGGLE_FIXED_FIRST = 256;
+    localparam int TOGGLE_FIXED = 240;
+    localparam int TOGGLE_FIXED_WORDS = 112;
+    localparam int TOGGLE_ROUND = 128;
+
+    // Tenant 0 holds 32 backlogged T-CONTs whose weights the commits toggle
+    // between 1 and 2, and tenant 1 holds 32 at a steady weight of 2, each
+    // T-CONT on its own ONU, at a round of 128 words. On ports 0 to 3 eight
+    // fixed T-CONTs leave about 12,000 words to the surplus phase, about one
+    // round a T-CONT, and the 64 surplus T-CONTs cannot spend the budget of
+    // 248 records. On ports 4 to 7, 240 fixed T-CONTs of 112 words leave a
+    // budget of 16 records for the 64 surplus T-CONTs.
+    static function ccd_port_cfg weight_toggle(int p);
+      ccd_port_cfg c;
+      c = common();
+      foreach (c.tenant[t]) c.tenant[t].weight = 6'd7;
+      c.port.grain       = 16'd64;
+      c.port.max_alloc   = 16'(TOGGLE_ROUND);
+      c.port.poll_budget = 8'd0;
+      for (int m = 0; m < 2 * TOGGLE_MEMBERS; m++) begin
+        c.tcont[m].enable     = 1'b1;
+        c.tcont[m].reporting  = 1'b1;
+        c.tcont[m].tenant     = 4'(m / TOGGLE_MEMBERS);
+        c.tcont[m].onu        = 8'(m);
+        c.tcont[m].nonassured = 16'd8192;
+        c.tcont[m].besteffort = 16'd0;
+        c.tcont[m].weight_na  = (m < TOGGLE_MEMBERS) ? 6'd0 : 6'd1;
+        c.tcont[m].weight_be  = c.tcont[m].weight_na;
+      end
+      for (int n = 0; n < ((p < PORTS / 2) ? TOGGLE_OPEN_FIXED : TOGGLE_FIXED); n++) begin
+        int i;
+        i                    = ((p < PORTS / 2) ? TOGGLE_OPEN_FIRST : TOGGLE_FIXED_FIRST) + n;
+        c.tcont[i].enable    = 1'b1;
+        c.tcont[i].reporting = 1'b0;
+        c.tcont[i].tenant    = 4'(TENANTS - 1);
+        if (p < PORTS / 2) begin
+          c.tcont[i].onu   = 8'(i);
+          c.tcont[i].fixed = 16'((FRAME_WORDS - TOGGLE_ROOM) / TOGGLE_OPEN_FIXED / MIN_GRANT * MIN_GRANT);
+        end else begin
+          c.tcont[i].onu   = 8'(2 * TOGGLE_MEMBERS + n / 4);
+          c.tcont[i].fixed = 16'(TOGGLE_FIXED_WORDS);
+        end
+      end
+      return c;
+    endfunction
+
+    localparam int WALK_HEAVY = 2;
+    localparam int WALK_LIGHT = 1020;
+    localparam int WALK_RATE_FIRST = 1088;
+    localparam int WALK_STEP = 60;
+
+    // Tenant 0 holds two weight-64 T-CONTs with 2,048 non-assured words a
+    // frame and 1,020 weight-1 T-CONTs, all backlogged. With a step, the
+    // weight-1 rates rise by that many words a T-CONT from 1,088 words, and
+    // the first round of each is its rate, so the ready keys of the weight-1
+    // T-CONTs lie from 2^22 + 2^18 to over 2^27 units ahead of the heavy ones
+    // and go to the overflow list. A lookup that finds every bucket empty
+    // moves the base to the first of them and files only the keys within one
+    // horizon, and every later base move walks the rest again. Without a
+    // step every weight-1 rate is 8,192 words and their keys are equal.
+    static function ccd_port_cfg overflow_walk(int round, int step);
+      ccd_port_cfg c;
+      c = common();
+      foreach (c.tenant[t]) c.tenant[t].weight = 6'd7;
+      c.port.grain       = 16'd64;
+      c.port.max_alloc   = 16'(round);
+      c.port.poll_budget = 8'd0;
+      for (int m = 0; m < WALK_HEAVY + WALK_LIGHT; m++) begin
+        c.tcont[m].enable     = 1'b1;
+        c.tcont[m].reporting  = 1'b1;
+        c.tcont[m].tenant     = 4'd0;
+        c.tcont[m].besteffort = 16'd0;
+        if (m < WALK_HEAVY) begin
+          c.tcont[m].weight_na  = 6'd63;
+          c.tcont[m].nonassured = 16'd2048;
+        end else begin
+          c.tcont[m].weight_na  = 6'd0;
+          c.tcont[m].nonassured = (step > 0) ? 16'(WALK_RATE_FIRST + step * (m - WALK_HEAVY)) : 16'd8192;
+        end
+      end
+      return c;
+    endfunction
+
     // Queues of the framer for a plan
     static function void populate(int p, ccd_port_cfg c, bit backlog_all);
       for (int i = 0; i < TCONTS; i++) begin

@@ -1251,6 +1251,329 @@
   endtask
 
   // ==========================================================================
+  // review_weight_toggle
+  // ==========================================================================
+
+  localparam int ToggleMembers = ccd_plan::TOGGLE_MEMBERS;
+  localparam int ToggleFixed = ccd_plan::TOGGLE_FIXED;
+  localparam int ToggleRound = ccd_plan::TOGGLE_ROUND;
+
+  // Both weights of every T-CONT of tenant 0 go to 2 at even steps and back
+  // to 1 at odd ones
+  task automatic review_toggle_commit(input int p, input int step, output int stamp);
+    ccd_port_cfg plan;
+    int writes;
+    bit admits;
+    plan = mirror.shadow[p].copy();
+    for (int m = 0; m < ToggleMembers; m++) begin
+      plan.tcont[m].weight_na = 6'((step + 1) % 2);
+      plan.tcont[m].weight_be = plan.tcont[m].weight_na;
+    end
+    host_take();
+    host.program_port(p, plan, writes);
+    host.commit(p, admits, stamp);
+    host_give();
+    if (!admits) fail($sformatf("port %0d toggle step %0d fails admission", p, step));
+    if (writes != ToggleMembers)
+      fail($sformatf("port %0d toggle step %0d wrote %0d entries, not %0d", p, step, writes,
+                     ToggleMembers));
+  endtask
+
+  task automatic review_toggle_every_frame(input int p, input int n);
+    for (int step = 0; step < n; step++) begin
+      int stamp;
+      wait_frames(p, 1);
+      host.settle(p);
+      review_toggle_commit(p, step, stamp);
+      commit_stamps[p].push_back(stamp);
+    end
+  endtask
+
+  // Longest run of maps from first to last in which T-CONT i got no words,
+  // and the first map of that run
+  function automatic int review_toggle_wait(int p, int i, int first, int last, bit predicted,
+                                            output int from);
+    int run, longest;
+    run     = 0;
+    longest = 0;
+    from    = first;
+    for (int f = first; f <= last; f++) begin
+      run = (review_map_words(p, f, i, predicted) > 0) ? 0 : run + 1;
+      if (run > longest) begin
+        longest = run;
+        from    = f - run + 1;
+      end
+    end
+    return longest;
+  endfunction
+
+  // Longest wait of the T-CONTs of one tenant over a group of ports, with
+  // where it was seen
+  function automatic int review_toggle_longest(int first_port, int tenant, int first[PORTS], int n,
+                                               bit predicted, output string where);
+    int longest;
+    longest = -1;
+    where   = "";
+    for (int p = first_port; p < first_port + PORTS / 2; p++)
+    for (int m = tenant * ToggleMembers; m < (tenant + 1) * ToggleMembers; m++) begin
+      int wait_maps, from;
+      wait_maps = review_toggle_wait(p, m, first[p], first[p] + n - 1, predicted, from);
+      if (wait_maps > longest) begin
+        longest = wait_maps;
+        where   = $sformatf("port %0d T-CONT %0d from frame %0d", p, m, from);
+      end
+    end
+    return longest;
+  endfunction
+
+  // Every pass refiles the 32 T-CONTs of tenant 0 because both of their
+  // weights changed at the flip before it. The longest run of maps without
+  // a grant is printed for the toggled and the steady tenant, from the maps
+  // sent and from the model's, on the open and on the spent ports.
+  task automatic review_weight_toggle(output int min_maps);
+    int n, gaps, commits, cut, toggled, untoggled, backlogged;
+    int open_asides, spent_asides, spent_holds, budget_min, budget_max;
+    int first[PORTS], aside_base[PORTS], hold_base[PORTS];
+    string where, model_where, steady_where, steady_model_where;
+    int longest, model_longest, steady, steady_model;
+    n = frames(40, 3);
+    watchdog(longint'(n + 60) * FRAME_CYCLES);
+    bring_up();
+    for (int p = 0; p < PORTS; p++) begin
+      ccd_port_cfg c;
+      c = ccd_plan::weight_toggle(p);
+      ccd_plan::populate(p, c, 1'b1);
+      configure(p, c);
+    end
+    start('1, 1'b1);
+    check_guaranteed = 1'b1;
+    wait_all_frames(8, '1);
+    review_watch();
+    review_model_watch();
+
+    // The first commit is made in the next frame and governs the map two
+    // frames after it
+    for (int p = 0; p < PORTS; p++) begin
+      first[p]                                 = count(p) + 3;
+      aside_base[p]                            = model.events(p, "aside");
+      hold_base[p]                             = model.events(p, "hold");
+      ccd_tb_top.u_checker.max_build_cycles[p] = -1;
+    end
+    fork
+      begin
+        for (int p = 0; p < PORTS; p++) begin
+          automatic int port = p;
+          commit_stamps[p].delete();
+          fork
+            review_toggle_every_frame(port, n + 2);
+          join_none
+        end
+        wait fork;
+      end
+    join
+    fork
+      flip_last_commits();
+    join
+    for (int p = 0; p < PORTS; p++) wait_all_frames(first[p] + n, 8'(1 << p));
+    quiesce();
+
+    // Commits, and the weights in force at every measured map
+    gaps    = 0;
+    commits = 0;
+    for (int p = 0; p < PORTS; p++) begin
+      commits += commit_stamps[p].size();
+      for (int m = 1; m < commit_stamps[p].size(); m++)
+      gaps += frame_diff(commit_stamps[p][m], commit_stamps[p][m-1]) - 1;
+    end
+    toggled    = 0;
+    untoggled  = 0;
+    cut        = 0;
+    backlogged = 0;
+    budget_min = MAX_RECORDS;
+    budget_max = 0;
+    for (int p = 0; p < PORTS; p++)
+    for (int f = first[p]; f < first[p] + n; f++) begin
+      ccd_port_cfg later, earlier;
+      later   = mirror.at_frame(p, f);
+      earlier = mirror.at_frame(p, f - 1);
+      if (later.tcont[0].weight_na != earlier.tcont[0].weight_na &&
+          later.tcont[0].weight_be != earlier.tcont[0].weight_be)
+        toggled++;
+      else untoggled++;
+      if (review_aborted[p].exists(f)) cut++;
+      if (p >= PORTS / 2 && review_budget[p].exists(f)) begin
+        if (review_budget[p][f] < budget_min) budget_min = review_budget[p][f];
+        if (review_budget[p][f] > budget_max) budget_max = review_budget[p][f];
+      end
+    end
+    for (int p = 0; p < PORTS; p++)
+    for (int m = 0; m < 2 * ToggleMembers; m++)
+    if (mirror.active[p].serves(m) && population.mode[p][m] == QUEUE_BACKLOG) backlogged++;
+
+    // Set-asides and holds of the model over the run
+    open_asides  = 0;
+    spent_asides = 0;
+    spent_holds  = 0;
+    for (int p = 0; p < PORTS; p++)
+    if (p < PORTS / 2) open_asides += model.events(p, "aside") - aside_base[p];
+    else begin
+      spent_asides += model.events(p, "aside") - aside_base[p];
+      spent_holds += model.events(p, "hold") - hold_base[p];
+    end
+
+    // Longest waits, budget open on ports 0 to 3 and spent on ports 4 to 7
+    for (int half = 0; half < 2; half++) begin
+      int    first_port;
+      string budget;
+      first_port    = half * PORTS / 2;
+      budget        = "open";
+      if (half > 0) budget = "spent";
+      longest       = review_toggle_longest(first_port, 0, first, n, 1'b0, where);
+      model_longest = review_toggle_longest(first_port, 0, first, n, 1'b1, model_where);
+      steady        = review_toggle_longest(first_port, 1, first, n, 1'b0, steady_where);
+      steady_model  = review_toggle_longest(first_port, 1, first, n, 1'b1, steady_model_where);
+      $display(
+          "FIGURE review_weight_toggle_%s: toggled tenant longest wait %0d maps at %s (model's maps: %0d at %s), steady tenant %0d maps at %s (model's maps: %0d at %s), %0d maps measured a port",
+          budget, longest, where, model_longest, model_where, steady,
+          steady_where, steady_model, steady_model_where, n);
+    end
+    $display(
+        "FIGURE review_weight_toggle_load: %0d commits, %0d frames without a commit, %0d of %0d measured maps under toggled weights, %0d set-asides on the open ports, budget %0d to %0d with %0d set-asides and %0d holds on the spent ports, %0d maps cut",
+        commits, gaps, toggled, toggled + untoggled, open_asides, budget_min, budget_max,
+        spent_asides, spent_holds, cut);
+    if (build_figure("review_weight_toggle_last_record", ToggleRound) > DEADLINE)
+      fail("a map of the run missed the deadline");
+    if (gaps > 0) fail($sformatf("%0d frames passed without a commit", gaps));
+    if (untoggled > 0) fail($sformatf("%0d measured maps without toggled weights", untoggled));
+    if (cut > 0) fail($sformatf("%0d measured maps were cut", cut));
+    if (backlogged != PORTS * 2 * ToggleMembers)
+      fail($sformatf("%0d backlogged surplus T-CONTs, %0d planned", backlogged,
+                     PORTS * 2 * ToggleMembers));
+    if (open_asides > 0) fail($sformatf("%0d set-asides on the ports with an open budget", open_asides));
+    if (budget_max != MAX_RECORDS - ToggleFixed || budget_min != budget_max)
+      fail($sformatf("spent ports built with budgets of %0d to %0d, planned %0d", budget_min,
+                     budget_max, MAX_RECORDS - ToggleFixed));
+    final_checks();
+    min_maps = PORTS * n;
+  endtask
+
+  // ==========================================================================
+  // review_overflow_walk
+  // ==========================================================================
+
+  localparam int WalkLongest = 1000;
+
+  // Overflow walks of the model in the build of each map of port 0, sampled
+  // when the checker queues the map, with the overflow lists of tenant 0's
+  // ready and wait calendars at the end of that build
+  int review_walk_moves   [int];
+  int review_walk_steps   [int];
+  int review_walk_ready   [int];
+  int review_walk_wait    [int];
+
+  task automatic review_walk_watch();
+    fork
+      begin
+        int moves, steps;
+        moves = 0;
+        steps = 0;
+        forever begin
+          ccd_expect e;
+          @(posedge ccd_tb_top.clk);
+          if (ccd_tb_top.u_checker.expq[0].size() == 0) continue;
+          e = ccd_tb_top.u_checker.expq[0][$];
+          if (review_walk_moves.exists(e.frame)) continue;
+          review_walk_moves[e.frame] = model.events(0, "walk") - moves;
+          review_walk_steps[e.frame] = model.events(0, "walk_step") - steps;
+          review_walk_ready[e.frame] =
+              model.port_model[0].st.cal_q[CalReady*CalLists+OverflowList].size();
+          review_walk_wait[e.frame] =
+              model.port_model[0].st.cal_q[CalWait*CalLists+OverflowList].size();
+          moves = model.events(0, "walk");
+          steps = model.events(0, "walk_step");
+          $display(
+              "FIGURE review_overflow_walk_build: model's build of the port 0 map of frame %0d walked %0d overflow entries in %0d base moves, overflow lists %0d ready and %0d wait at its end",
+              e.frame, review_walk_steps[e.frame], review_walk_moves[e.frame],
+              review_walk_ready[e.frame], review_walk_wait[e.frame]);
+        end
+      end
+    join_none
+  endtask
+
+  // Last record of every map of port 0 as it ends, printed at once because a
+  // map past the deadline stops the run
+  task automatic review_walk_record_watch();
+    fork
+      begin
+        int done, cut;
+        done = ccd_tb_top.u_checker.maps_done[0];
+        cut  = ccd_tb_top.u_checker.aborts[0];
+        forever begin
+          int f;
+          @(posedge ccd_tb_top.clk);
+          if (ccd_tb_top.u_checker.maps_done[0] == done) continue;
+          done = ccd_tb_top.u_checker.maps_done[0];
+          f    = ccd_tb_top.u_checker.last_done_frame[0];
+          if (ccd_tb_top.u_checker.aborts[0] != cut)
+            $display("FIGURE review_overflow_walk_map: port 0 map of frame %0d cut by the next sync",
+                     f);
+          else
+            $display("FIGURE review_overflow_walk_map: port 0 map of frame %0d, last record %0d cycles after its sync",
+                     f, ccd_tb_top.u_checker.last_build_cycles[0]);
+          cut = ccd_tb_top.u_checker.aborts[0];
+        end
+      end
+    join_none
+  endtask
+
+  // Every map is held to the deadline by the checker, so a design that walks
+  // the overflow list at every base move stops the run at the first late map
+  task automatic review_overflow_walk(output int min_maps);
+    ccd_port_cfg c;
+    int n, round, step, from, longest, moves, steps, big, full_builds;
+    n = frames(8, 3);
+    if (!$value$plusargs("round=%d", round)) round = FRAME_WORDS;
+    if (!$value$plusargs("step=%d", step)) step = ccd_plan::WALK_STEP;
+    watchdog(longint'(n + 40) * FRAME_CYCLES);
+    bring_up();
+    c = ccd_plan::overflow_walk(round, step);
+    ccd_plan::populate(0, c, 1'b1);
+    configure(0, c);
+    review_watch();
+    review_walk_watch();
+    review_walk_record_watch();
+    start(8'h01, 1'b1);
+    check_guaranteed = 1'b1;
+    from = count(0);
+    ccd_tb_top.u_checker.max_build_cycles[0] = -1;
+    wait_all_frames(from + n, 8'h01);
+    quiesce();
+
+    // What the model's builds walked, from its maps that matched the design's
+    moves       = 0;
+    steps       = 0;
+    big         = 0;
+    full_builds = 0;
+    foreach (review_walk_moves[f]) begin
+      moves += review_walk_moves[f];
+      steps += review_walk_steps[f];
+      if (review_walk_steps[f] > big) big = review_walk_steps[f];
+      if (review_walk_ready[f] >= WalkLongest && review_walk_moves[f] >= 2) full_builds++;
+    end
+    longest = model.events(0, "walk_longest");
+    $display(
+        "FIGURE review_overflow_walk: model walked %0d overflow entries in %0d base moves over %0d builds, at most %0d in one build, longest list walked %0d entries, %0d builds with two or more moves over %0d entries or more (round %0d words, rate step %0d words)",
+        steps, moves, review_walk_moves.size(), big, longest, full_builds, WalkLongest, round, step);
+    if (build_figure("review_overflow_walk_last_record", round) > DEADLINE)
+      fail("a map of the run missed the deadline");
+    if (full_builds == 0)
+      fail($sformatf("no build moved its base twice with %0d overflow entries or more left",
+                     WalkLongest));
+    final_checks();
+    min_maps = n;
+  endtask
+
+  // ==========================================================================
   // Selection
   // ==========================================================================
 
@@ -1265,6 +1588,8 @@
       "review_spent_hold":   review_spent_hold(min_maps);
       "review_late_owed":    review_late_owed(min_maps);
       "review_move_all":     review_move_all(min_maps);
+      "review_weight_toggle": review_weight_toggle(min_maps);
+      "review_overflow_walk": review_overflow_walk(min_maps);
       default:               fail($sformatf("no test named %s", name));
     endcase
   endtask

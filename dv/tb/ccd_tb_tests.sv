@@ -2243,7 +2243,8 @@ module ccd_tb_tests;
       "sweep":                test_sweep(min_maps);
       "stats_snapshot":       test_stats_snapshot(min_maps);
       "review_select_wait", "review_select_order", "review_close_take", "review_chain_budget",
-          "review_late_drain", "review_late_owed", "review_spent_hold", "review_move_all":
+          "review_late_drain", "review_late_owed", "review_spent_hold", "review_move_all",
+          "review_weight_toggle", "review_overflow_walk":
       run_review_case(name, min_maps);
       default:                run_coverage_case(name, min_maps);
     endcase
