@@ -1289,6 +1289,30 @@
     end
   endtask
 
+  // Weights of T-CONT 0 in force for each map, by port and frame, read from
+  // the mirror when the checker queues the map, because the mirror keeps only
+  // its last eight generations
+  logic [5:0] review_toggle_na[PORTS][int];
+  logic [5:0] review_toggle_be[PORTS][int];
+
+  task automatic review_toggle_watch();
+    fork
+      forever begin
+        @(posedge ccd_tb_top.clk);
+        for (int p = 0; p < PORTS; p++) begin
+          ccd_expect   e;
+          ccd_port_cfg c;
+          if (ccd_tb_top.u_checker.expq[p].size() == 0) continue;
+          e = ccd_tb_top.u_checker.expq[p][$];
+          if (review_toggle_na[p].exists(e.frame)) continue;
+          c                            = mirror.at_frame(p, e.frame);
+          review_toggle_na[p][e.frame] = c.tcont[0].weight_na;
+          review_toggle_be[p][e.frame] = c.tcont[0].weight_be;
+        end
+      end
+    join_none
+  endtask
+
   // Longest run of maps from first to last in which T-CONT i got no words,
   // and the first map of that run
   function automatic int review_toggle_wait(int p, int i, int first, int last, bit predicted,
@@ -1350,6 +1374,7 @@
     wait_all_frames(8, '1);
     review_watch();
     review_model_watch();
+    review_toggle_watch();
 
     // The first commit is made in the next frame and governs the map two
     // frames after it
@@ -1393,11 +1418,9 @@
     budget_max = 0;
     for (int p = 0; p < PORTS; p++)
     for (int f = first[p]; f < first[p] + n; f++) begin
-      ccd_port_cfg later, earlier;
-      later   = mirror.at_frame(p, f);
-      earlier = mirror.at_frame(p, f - 1);
-      if (later.tcont[0].weight_na != earlier.tcont[0].weight_na &&
-          later.tcont[0].weight_be != earlier.tcont[0].weight_be)
+      if (review_toggle_na[p].exists(f) && review_toggle_na[p].exists(f - 1) &&
+          review_toggle_na[p][f] != review_toggle_na[p][f-1] &&
+          review_toggle_be[p][f] != review_toggle_be[p][f-1])
         toggled++;
       else untoggled++;
       if (review_aborted[p].exists(f)) cut++;
