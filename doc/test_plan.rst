@@ -579,6 +579,127 @@ Latest last record                          13,872       22,016
 The pass ends and last records are in cycles after the sync, and the revision
 before failed the pass check in all 16 passes of the move builds.
 
+The weight toggle case, ``top_review_weight_toggle``, commits on every port
+in every frame a plan that changes both class weights of every T-CONT of
+tenant 0 between 1 and 2 and leaves the other tenants as they are, so every
+pass removes each of those T-CONTs and inserts it again (Interface
+Specification, section 13.4, step 3, and Design Review, DR-40). Tenant 0 and
+tenant 1 each hold 32 backlogged T-CONTs on ONUs of their own, tenant 1 at a
+steady weight of 2, with a round of 128 words and a grain of 64 words and no
+poll. The guaranteed load of the two halves of the block is given in the
+table below.
+
+=========  ===============================  ======  ==================================
+Ports      Guaranteed load                  Budget  Surplus phase
+=========  ===============================  ======  ==================================
+0 to 3     8 fixed T-CONTs of 3,360 words   248     about 12,000 words, about one
+                                                    round for each surplus T-CONT
+4 to 7     240 fixed T-CONTs of 112 words   16      about 9,800 words, budget spent
+=========  ===============================  ======  ==================================
+
+On ports 0 to 3 the 64 surplus T-CONTs cannot spend the budget, so every
+backlogged T-CONT can be granted in every frame. For every backlogged
+T-CONT of both tenants the case measures the longest run of consecutive
+measured maps without a grant, in the maps sent and in the model's maps,
+and prints the longest of each tenant with its T-CONT and the first frame of
+the run as ``FIGURE review_weight_toggle_open`` and
+``FIGURE review_weight_toggle_spent``. No limit is set on the wait in this
+revision. The case fails when a measured frame had no commit, a measured
+map was not built under weights that differ from those of the map before,
+a measured map was cut, the model set a T-CONT aside on ports 0 to 3, or a
+build of ports 4 to 7 had a budget other than 16. It measures 3 maps in
+``make test`` and 40 in ``top_review_weight_toggle_long``.
+``ccd_model_review_tb`` drives the model alone with the same plans and
+commits for 200 frames (``model_weight_toggle`` in ``make test-long``).
+
+The overflow walk case, ``top_review_overflow_walk``, builds on port 0 the
+calendar state of Design Review, DR-27. Tenant 0 holds two weight-64
+T-CONTs with 2,048 non-assured words a frame and 1,020 weight-1 T-CONTs
+with ``1,088 + 60 n`` non-assured words a frame for the n-th of them, all
+backlogged, with a round of 38,880 words, a grain of 64 words and no poll.
+The other ports hold no T-CONT. At its first pass a weight-1 T-CONT is filed
+in the ready calendar with the key ``INC(L, 1) = 4,096 L``, where its round
+``L`` is its rate (Interface Specification, sections 10.1 and 13.3), so the
+keys run from ``2^22 + 2^18`` to ``INC(38,880, 1)``. The weight-64 T-CONTs
+are visited first and set the base to ``INC(2,048, 64) = 2^17``, so every
+weight-1 key is at least ``64 * 2^16`` ahead of it and goes to the overflow
+list. Once both weight-64 T-CONTs have been taken, a lookup finds every
+bucket empty and moves the base to the first overflow key, which files only
+the 18 keys within one horizon of it. When the weight-64 T-CONTs become
+eligible again, their finish tags are behind the new base, so they go to the
+late list of the ready calendar and never hold its base. The weight-1 keys
+are 3.75 buckets apart, so each later lookup that finds the base bucket
+empty moves the base to the next occupied bucket, walks the whole list
+again and files about one more entry.
+
+The model counts the base moves that walk a non-empty overflow list and the
+entries they examine. The case prints, for every build of port 0, the
+model's walk steps, its base moves and the length of the ready and wait
+overflow lists at the end of the build
+(``FIGURE review_overflow_walk_build``), and the last record of every map as
+it ends (``FIGURE review_overflow_walk_map``), because a map past the
+deadline stops the run. It fails unless at least one build moved its base
+twice or more and still held 1,000 overflow entries at its end. Every map
+is compared with the model and held to ``DEADLINE``. It runs 4 frames in
+``make test``, which reach the first build with the walk, and it is listed
+as a known failure.
+
+The review's own example, with every weight-1 T-CONT at 8,192 words a frame
+and a round of 2,048 words, does not keep its list under these rules. All
+weight-1 keys are then equal, so the first base move files every overflow
+entry at once, and the model walks 1,036 entries in its first build and
+none after (``model_overflow_walk_equal`` in ``make test-long``).
+
+The waits of the weight toggle case are given in the table below, in maps,
+from ``make build/test/top_review_weight_toggle/result``, from
+``top_review_weight_toggle_long`` with the settings of ``make test-long``,
+and from ``model_weight_toggle``. The longest wait of each tenant is given
+over the four ports of each half, and in both top-level runs the maps sent
+gave the same waits as the model's and every map matched the model's.
+
+===================================  ====  =============  =============  ===========================
+Run                                  Maps  Open ports     Spent ports    Longest wait, spent ports
+                                           (toggled,      (toggled,
+                                           steady)        steady)
+===================================  ====  =============  =============  ===========================
+``top_review_weight_toggle``         3     1, 0           3, 3           port 4, T-CONT 20, the whole
+                                                                         run
+``top_review_weight_toggle_long``    40    1, 0           20, 4          port 4, T-CONT 30, maps of
+                                                                         frames 11 to 30
+``model_weight_toggle``              200   1, 0           84, 6          port 4, T-CONT 25, maps of
+                                                                         frames 53 to 136
+===================================  ====  =============  =============  ===========================
+
+On this revision the model files the T-CONTs given back at the close by
+their keys, and a T-CONT that a pass update removes and inserts again goes
+to the end of its list. The design's maps matched the model's, so these
+figures are those of the previous rules, not of the Interface
+Specification, sections 13.3 to 13.5, as now written. On the spent ports
+the model set aside 33,808 T-CONTs in the 200 frames of ``model_weight_toggle``
+and held no tenant.
+
+The overflow walk case was run with ``make build/test/top_review_overflow_walk/result``.
+Its figures are given in the table below, with the model's walk in each build
+of port 0.
+
+============  ==============  ==========  ==================  ================================
+Map frame     Entries walked  Base moves  Ready overflow at   Last record after the sync
+                                          the end of build
+============  ==============  ==========  ==================  ================================
+2             0               0           0                   8,548 cycles
+3             0               0           0                   8,548 cycles
+4             12,086          12          1,000               none by 34,000 cycles
+============  ==============  ==========  ==================  ================================
+
+The maps of frames 2 and 3 precede the first pass with demand. The map of
+frame 4 is the first built with the overflow list, and
+``build_within_deadline_a`` failed on it 34,000 cycles after its sync
+(452,744 ns), where the run stopped. The model alone
+(``model_overflow_walk``, 24 builds) walks 12,086, 8,964 and 7,900 entries
+in its first three builds with the list, 109,833 over the 24 builds, and
+its lists hold 1,000 entries or more through every base move of its first
+build.
+
 The sweep tests below run the full load of the first use case of the
 requirements at each round (``max_alloc``) and grain of the sweep, both in
 the ranges of the port entry (Changchun-DBA Interface Specification, section
