@@ -790,10 +790,13 @@ Test                           Wall time
 6.2 Surplus lag
 ---------------
 
-The lag figures below were printed on this revision by the tests named, the
-first two in the ``.ci/run`` of section 6.1 and the soak in one run of
+The lag figures below were printed by the tests named. The first two were
+run on this revision with ``make build/test/top_full_load/result`` and
+``make build/test/top_weight_raise/result``. The soak was run on the
+revision before, with the close rule that filed set-aside and next T-CONTs
+at the end of the late list, in one run of
 ``make build/test/top_full_load_soak/result`` with the settings of
-``make test-long``. Each T-CONT limit is the bound of section 2.3 for the
+``make test-long``, and was not repeated. Each T-CONT limit is the bound of section 2.3 for the
 T-CONT with the largest lag. Every run reported no set-aside, no varied
 tenant and no fluid words above the T-CONTs' demand, and compared every map
 with the model.
@@ -802,8 +805,8 @@ with the model.
 Test                        Maps   Tenant lag        T-CONT lag          T-CONT with the largest lag
                                    (limit 1,072)     (limit)
 ==========================  =====  ================  ==================  ==================================
-``top_full_load``           59     59.5              1,150.3 (6,062.7)   port 5, tenant 14, T-CONT 142
-``top_weight_raise``        66     189.9             1,678.4 (5,353.4)   port 0, tenant 0, T-CONT 32
+``top_full_load``           59     76.3              1,149.9 (6,062.7)   port 5, tenant 14, T-CONT 654
+``top_weight_raise``        66     221.9             1,323.2 (6,096.2)   port 0, tenant 3, T-CONT 211
 ``top_full_load_soak``      1,627  96.8              2,739.3 (5,940.8)   port 5, tenant 10, T-CONT 506
 ==========================  =====  ================  ==================  ==================================
 

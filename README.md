@@ -187,10 +187,10 @@ figures of the use cases of the requirements.
 | One, full load | granted words plus overhead | at least 99% of the frame | 99.856% (lowest of 1,600 measured maps) (revision before) | `make test-long` (`top_full_load_soak`) |
 | One, full load | non-assured words against the weighted share, weights 1 to 64 | within 1% | 0.206% (largest over every port and tenant, 200 frames) (revision before) | `make test-long` (`top_full_load_soak`) |
 | One, full load | tenant and T-CONT lag over 200 frames | tenant at most 1,072 words, T-CONT within the Test Plan's bound | tenant 96.8 words, T-CONT 2,739.3 words against a bound of 5,940.8 (revision before) | `make test-long` (`top_full_load_soak`) |
-| One, full load | tenant lag behind its fluid share | at most one allocation plus one overhead (1,072 words) | 59.5 words, and 1,150.3 words of T-CONT lag against a bound of 6,062.7 | `make test` (`top_full_load`, 4 frames) |
+| One, full load | tenant lag behind its fluid share | at most one allocation plus one overhead (1,072 words) | 76.3 words, and 1,149.9 words of T-CONT lag against a bound of 6,062.7 | `make test` (`top_full_load`, 4 frames) |
 | One, full load | last record with a commit in every frame, 19 settings of round (32 to 38,880 words), grain (32 to 4,096 words) and mix, eight ports, 1,024 backlogged T-CONTs and 256 allocations a port | at most 34,000 cycles | 18 of 19 settings met it with every map equal to the model, latest 26,738 cycles (round and grain of 32 words), see the table below. At a round and grain of 32 words with heavy and light T-CONTs a map ended late (section 7) (revision before) | `make test-long` (`top_sweep_*_long`, 32 measured frames each) |
 | One, full load | the same at CI length, six settings | at most 34,000 cycles | every map equal to the model and on time in all six: 24,354 cycles at a round and grain of 32 words, 20,386 at 80 and 64, 15,914 at 128 and 4,096, 17,738 at 1,024 and 32, 15,140 at 1,024 and 64 with the mix, and 9,442 at 38,880 and 4,096, each the latest of 112 maps | `make test` (`top_sweep_*`, 3 measured frames each) |
-| One, full load | last record at the smallest round and grain with a commit in every frame, and with long set-aside chains | at most 34,000 cycles | 25,002 cycles, latest of 600 maps at a round and grain of 32 words (revision before), and 20,988 cycles with 46,936 set-asides in the chain test | `make test-long` (`top_worst_case_long`, 64 frames), `make test` (`top_review_chain_budget`) |
+| One, full load | last record at the smallest round and grain with a commit in every frame, and with long set-aside chains | at most 34,000 cycles | 25,002 cycles, latest of 600 maps at a round and grain of 32 words (revision before), and 20,708 cycles with 48,640 set-asides in the chain test | `make test-long` (`top_worst_case_long`, 64 frames), `make test` (`top_review_chain_budget`) |
 | One, full load | every backlogged T-CONT granted, T-CONTs of weight one, round of 80 words | every T-CONT in 8 frames | 8,192 of 8,192 in 8 frames, and 8,192 of 8,192 in 128 frames at a round of 1,024 words (`top_all_granted_long`). With T-CONTs of weight 32, 8,192 of 8,192 in 8 frames (`top_all_granted_w32`, `make test-long`) | `make test` (`top_all_granted`) |
 | Two, reconfiguration | each commit governs exactly the second frame after it | every commit | 1,536 of 1,536 accepted commits (release 1.0) | `make test-long` (`top_reconfig_long`, 200 frames, a commit in every frame) |
 | Two, reconfiguration | no untouched T-CONT misses an assured word | every map | 104,482 T-CONT maps checked (release 1.0) | `make test-long` (`top_reconfig_long`) |
