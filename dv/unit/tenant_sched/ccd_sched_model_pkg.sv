@@ -169,7 +169,7 @@ package ccd_sched_model_pkg;
   class model_tenant_calendar;
     model_calendar ready;
     model_calendar waiting;
-    mtag_t         start [int];
+    mtag_t         start[int];
     mtag_t         finish[int];
 
     function new();
@@ -230,7 +230,9 @@ package ccd_sched_model_pkg;
       int first;
       tcont = -1;
       forever begin
-        while (waiting.find_first() && mle(waiting.key[waiting.head()], v)) begin
+        while (waiting.find_first() && mle(
+            waiting.key[waiting.head()], v
+        )) begin
           first = waiting.head();
           void'(waiting.remove(first));
           ready.insert(first, finish[first]);
@@ -286,53 +288,53 @@ package ccd_sched_model_pkg;
 
   class model_port;
     // Configuration
-    model_tenant_cfg_t    tenant_cfg       [ModelTenants];
+    model_tenant_cfg_t    tenant_cfg              [ModelTenants];
     int                   grain;
     int                   max_alloc;
-    int                   overhead         [           4];
+    int                   overhead                [           4];
     int                   hmax;
 
     // T-CONT level
-    mtag_t                s                [ ModelTconts];
-    mtag_t                f                [ ModelTconts];
-    int                   na               [ ModelTconts];
-    int                   be               [ ModelTconts];
-    int                   weight_na        [ ModelTconts];
-    int                   weight_be        [ ModelTconts];
-    int                   tenant_of        [ ModelTconts];
-    int                   onu_of           [ ModelTconts];
-    int                   profile_of       [ ModelTconts];
-    bit                   scheduled        [ ModelTconts];
-    mtag_t                v                [ModelTenants];
-    int                   total_weight     [ModelTenants];
-    int                   current          [ModelTenants];
-    int                   next             [ModelTenants];
-    int                   round_left       [ModelTenants];
-    int                   served           [ModelTenants];
-    int                   round_weight     [ModelTenants];
-    int                   aside            [ModelTenants] [$];
-    model_tenant_calendar cal              [ModelTenants];
+    mtag_t                s                       [ ModelTconts];
+    mtag_t                f                       [ ModelTconts];
+    int                   na                      [ ModelTconts];
+    int                   be                      [ ModelTconts];
+    int                   weight_na               [ ModelTconts];
+    int                   weight_be               [ ModelTconts];
+    int                   tenant_of               [ ModelTconts];
+    int                   onu_of                  [ ModelTconts];
+    int                   profile_of              [ ModelTconts];
+    bit                   scheduled               [ ModelTconts];
+    mtag_t                v                       [ModelTenants];
+    int                   total_weight            [ModelTenants];
+    int                   current                 [ModelTenants];
+    int                   next                    [ModelTenants];
+    int                   round_left              [ModelTenants];
+    int                   served                  [ModelTenants];
+    int                   round_weight            [ModelTenants];
+    int                   aside                   [ModelTenants] [$];
+    model_tenant_calendar cal                     [ModelTenants];
 
     // Tenant level
-    mtag_t                start_tag        [ModelTenants];
-    int                   tokens           [ModelTenants];
-    int                   min_left         [ModelTenants];
-    bit                   sit_out          [ModelTenants];
-    bit                   enabled_before   [ModelTenants];
+    mtag_t                start_tag               [ModelTenants];
+    int                   tokens                  [ModelTenants];
+    int                   min_left                [ModelTenants];
+    bit                   sit_out                 [ModelTenants];
+    bit                   enabled_before          [ModelTenants];
     mtag_t                vtime;
-    int                   guaranteed_sum   [ModelTenants];
-    int                   demand_sum       [ModelTenants];
-    int                   surplus_sum      [ModelTenants];
+    int                   guaranteed_sum          [ModelTenants];
+    int                   demand_sum              [ModelTenants];
+    int                   surplus_sum             [ModelTenants];
 
     // Allocations of the frame
-    bit                   tcont_has        [ ModelTconts];
-    bit                   reserved         [ ModelTconts];
-    bit                   onu_has          [         256];
+    bit                   tcont_has               [ ModelTconts];
+    bit                   reserved                [ ModelTconts];
+    bit                   onu_has                 [         256];
     int                   capacity;
     int                   budget;
 
-    model_dispatch_t      dispatches       [           $];
-    model_cal_req_t       requests         [           $];
+    model_dispatch_t      dispatches              [           $];
+    model_cal_req_t       requests                [           $];
     int                   selects;
 
     // Event counts, so that a scenario can show what it reached
@@ -382,7 +384,7 @@ package ccd_sched_model_pkg;
 
     function void insert(int i, int t);
       requests.push_back('{op: MODEL_INSERT, tenant: t, tcont: i, start: s[i], finish: f[i],
-                   vtime: v[t], may_raise: 0, late: 0});
+                         vtime: v[t], may_raise: 0, late: 0});
       cal[t].insert(i, s[i], f[i], v[t]);
     endfunction
 
@@ -402,8 +404,7 @@ package ccd_sched_model_pkg;
 
     function void remove(int i, int t);
       requests.push_back('{op: MODEL_REMOVE, tenant: t, tcont: i, start: 0, finish: 0,
-      vtime: 0,
-                   may_raise: 0, late: 0});
+                         vtime: 0, may_raise: 0, late: 0});
       void'(cal[t].remove(i));
     endfunction
 
@@ -539,8 +540,7 @@ package ccd_sched_model_pkg;
       selects++;
       if (!may_raise && cal[t].ready.empty() && !cal[t].waiting.empty()) count_lookahead_hold++;
       requests.push_back('{op: MODEL_SELECT, tenant: t, tcont: 0, start: 0, finish: 0,
-      vtime: v[t],
-                   may_raise: may_raise, late: 0});
+                         vtime: v[t], may_raise: may_raise, late: 0});
       if (cal[t].select_entry(v[t], may_raise, tcont)) return tcont;
       return -1;
     endfunction

@@ -181,15 +181,15 @@ module ccd_tenant_sched_tb;
       .tns_seq_init_done      (tns_seq_init_done)
   );
 
-  bit              packer_tcont_has[PORTS][TCONTS];
-  bit              packer_onu_has  [PORTS][  ONUS];
-  model_dispatch_t seen            [PORTS][     $];
+  bit                                      packer_tcont_has[PORTS][TCONTS];
+  bit                                      packer_onu_has  [PORTS][  ONUS];
+  model_dispatch_t                         seen            [PORTS][     $];
 
   // ==========================================================================
   // Allocation counts against the calendar entries of each read
   // ==========================================================================
 
-  logic [PORTS-1:0][TCONTS-1:0] has_flags;
+  logic            [PORTS-1:0][TCONTS-1:0] has_flags;
 
   always_comb begin
     for (int p = 0; p < PORTS; p++) begin
@@ -224,12 +224,12 @@ module ccd_tenant_sched_tb;
   // The answers of all ports share one channel. A select with the budget
   // spent answers each T-CONT without an allocation as set aside and goes
   // on, one link per wheel turn.
-  model_tenant_calendar calendar          [PORTS][TENANTS];
-  int                   calendar_tenant_of[PORTS][ TCONTS];
+  model_tenant_calendar calendar          [PORTS] [TENANTS];
+  int                   calendar_tenant_of[PORTS] [ TCONTS];
   int                   port_unanswered   [PORTS];
   int                   port_last_due     [PORTS];
-  cal_resp_t            answers           [$];
-  int                   answer_due        [$];
+  cal_resp_t            answers           [    $];
+  int                   answer_due        [    $];
   int                   aside_answers;
 
   task automatic calendar_reset();
@@ -312,8 +312,8 @@ module ccd_tenant_sched_tb;
       default: begin
         vtime_value = request.vtime;
         forever begin
-          answer.found = calendar[port][request.tenant].select_entry(vtime_value, may_raise,
-                                                                     chosen);
+          answer.found =
+              calendar[port][request.tenant].select_entry(vtime_value, may_raise, chosen);
           answer.tcont = (chosen >= 0) ? TCONT_W'(chosen) : '0;
           if (chosen >= 0) begin
             answer.key_start  = calendar[port][request.tenant].start[chosen];
@@ -656,8 +656,8 @@ module ccd_tenant_sched_tb;
   // Reservations across the end of a surplus phase
   // ==========================================================================
 
-  logic [PORTS-1:0][TENANTS-1:0] reserve_open;
-  ccd_tcont_pkg::phase_end_e     close_state_before[PORTS];
+  logic                      [PORTS-1:0][TENANTS-1:0] reserve_open;
+  ccd_tcont_pkg::phase_end_e                          close_state_before[PORTS];
 
   for (genvar p = 0; p < PORTS; p++) begin : g_reserve_tap
     assign reserve_open[p] = u_tns.u_budget.g_port[p].reserve_open;
@@ -668,11 +668,11 @@ module ccd_tenant_sched_tb;
   localparam int EndNoCandidate = 1;
   localparam int EndAbort = 2;
 
-  int                                            reach_end     [    3];
-  int                                            reach_end_open[    3];
+  int                                            reach_end           [    3];
+  int                                            reach_end_open      [    3];
   int                                            reach_capacity_held;
-  ccd_tenant_pkg::tns_state_e                    state_before  [PORTS];
-  logic                       [RECORD_CNT_W-1:0] budget_set    [PORTS];
+  ccd_tenant_pkg::tns_state_e                    state_before        [PORTS];
+  logic                       [RECORD_CNT_W-1:0] budget_set          [PORTS];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -776,7 +776,7 @@ module ccd_tenant_sched_tb;
   longint surplus_cycles;
 
   // Takes sent with a round end, by kind
-  int     reach_follow         [4];
+  int     reach_follow            [4];
 
   always @(posedge clk) begin
     if (tns_tcs_cmd_valid && tns_tcs_cmd.op == SCHED_DISPATCH && tns_tcs_cmd.end_round) begin
@@ -1597,8 +1597,8 @@ module ccd_tenant_sched_tb;
     $display("reach: surplus done with the close still running %0d", reach_background_close);
     $display("reach: zero-count sit-outs %0d, next kept %0d, after set-asides %0d",
              reach_zero_sit_out, reach_zero_kept, reach_aside_before_zero);
-    $display("reach: zero-count answers with the next kept %0d, without a next %0d",
-             rtl_zero_kept, rtl_zero_no_next);
+    $display("reach: zero-count answers with the next kept %0d, without a next %0d", rtl_zero_kept,
+             rtl_zero_no_next);
     $display("reach: zero-count selects held for a sure budget %0d", reach_unsure_wait);
     $display("reach: aborts in the middle of a set-aside chain %0d", reach_chain_abort);
     if (scenario == "all" || scenario == "zero_count") begin
