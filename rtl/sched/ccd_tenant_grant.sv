@@ -107,6 +107,12 @@ module ccd_tenant_grant
     end
   end
 
+  // The finish tag is taken over l, the smaller of grain and max_alloc
+  function automatic logic [WORD_W-1:0] finish_words(logic [WORD_W-1:0] grain,
+                                                     logic [WORD_W-1:0] max_alloc);
+    return (grain < max_alloc) ? grain : max_alloc;
+  endfunction
+
   // ==========================================================================
   // Stage 5 register
   // ==========================================================================
@@ -152,7 +158,7 @@ module ccd_tenant_grant
           (
           turn_s4.turn == TURN_BOUNDARY
           ) ?
-          cfg_all_port[turn_s4.port].grain
+          finish_words(cfg_all_port[turn_s4.port].grain, cfg_all_port[turn_s4.port].max_alloc)
           :
           grant_s4.words,
           total_words:
