@@ -26,6 +26,11 @@ package ccd_sched_model_pkg;
     return !mle(b, a);
   endfunction
 
+  // Strictly before: at or before, and not equal
+  function automatic bit mbefore(mtag_t a, mtag_t b);
+    return mle(a, b) && a != b;
+  endfunction
+
   function automatic mtag_t mmax(mtag_t a, mtag_t b);
     return mle(b, a) ? a : b;
   endfunction
@@ -260,6 +265,13 @@ package ccd_sched_model_pkg;
     int words;
   } model_dispatch_t;
 
+  // Tenant start tag and remainder after a dispatch charge
+  typedef struct {
+    int    tenant;
+    mtag_t start;
+    int    remainder;
+  } model_charge_t;
+
   // Calendar operation as the T-CONT level issues it
   typedef enum int {
     MODEL_INSERT   = 0,
@@ -317,6 +329,8 @@ package ccd_sched_model_pkg;
 
     // Tenant level
     mtag_t                start_tag               [ModelTenants];
+    int                   remainder               [ModelTenants];
+    int                   weight_before           [ModelTenants];
     int                   tokens                  [ModelTenants];
     int                   min_left                [ModelTenants];
     bit                   sit_out                 [ModelTenants];
@@ -334,6 +348,7 @@ package ccd_sched_model_pkg;
     int                   budget;
 
     model_dispatch_t      dispatches              [           $];
+    model_charge_t        charges                 [           $];
     model_cal_req_t       requests                [           $];
     int                   selects;
 
@@ -345,6 +360,8 @@ package ccd_sched_model_pkg;
     int                   count_aside_before_zero;
     int                   count_min_win;
     int                   count_clamp;
+    int                   count_clamp_equal;
+    int                   count_weight_clear;
     int                   count_tail_whole;
     int                   count_tail_end;
     int                   count_round_end;
@@ -513,11 +530,21 @@ package ccd_sched_model_pkg;
 
     function void boundary();
       for (int t = 0; t < ModelTenants; t++) begin
-        if (tenant_cfg[t].enable && !enabled_before[t]) start_tag[t] = vtime;
-        else if (!backlogged(t) || tokens[t] < 16) start_tag[t] = mmax(start_tag[t], vtime);
+        if (tenant_cfg[t].enable && !enabled_before[t]) begin
+          start_tag[t] = vtime;
+          remainder[t] = 0;
+        end else if ((!backlogged(t) || tokens[t] < 16) && mbefore(start_tag[t], vtime)) begin
+          start_tag[t] = vtime;
+          remainder[t] = 0;
+        end
+        if (tenant_cfg[t].weight != weight_before[t]) begin
+          if (remainder[t] > tenant_cfg[t].weight) count_weight_clear++;
+          remainder[t] = 0;
+        end
         tokens[t] = tenant_cfg[t].max_rate;
         sit_out[t] = 0;
         enabled_before[t] = tenant_cfg[t].enable;
+        weight_before[t] = tenant_cfg[t].weight;
         guaranteed_sum[t] = 0;
         demand_sum[t] = 0;
         surplus_sum[t] = 0;
@@ -710,17 +737,20 @@ package ccd_sched_model_pkg;
         be[i] -= q - cut;
         surplus_sum[winner] += q;
         dispatches.push_back('{tenant: winner, tcont: i, words: q});
-        start_tag[winner] = start_tag[winner] + model_inc(q, tenant_cfg[winner].weight + 1);
+        charge(winner, q);
         if (from_min) begin
+          mtag_t clamp;
           count_min_win++;
-          if (mlt(
-                  vtime + model_inc(max_alloc, tenant_cfg[winner].weight + 1), start_tag[winner]
-              )) begin
+          clamp = vtime + model_inc(max_alloc, tenant_cfg[winner].weight + 1);
+          if (clamp == start_tag[winner]) count_clamp_equal++;
+          if (mbefore(clamp, start_tag[winner])) begin
             count_clamp++;
+            start_tag[winner] = clamp;
+            remainder[winner] = 0;
           end
-          start_tag[winner] =
-              mmin(start_tag[winner], vtime + model_inc(max_alloc, tenant_cfg[winner].weight + 1));
         end
+        charges.push_back('{tenant: winner, start: start_tag[winner],
+                          remainder: remainder[winner]});
         if (tokens[winner] < 16) count_token_stop++;
         v[winner] = v[winner] + model_inc(q, total_weight[winner]);
         vtime = vtime + model_inc(q, weight_sum);
@@ -758,8 +788,20 @@ package ccd_sched_model_pkg;
       end
     endfunction
 
+    // Exact charge of 4,096 * q units over w[t], with the remainder carried
+    function void charge(int t, int q);
+      longint unsigned dividend;
+      longint unsigned weight;
+      dividend = longint'(q) * 4096 + longint'(remainder[t]);
+      weight = longint'(tenant_cfg[t].weight) + 1;
+      start_tag[t] = start_tag[t] + mtag_t'(dividend / weight);
+      remainder[t] = int'(dividend % weight);
+    endfunction
+
     function mtag_t finish_tag(int t);
-      return start_tag[t] + model_inc(grain, tenant_cfg[t].weight + 1);
+      int length;
+      length = (grain < max_alloc) ? grain : max_alloc;
+      return start_tag[t] + model_inc(length, tenant_cfg[t].weight + 1);
     endfunction
   endclass
 

@@ -410,8 +410,33 @@ module ccd_tenant_sched_tb;
   // Phase done and statistics monitors
   // ==========================================================================
 
-  int           done_count[PORTS];
-  tenant_stat_t stat_seen [PORTS] [$];
+  int                                     done_count     [PORTS];
+  tenant_stat_t                           stat_seen      [PORTS] [$];
+
+  // ==========================================================================
+  // Tenant charges
+  // ==========================================================================
+
+  // The start tag and remainder are read from the registers one cycle after
+  // each charge write
+  model_charge_t                          charge_seen    [PORTS] [$];
+  logic          [PORTS-1:0][TENANTS-1:0] charge_written;
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      for (int p = 0; p < PORTS; p++) begin
+        for (int t = 0; t < TENANTS; t++) begin
+          if (charge_written[p][t]) begin
+            charge_seen[p].push_back('{tenant: t, start: u_tns.tenant_start[p][t],
+                                     remainder: int'(u_tns.u_tags.remainder_stored[p][t])});
+          end
+        end
+      end
+      charge_written = u_tns.u_tags.start_write_s7;
+    end else begin
+      charge_written = '0;
+    end
+  end
 
   always @(posedge clk) begin
     for (int p = 0; p < PORTS; p++) if (tns_seq_done[p]) done_count[p]++;
@@ -555,8 +580,10 @@ module ccd_tenant_sched_tb;
     // Surplus
     if (verbose) $display("%0d: port %0d surplus", cycle, port);
     model[port].dispatches.delete();
+    model[port].charges.delete();
     if (!cut && !after_cut) model[port].surplus(capacity, budget);
     seen[port].delete();
+    charge_seen[port].delete();
     stat_seen[port].delete();
     previous = done_count[port];
     phase_start(port, PHASE_SURPLUS);
@@ -602,6 +629,24 @@ module ccd_tenant_sched_tb;
       end
     end
 
+    // Start tag and remainder after every charge
+    if (charge_seen[port].size() != model[port].charges.size()) begin
+      $display("ERROR: port %0d: %0d tenant charges, model %0d", port, charge_seen[port].size(),
+               model[port].charges.size());
+      errors++;
+    end
+    for (int n = 0; n < model[port].charges.size() && n < charge_seen[port].size(); n++) begin
+      checks++;
+      if (charge_seen[port][n] != model[port].charges[n]) begin
+        $display("ERROR: port %0d charge %0d: tenant %0d S %h r %0d, model %0d %h %0d", port, n,
+                 charge_seen[port][n].tenant, charge_seen[port][n].start,
+                 charge_seen[port][n].remainder, model[port].charges[n].tenant,
+                 model[port].charges[n].start, model[port].charges[n].remainder);
+        errors++;
+        break;
+      end
+    end
+
     // Words per T-CONT and surplus turns, for the share and rate scenarios
     foreach (seen[port][n]) tcont_words[port][seen[port][n].tcont] += longint'(seen[port][n].words);
     last_dispatches = seen[port].size();
@@ -641,6 +686,15 @@ module ccd_tenant_sched_tb;
     end
     for (int t = 0; t < TENANTS; t++) begin
       checks++;
+      if (int'(u_tns.u_tags.remainder_stored[port][t]) != model[port].remainder[t] ||
+          u_tns.grain_inc[port][t] != model[port].finish_tag(
+              t
+          ) - model[port].start_tag[t]) begin
+        $display("ERROR: port %0d tenant %0d r %0d F - S %h, model %0d %h", port, t,
+                 u_tns.u_tags.remainder_stored[port][t], u_tns.grain_inc[port][t],
+                 model[port].remainder[t], model[port].finish_tag(t) - model[port].start_tag[t]);
+        errors++;
+      end
       if (u_tns.tenant_start[port][t] != model[port].start_tag[t] ||
           u_tcs.vtime[port][t] != model[port].v[t] ||
           int'(u_tcs.weight_sum[port][t]) != model[port].total_weight[t]) begin
@@ -762,6 +816,9 @@ module ccd_tenant_sched_tb;
   int     reach_sit_out;
   int     reach_min_win;
   int     reach_clamp;
+  int     reach_clamp_equal;
+  int     reach_weight_clear;
+  int     reach_weight_over;
   int     reach_tail_whole;
   int     reach_tail_end;
   int     reach_round_end;
@@ -804,6 +861,8 @@ module ccd_tenant_sched_tb;
         reach_sit_out += model[p].count_sit_out;
         reach_min_win += model[p].count_min_win;
         reach_clamp += model[p].count_clamp;
+        reach_clamp_equal += model[p].count_clamp_equal;
+        reach_weight_clear += model[p].count_weight_clear;
         reach_tail_whole += model[p].count_tail_whole;
         reach_tail_end += model[p].count_tail_end;
         reach_round_end += model[p].count_round_end;
@@ -1530,6 +1589,139 @@ module ccd_tenant_sched_tb;
              max_alloc, last_dispatches, surplus_cycles - cycles_before, turns);
   endtask
 
+  // ==========================================================================
+  // Exact tenant charge
+  // ==========================================================================
+
+  // Weights 63, 48 and 3 divide 4,096 unevenly. Every tenant stays
+  // backlogged with full tokens, so nothing but the charges moves S[t], which
+  // must equal floor(4,096 * words / w) with the rest left in r[t].
+  task automatic scenario_exact_charge(int frames);
+    localparam longint Weights[3] = '{63, 48, 3};
+    longint words   [3];
+    longint rounded [3];
+    bit     differs;
+    reset_all();
+    configure_port(0, 3, 64, 1024);
+    for (int t = 0; t < 3; t++) cfg_all_tenant[0][t].weight = WEIGHT_W'(Weights[t] - 1);
+    sync_model(0);
+    words   = '{default: 0};
+    rounded = '{default: 0};
+    differs = 0;
+    for (int frame = 0; frame < frames; frame++) begin
+      for (int i = 0; i < ActiveTconts; i++) begin
+        plan[0][i] = '{
+            tenant: i % 3,
+            onu: i % 12,
+            profile: i % 4,
+            weight_na: i % 5,
+            weight_be: i % 7,
+            na: 500,
+            be: 4000,
+            guaranteed: 0,
+            leave: 0
+        };
+      end
+      run_frame(0, 20000, 250);
+      foreach (seen[0][n]) begin
+        words[seen[0][n].tenant] += longint'(seen[0][n].words);
+        rounded[seen[0][n].tenant] += longint'(model_inc(
+            seen[0][n].words, int'(Weights[seen[0][n].tenant])
+        ));
+      end
+      for (int t = 0; t < 3; t++) begin
+        longint exact;
+        exact = 4096 * words[t] / Weights[t];
+        checks++;
+        if (u_tns.tenant_start[0][t] != mtag_t'(exact) ||
+            int'(u_tns.u_tags.remainder_stored[0][t]) != int'(4096 * words[t] % Weights[t])) begin
+          $display("ERROR: weight %0d after %0d words: S %h r %0d, exact %h %0d", Weights[t],
+                   words[t], u_tns.tenant_start[0][t], u_tns.u_tags.remainder_stored[0][t],
+                   mtag_t'(exact), 4096 * words[t] % Weights[t]);
+          errors++;
+        end
+        if (rounded[t] != exact) differs = 1;
+      end
+    end
+    require(differs, "a sum of rounded charges that differs from the exact charge");
+  endtask
+
+  // A commit changes a weight-63 tenant to weight 16 while its remainder is
+  // 16 or more. The boundary clears the remainder, and the charges after it
+  // must match the model.
+  task automatic scenario_weight_change(int frames);
+    bit changed;
+    reset_all();
+    configure_port(0, 3, 64, 1024);
+    cfg_all_tenant[0][0].weight = 6'd62;
+    sync_model(0);
+    changed = 0;
+    for (int frame = 0; frame < frames; frame++) begin
+      plan_random(0, 3);
+      for (int i = 0; i < ActiveTconts; i++) begin
+        plan[0][i].leave = 0;
+        if (plan[0][i].na + plan[0][i].be < 16) plan[0][i].be = 900;
+      end
+      if (!changed && int'(u_tns.u_tags.remainder_stored[0][0]) >= 16) begin
+        cfg_all_tenant[0][0].weight = 6'd15;
+        sync_model(0);
+        changed = 1;
+        reach_weight_over++;
+      end
+      run_frame(0, 12000, 250);
+    end
+    require(changed, "a weight change with the remainder at or above the new weight");
+  endtask
+
+  // A lone minimum-rate tenant of weight 3 with a 32-word max_alloc. The
+  // first charge lands exactly on V + INC(max_alloc, w), which keeps r[t] at
+  // 2, and the next one passes it, so the clamp takes over.
+  task automatic scenario_clamp_equal(int frames);
+    reset_all();
+    configure_port(0, 1, 64, 32);
+    cfg_all_tenant[0][0].weight   = 6'd2;
+    cfg_all_tenant[0][0].min_rate = 16'd30000;
+    sync_model(0);
+    for (int frame = 0; frame < frames; frame++) begin
+      for (int i = 0; i < ActiveTconts; i++) begin
+        plan[0][i] = '{
+            tenant: 0,
+            onu: i % 12,
+            profile: i % 4,
+            weight_na: 0,
+            weight_be: 0,
+            na: 0,
+            be: (i < 4) ? 3000 : 0,
+            guaranteed: 0,
+            leave: 0
+        };
+      end
+      run_frame(0, 6000, 250);
+    end
+    require(reach_clamp_equal_now() > 0, "a charge equal to the minimum-rate clamp");
+    require(model[0].count_clamp > 0, "the minimum-rate clamp after an equal charge");
+  endtask
+
+  function automatic int reach_clamp_equal_now();
+    return model[0].count_clamp_equal;
+  endfunction
+
+  // The finish tag over a grain above and below max_alloc
+  task automatic scenario_finish(int frames);
+    reset_all();
+    configure_port(0, 6, 512, 64);
+    for (int frame = 0; frame < frames; frame++) begin
+      plan_random(0, 6);
+      run_frame(0, 15000, 250);
+    end
+    reset_all();
+    configure_port(0, 6, 32, 512);
+    for (int frame = 0; frame < frames; frame++) begin
+      plan_random(0, 6);
+      run_frame(0, 15000, 250);
+    end
+  endtask
+
   bit    wrapped;
   mtag_t last_vtime;
   always @(posedge clk) begin
@@ -1573,6 +1765,10 @@ module ccd_tenant_sched_tb;
     if (scenario == "all" || scenario == "unsure_select") scenario_unsure_select(3);
     if (scenario == "all" || scenario == "count_abort") scenario_count_abort(4);
     if (scenario == "all" || scenario == "chain_abort") scenario_chain_abort(3);
+    if (scenario == "all" || scenario == "exact_charge") scenario_exact_charge(8);
+    if (scenario == "all" || scenario == "weight_change") scenario_weight_change(8);
+    if (scenario == "all" || scenario == "clamp_equal") scenario_clamp_equal(2);
+    if (scenario == "all" || scenario == "finish") scenario_finish(3);
     collect_reach();
     $display("reach: aside %0d sit-out %0d min-rate %0d clamp %0d tail-whole %0d tail-end %0d",
              reach_aside, reach_sit_out, reach_min_win, reach_clamp, reach_tail_whole,
@@ -1601,6 +1797,8 @@ module ccd_tenant_sched_tb;
              rtl_zero_no_next);
     $display("reach: zero-count selects held for a sure budget %0d", reach_unsure_wait);
     $display("reach: aborts in the middle of a set-aside chain %0d", reach_chain_abort);
+    $display("reach: equal clamps %0d, remainders cleared by a weight change %0d",
+             reach_clamp_equal, reach_weight_clear);
     if (scenario == "all" || scenario == "zero_count") begin
       require(reach_zero_kept > 0, "a zero-count sit-out keeping the next T-CONT");
       require(reach_aside_before_zero > 0, "set-asides before the count reached zero");
@@ -1622,6 +1820,9 @@ module ccd_tenant_sched_tb;
     end
     if (scenario == "all" || scenario == "chain_abort") begin
       require(reach_chain_abort > 0, "an abort in the middle of a set-aside chain");
+    end
+    if (scenario == "all" || scenario == "weight_change") begin
+      require(reach_weight_clear > 0, "a remainder cleared by a weight change");
     end
     if (scenario == "all" || scenario == "share") begin
       require(reach_continue > 0, "a round continued as current");
