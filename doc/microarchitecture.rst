@@ -331,11 +331,41 @@ elaboration. The quotient is exact for every ``n`` below ``2^25``, because
 ``2^e``, so the error of the product stays below one part in ``w`` of a
 unit. A ``q`` of at most 4,111 words keeps ``n`` below ``2^25``. The
 remainder is the low six bits of ``n`` less the quotient times ``w[t]``,
-with ``w[t]`` in seven bits and ``M[w]`` in 26. The charge must land in ``S[t]`` and ``r[t]`` before the port's next
-turn reads them, as the rounded charge did. The finish tag
-``F[t] = S[t] + INC(l, w[t])`` takes its increment from the product formed
-at the boundary, now over ``l``, the smaller of ``grain`` and
-``max_alloc``.
+with ``w[t]`` in seven bits and ``M[w]`` in 26. The low six bits of ``n``
+are ``r[t]`` itself, because ``4,096 * q`` has none, so only a six-bit
+product of the quotient's low bits and ``w[t]`` is needed.
+
+The charge runs in ``ccd_tenant_tags`` beside the increment of ``V``, in
+the stages of the port turn listed below. Stage 0 of the port's next turn
+reads ``S[t]`` eight cycles after the turn's own stage 0, which is the cycle
+after the stage-7 write, so the charge cannot take a further stage.
+
+=====  ===================================================================
+Stage  Work
+=====  ===================================================================
+4      ``M[w]`` and ``e`` from the table, ``r[t]`` read for the winner
+5      ``q * M[w]`` as two 13-by-13-bit products, and ``r[t] * M[w]``
+6      sum of the three products and shift by ``25 + e``
+7      new ``r[t]``, ``S[t]`` plus the quotient, clamp, and the write
+=====  ===================================================================
+
+The clamp of the minimum-rate rule compares as before, with the quotient in
+place of the rounded increment. It wins only when its tag is strictly
+before the charged one, and then also clears ``r[t]``.
+
+The boundary work clears ``r[t]`` wherever it moves ``S[t]`` to ``V``, and
+for a tenant whose weight differs from the weight held at the previous
+boundary. Each tenant's weight is held for that purpose in six bits per port
+and tenant. The flip is decided before the tenant scheduler's boundary
+start, so the held weight is the old one and the configuration the new one.
+Only a surplus phase cut by an overrun dispatches between the flip and the
+boundary, and a dispatch reads the remainder as zero while the two weights
+differ, so ``r[t]`` stays below ``w[t]`` there as well.
+
+The finish tag ``F[t] = S[t] + INC(l, w[t])`` takes its increment from the
+product formed at the boundary, now over ``l``, the smaller of ``grain`` and
+``max_alloc``, chosen by the grant stage. The rounded tenant increment of
+the tag unit is formed for that boundary product only.
 
 3. Channels between units
 =========================
