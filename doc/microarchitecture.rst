@@ -358,9 +358,9 @@ for a tenant whose weight differs from the weight held at the previous
 boundary. Each tenant's weight is held for that purpose in six bits per port
 and tenant. The flip is decided before the tenant scheduler's boundary
 start, so the held weight is the old one and the configuration the new one.
-Only a surplus phase cut by an overrun dispatches between the flip and the
-boundary, and a dispatch reads the remainder as zero while the two weights
-differ, so ``r[t]`` stays below ``w[t]`` there as well.
+A dispatch reads the remainder as zero while the two weights differ, so
+``r[t]`` stays below ``w[t]`` even for a dispatch that a surplus phase cut
+by an overrun might still make between the flip and the boundary.
 
 The finish tag ``F[t] = S[t] + INC(l, w[t])`` takes its increment from the
 product formed at the boundary, now over ``l``, the smaller of ``grain`` and

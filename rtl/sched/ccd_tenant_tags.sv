@@ -252,8 +252,8 @@ module ccd_tenant_tags
   divide_result_t                                                   divide_s7;
 
   // A weight changed by a flip that the boundary has not yet seen reads as
-  // a zero remainder. Only a surplus phase cut by an overrun dispatches in
-  // that window, and this keeps r[t] below w[t] there too.
+  // a zero remainder. This keeps r[t] below w[t] for any dispatch that a
+  // surplus phase cut by an overrun might still make in that window.
   for (genvar port = 0; port < PORTS; port++) begin : g_remainder_read
     for (genvar tenant = 0; tenant < TENANTS; tenant++) begin : g_tenant
       assign remainder_read[port][tenant] =
