@@ -362,6 +362,7 @@ package ccd_sched_model_pkg;
     int                   count_clamp;
     int                   count_clamp_equal;
     int                   count_weight_clear;
+    int                   count_held_kept;
     int                   count_tail_whole;
     int                   count_tail_end;
     int                   count_round_end;
@@ -536,6 +537,8 @@ package ccd_sched_model_pkg;
         end else if ((!backlogged(t) || tokens[t] < 16) && mbefore(start_tag[t], vtime)) begin
           start_tag[t] = vtime;
           remainder[t] = 0;
+        end else if ((!backlogged(t) || tokens[t] < 16) && remainder[t] != 0) begin
+          count_held_kept++;
         end
         if (tenant_cfg[t].weight != weight_before[t]) begin
           if (remainder[t] > tenant_cfg[t].weight) count_weight_clear++;

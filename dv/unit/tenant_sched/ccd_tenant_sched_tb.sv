@@ -1706,6 +1706,33 @@ module ccd_tenant_sched_tb;
     return model[0].count_clamp_equal;
   endfunction
 
+  // A lone weight-63 tenant whose demand is served whole each frame. Its
+  // start tag ends the phase after V, so the boundary keeps S[t] and r[t]
+  // although the tenant has no backlogged T-CONT.
+  task automatic scenario_held_back(int frames);
+    reset_all();
+    configure_port(0, 1, 64, 1024);
+    cfg_all_tenant[0][0].weight = 6'd62;
+    sync_model(0);
+    for (int frame = 0; frame < frames; frame++) begin
+      for (int i = 0; i < ActiveTconts; i++) begin
+        plan[0][i] = '{
+            tenant: 0,
+            onu: i % 12,
+            profile: i % 4,
+            weight_na: 0,
+            weight_be: 0,
+            na: 0,
+            be: (i < 2) ? 100 + 37 * frame : 0,
+            guaranteed: 0,
+            leave: 0
+        };
+      end
+      run_frame(0, 20000, 250);
+    end
+    require(model[0].count_held_kept > 0, "a tenant without backlog keeping S[t] and r[t]");
+  endtask
+
   // The finish tag over a grain above and below max_alloc
   task automatic scenario_finish(int frames);
     reset_all();
@@ -1769,6 +1796,7 @@ module ccd_tenant_sched_tb;
     if (scenario == "all" || scenario == "weight_change") scenario_weight_change(8);
     if (scenario == "all" || scenario == "clamp_equal") scenario_clamp_equal(2);
     if (scenario == "all" || scenario == "finish") scenario_finish(3);
+    if (scenario == "all" || scenario == "held_back") scenario_held_back(6);
     collect_reach();
     $display("reach: aside %0d sit-out %0d min-rate %0d clamp %0d tail-whole %0d tail-end %0d",
              reach_aside, reach_sit_out, reach_min_win, reach_clamp, reach_tail_whole,
