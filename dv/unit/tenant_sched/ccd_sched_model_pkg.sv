@@ -26,6 +26,11 @@ package ccd_sched_model_pkg;
     return !mle(b, a);
   endfunction
 
+  // Strictly before: at or before, and not equal
+  function automatic bit mbefore(mtag_t a, mtag_t b);
+    return mle(a, b) && a != b;
+  endfunction
+
   function automatic mtag_t mmax(mtag_t a, mtag_t b);
     return mle(b, a) ? a : b;
   endfunction
@@ -169,7 +174,7 @@ package ccd_sched_model_pkg;
   class model_tenant_calendar;
     model_calendar ready;
     model_calendar waiting;
-    mtag_t         start [int];
+    mtag_t         start[int];
     mtag_t         finish[int];
 
     function new();
@@ -230,7 +235,9 @@ package ccd_sched_model_pkg;
       int first;
       tcont = -1;
       forever begin
-        while (waiting.find_first() && mle(waiting.key[waiting.head()], v)) begin
+        while (waiting.find_first() && mle(
+            waiting.key[waiting.head()], v
+        )) begin
           first = waiting.head();
           void'(waiting.remove(first));
           ready.insert(first, finish[first]);
@@ -257,6 +264,13 @@ package ccd_sched_model_pkg;
     int tcont;
     int words;
   } model_dispatch_t;
+
+  // Tenant start tag and remainder after a dispatch charge
+  typedef struct {
+    int    tenant;
+    mtag_t start;
+    int    remainder;
+  } model_charge_t;
 
   // Calendar operation as the T-CONT level issues it
   typedef enum int {
@@ -286,53 +300,56 @@ package ccd_sched_model_pkg;
 
   class model_port;
     // Configuration
-    model_tenant_cfg_t    tenant_cfg       [ModelTenants];
+    model_tenant_cfg_t    tenant_cfg              [ModelTenants];
     int                   grain;
     int                   max_alloc;
-    int                   overhead         [           4];
+    int                   overhead                [           4];
     int                   hmax;
 
     // T-CONT level
-    mtag_t                s                [ ModelTconts];
-    mtag_t                f                [ ModelTconts];
-    int                   na               [ ModelTconts];
-    int                   be               [ ModelTconts];
-    int                   weight_na        [ ModelTconts];
-    int                   weight_be        [ ModelTconts];
-    int                   tenant_of        [ ModelTconts];
-    int                   onu_of           [ ModelTconts];
-    int                   profile_of       [ ModelTconts];
-    bit                   scheduled        [ ModelTconts];
-    mtag_t                v                [ModelTenants];
-    int                   total_weight     [ModelTenants];
-    int                   current          [ModelTenants];
-    int                   next             [ModelTenants];
-    int                   round_left       [ModelTenants];
-    int                   served           [ModelTenants];
-    int                   round_weight     [ModelTenants];
-    int                   aside            [ModelTenants] [$];
-    model_tenant_calendar cal              [ModelTenants];
+    mtag_t                s                       [ ModelTconts];
+    mtag_t                f                       [ ModelTconts];
+    int                   na                      [ ModelTconts];
+    int                   be                      [ ModelTconts];
+    int                   weight_na               [ ModelTconts];
+    int                   weight_be               [ ModelTconts];
+    int                   tenant_of               [ ModelTconts];
+    int                   onu_of                  [ ModelTconts];
+    int                   profile_of              [ ModelTconts];
+    bit                   scheduled               [ ModelTconts];
+    mtag_t                v                       [ModelTenants];
+    int                   total_weight            [ModelTenants];
+    int                   current                 [ModelTenants];
+    int                   next                    [ModelTenants];
+    int                   round_left              [ModelTenants];
+    int                   served                  [ModelTenants];
+    int                   round_weight            [ModelTenants];
+    int                   aside                   [ModelTenants] [$];
+    model_tenant_calendar cal                     [ModelTenants];
 
     // Tenant level
-    mtag_t                start_tag        [ModelTenants];
-    int                   tokens           [ModelTenants];
-    int                   min_left         [ModelTenants];
-    bit                   sit_out          [ModelTenants];
-    bit                   enabled_before   [ModelTenants];
+    mtag_t                start_tag               [ModelTenants];
+    int                   remainder               [ModelTenants];
+    int                   weight_before           [ModelTenants];
+    int                   tokens                  [ModelTenants];
+    int                   min_left                [ModelTenants];
+    bit                   sit_out                 [ModelTenants];
+    bit                   enabled_before          [ModelTenants];
     mtag_t                vtime;
-    int                   guaranteed_sum   [ModelTenants];
-    int                   demand_sum       [ModelTenants];
-    int                   surplus_sum      [ModelTenants];
+    int                   guaranteed_sum          [ModelTenants];
+    int                   demand_sum              [ModelTenants];
+    int                   surplus_sum             [ModelTenants];
 
     // Allocations of the frame
-    bit                   tcont_has        [ ModelTconts];
-    bit                   reserved         [ ModelTconts];
-    bit                   onu_has          [         256];
+    bit                   tcont_has               [ ModelTconts];
+    bit                   reserved                [ ModelTconts];
+    bit                   onu_has                 [         256];
     int                   capacity;
     int                   budget;
 
-    model_dispatch_t      dispatches       [           $];
-    model_cal_req_t       requests         [           $];
+    model_dispatch_t      dispatches              [           $];
+    model_charge_t        charges                 [           $];
+    model_cal_req_t       requests                [           $];
     int                   selects;
 
     // Event counts, so that a scenario can show what it reached
@@ -343,6 +360,9 @@ package ccd_sched_model_pkg;
     int                   count_aside_before_zero;
     int                   count_min_win;
     int                   count_clamp;
+    int                   count_clamp_equal;
+    int                   count_weight_clear;
+    int                   count_held_kept;
     int                   count_tail_whole;
     int                   count_tail_end;
     int                   count_round_end;
@@ -382,7 +402,7 @@ package ccd_sched_model_pkg;
 
     function void insert(int i, int t);
       requests.push_back('{op: MODEL_INSERT, tenant: t, tcont: i, start: s[i], finish: f[i],
-                   vtime: v[t], may_raise: 0, late: 0});
+                         vtime: v[t], may_raise: 0, late: 0});
       cal[t].insert(i, s[i], f[i], v[t]);
     endfunction
 
@@ -402,8 +422,7 @@ package ccd_sched_model_pkg;
 
     function void remove(int i, int t);
       requests.push_back('{op: MODEL_REMOVE, tenant: t, tcont: i, start: 0, finish: 0,
-      vtime: 0,
-                   may_raise: 0, late: 0});
+                         vtime: 0, may_raise: 0, late: 0});
       void'(cal[t].remove(i));
     endfunction
 
@@ -512,11 +531,23 @@ package ccd_sched_model_pkg;
 
     function void boundary();
       for (int t = 0; t < ModelTenants; t++) begin
-        if (tenant_cfg[t].enable && !enabled_before[t]) start_tag[t] = vtime;
-        else if (!backlogged(t) || tokens[t] < 16) start_tag[t] = mmax(start_tag[t], vtime);
+        if (tenant_cfg[t].enable && !enabled_before[t]) begin
+          start_tag[t] = vtime;
+          remainder[t] = 0;
+        end else if ((!backlogged(t) || tokens[t] < 16) && mbefore(start_tag[t], vtime)) begin
+          start_tag[t] = vtime;
+          remainder[t] = 0;
+        end else if ((!backlogged(t) || tokens[t] < 16) && remainder[t] != 0) begin
+          count_held_kept++;
+        end
+        if (tenant_cfg[t].weight != weight_before[t]) begin
+          if (remainder[t] > tenant_cfg[t].weight) count_weight_clear++;
+          remainder[t] = 0;
+        end
         tokens[t] = tenant_cfg[t].max_rate;
         sit_out[t] = 0;
         enabled_before[t] = tenant_cfg[t].enable;
+        weight_before[t] = tenant_cfg[t].weight;
         guaranteed_sum[t] = 0;
         demand_sum[t] = 0;
         surplus_sum[t] = 0;
@@ -539,8 +570,7 @@ package ccd_sched_model_pkg;
       selects++;
       if (!may_raise && cal[t].ready.empty() && !cal[t].waiting.empty()) count_lookahead_hold++;
       requests.push_back('{op: MODEL_SELECT, tenant: t, tcont: 0, start: 0, finish: 0,
-      vtime: v[t],
-                   may_raise: may_raise, late: 0});
+                         vtime: v[t], may_raise: may_raise, late: 0});
       if (cal[t].select_entry(v[t], may_raise, tcont)) return tcont;
       return -1;
     endfunction
@@ -710,17 +740,20 @@ package ccd_sched_model_pkg;
         be[i] -= q - cut;
         surplus_sum[winner] += q;
         dispatches.push_back('{tenant: winner, tcont: i, words: q});
-        start_tag[winner] = start_tag[winner] + model_inc(q, tenant_cfg[winner].weight + 1);
+        charge(winner, q);
         if (from_min) begin
+          mtag_t clamp;
           count_min_win++;
-          if (mlt(
-                  vtime + model_inc(max_alloc, tenant_cfg[winner].weight + 1), start_tag[winner]
-              )) begin
+          clamp = vtime + model_inc(max_alloc, tenant_cfg[winner].weight + 1);
+          if (clamp == start_tag[winner]) count_clamp_equal++;
+          if (mbefore(clamp, start_tag[winner])) begin
             count_clamp++;
+            start_tag[winner] = clamp;
+            remainder[winner] = 0;
           end
-          start_tag[winner] =
-              mmin(start_tag[winner], vtime + model_inc(max_alloc, tenant_cfg[winner].weight + 1));
         end
+        charges.push_back('{tenant: winner, start: start_tag[winner],
+                          remainder: remainder[winner]});
         if (tokens[winner] < 16) count_token_stop++;
         v[winner] = v[winner] + model_inc(q, total_weight[winner]);
         vtime = vtime + model_inc(q, weight_sum);
@@ -758,8 +791,20 @@ package ccd_sched_model_pkg;
       end
     endfunction
 
+    // Exact charge of 4,096 * q units over w[t], with the remainder carried
+    function void charge(int t, int q);
+      longint unsigned dividend;
+      longint unsigned weight;
+      dividend = longint'(q) * 4096 + longint'(remainder[t]);
+      weight = longint'(tenant_cfg[t].weight) + 1;
+      start_tag[t] = start_tag[t] + mtag_t'(dividend / weight);
+      remainder[t] = int'(dividend % weight);
+    endfunction
+
     function mtag_t finish_tag(int t);
-      return start_tag[t] + model_inc(grain, tenant_cfg[t].weight + 1);
+      int length;
+      length = (grain < max_alloc) ? grain : max_alloc;
+      return start_tag[t] + model_inc(length, tenant_cfg[t].weight + 1);
     endfunction
   endclass
 
