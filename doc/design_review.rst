@@ -358,7 +358,9 @@ with the model.
        own span, spans that hold only the rest of its ``2^28`` block, and a
        far list walked when the base enters a new block would remove both.
        Listed as a known issue.
-     - None yet
+     - ``make test``: ``top_review_overflow_walk`` (known failure), whose
+       map of frame 4 misses the deadline. ``make test-long``:
+       ``model_overflow_walk``
    * - DR-28
      - critical
      - A commit that moves every backlogged T-CONT of one port to another
@@ -522,10 +524,15 @@ The table lists what both found.
        between 1 and 2 refiles every T-CONT in the pass in visit order. The
        review's model gave a longest wait of 48 frames under the old rule
        and 32 with the late list.
-     - Not fixed in this revision. A T-CONT whose old and new keys fall in
-       the same list could keep its place (10 frames in the review's
-       model), which changes the specified order. Listed as a known issue.
-     - None yet
+     - Partly fixed. A T-CONT in a late list now keeps its place when a pass
+       update refiles it into the same calendar (DR-52), and the close puts
+       unserved T-CONTs back at the head of the late list (DR-50). With the
+       budget spent, the model's longest wait of a toggled T-CONT over 200
+       frames fell from 84 frames to 8, against 5 for a steady tenant. The
+       specification gives no bound for the wait, and the T-CONTs refiled
+       into buckets still go in visit order. Listed as a known issue.
+     - ``make test``: ``top_review_weight_toggle``. ``make test-long``:
+       ``top_review_weight_toggle_long``, ``model_weight_toggle``
    * - DR-41
      - major
      - Found when ``top_all_granted`` first ran past its deadline checks,

@@ -17,8 +17,13 @@ taken first filed first, and a T-CONT that stays backlogged keeps its finish
 tag as its next start tag. Once the allocation budget is spent, a tenant none
 of whose calendar entries holds an allocation sits out at once instead of
 setting each of them aside, and a T-CONT moved to another tenant costs one
-calendar request, so the pass updates of the ports never wait for each other. Section 6 states what release 1.0 covers and
-which of its figures were measured again.
+calendar request, so the pass updates of the ports never wait for each other.
+At the close of a surplus phase the T-CONTs that it took out of a calendar
+without serving them go back at the head of the late list, in the order in
+which they were taken out, and a pass update leaves a late entry in its
+place. A tenant's start tag is charged exactly, with the remainder of the
+division by its weight carried. Section 6 states what release 1.0 covers
+and which of its figures were measured again.
 
 ## 1. Block diagram
 
@@ -86,17 +91,25 @@ reference model and checks the map rules, and the others are unit tests.
   each tenant, T-CONTs have start-time eligibility and finish-time order,
   with their own virtual time, a wait and a ready calendar, a one-round
   look-ahead and a pipelined reciprocal-weight multiply in place of a divide.
-  A backlogged T-CONT starts each round at its finish tag, and the pass
+  A tenant's start tag is charged by an exact division with a carried
+  remainder, formed by a constant-table multiply, so no tenant runs ahead
+  through rounding. A backlogged T-CONT starts each round at its finish
+  tag, and the pass
   holds every start tag within a frame's words of its tenant's virtual time.
   An allocation budget with set-aside keeps every map within 256 records.
   Once the budget is spent, the calendar sets aside the T-CONTs without an
   allocation on the way to a tenant's next T-CONT, one per port turn, from
-  the grant table's allocation flags (`top_full_load`, `top_weight_raise`,
-  `top_review_select_wait`, `top_review_close_take`,
-  `top_review_chain_budget`, `calendar`, `tcont_sched`, `tenant_sched`).
+  the grant table's allocation flags. The close puts the set-aside, next
+  and unserved current T-CONTs back at the head of their ready late list,
+  so they come first in the next frame in the order in which they were
+  taken out (`top_full_load`, `top_weight_raise`, `top_review_select_wait`,
+  `top_review_close_take`, `top_review_chain_budget`,
+  `top_review_spent_hold`, `top_all_granted`, `calendar`, `tcont_sched`,
+  `tenant_sched`).
 - Calendar queue. Each tenant's calendars have 64 buckets with find-first
   occupancy maps and linked lists in a shared 8,192-node memory, a late list
-  for keys behind the base, taken before every bucket, an overflow list past
+  for keys behind the base and the close's put-backs, taken before every
+  bucket, in which a pass reinsert keeps its place, an overflow list past
   the horizon, and wrap-safe comparisons. Each port has its own request
   channel and queues, so no port's calendar work waits on another port's
   (`top_calendar_wrap`, `top_review_late_owed`, `calendar`, `tcont_sched`).
@@ -265,7 +278,7 @@ of it.
 
 The slack of each unit synthesized on its own is given below, each from
 `make synth SYNTH_BUILD=name`. The calendar, the two schedulers and the
-pass engine were synthesized on this revision, the packer on the revision
+packer were synthesized on this revision, the pass engine on the revision
 before it, which changed it last, and the other units, which did not change,
 on release 1.0. Layout figures of each unit are in Tools, section 6, from
 release 1.0.
@@ -276,18 +289,22 @@ release 1.0.
 | `ccd_cfg_bank` | `host_cfg_bank` | +252.4 |
 | `ccd_frame_seq` | `frame_seq` | +1,891.4 |
 | `ccd_map_writer` | `map_writer` | +600.8 |
-| `ccd_packer` | `packer` | +383.1 |
+| `ccd_packer` | `packer` | +345.8 |
 | `ccd_placer` | `placer` | +661.3 |
 | `ccd_regs` | `host_regs` | +1,806.3 |
 | `ccd_report_ingest` | `report_ingest` | +381.6 |
 | `ccd_sla_engine` | `sla_engine` | +570.1 |
 | `ccd_stats` | `host_stats` | +509.4 |
-| `ccd_tcont_sched` | `tcont_sched` | +139.4 |
-| `ccd_tenant_sched` | `tenant_sched` | +157.5 |
+| `ccd_tcont_sched` | `tcont_sched` | +189.6 |
+| `ccd_tenant_sched` | `tenant_sched` | +54.2 |
 
 The synthesis figures come from netlists with wire loads from area. The
 worst path of the calendar alone runs through its select plan
-(`look_l2`), as did the worst path of the whole block on release 1.0.
+(`look_l2`), as did the worst path of the whole block on release 1.0. The
+slack of that path moved by about 200 ps between builds of unchanged RTL,
+so its margin is less firm than the figure. The worst path of the tenant
+scheduler runs through its winner selection, which this revision did not
+change, and the new charge path has at least +390 ps.
 
 ## 6. Release 1.0
 
@@ -300,10 +317,10 @@ routed netlist proved equal to its RTL), and the synthesized block netlist
 passed `make gate-sim` and `make gate-reset`. The wiring between the units
 is not laid out.
 
-This revision changes the calendar, the T-CONT scheduler, the tenant
-scheduler, the pass engine's scheduler operation, the grant table's export of
-its allocation flags, the reference model and the Interface Specification,
-sections 13.3 to 13.5 and 20.
+This revision and the one before it change the calendar, the T-CONT
+scheduler, the tenant scheduler, the pass engine's scheduler operation, the
+grant table's allocation flags, the reference model and the Interface
+Specification, sections 4.4, 13.1 to 13.5 and 20.
 `make synth` of each changed unit meets 3.215 ns on it (section 5). The
 synthesis of the whole block, the layout of the changed units and the
 netlist runs were not repeated, so their figures are those of release 1.0.
@@ -321,6 +338,25 @@ of all eight ports to one visit per two turns (DR-28). With the moves now one
 calendar request each, `top_review_move_all` ends every pass of the move
 builds at 8,360 cycles, within the budget of 8,450, where the earlier RTL
 ended them at 16,520 cycles.
+
+This revision removes three order faults and a broken invariant. The close
+filed set-aside T-CONTs by key behind the T-CONTs served in the phase, so
+with T-CONTs of weight 32 and the budget spent in every frame the same
+T-CONTs were served first again, and only 5,458 of 8,192 backlogged
+T-CONTs were granted in 8 frames (DR-41). `top_all_granted_w32` now grants
+all 8,192. After a tenant sat out on a zero allocation count, the most owed
+T-CONT was served third (DR-43), and `top_review_spent_hold` now checks the
+order in every map. A pass update that changed a weight moved a late entry
+to the end of its list (DR-52). With every weight of one tenant toggled
+between 1 and 2 in every frame and the budget spent, the model's longest
+wait of a toggled T-CONT fell from 84 frames to 8 (`model_weight_toggle`).
+The rounded charge of a tenant's start tag let tenants whose weights divide
+4,096 unevenly run ahead, so the model alone broke the tenant lag bound of
+the requirements at a round and grain of 32 words (140.3 words against 80
+over 200 frames). With the exact charge it stays at 34.9 words
+(`model_lag_soak_r32_g32`). An overrun that cut a set-aside chain cleared
+the allocation flags that the chain read, so it set aside a whole calendar
+(DR-53), and the flags are now held until the pass.
 
 On the revision before this one, the deadline was met in 18 of the 19
 settings of the full-length sweep, from a round and grain of 32 words to a
@@ -341,12 +377,12 @@ are reported as known failures without failing CI.
 | --- | --- |
 | Deadline missed with one tenant draining at a 32-word round (`top_review_late_drain`) | With every T-CONT of a port in one tenant at a round and grain of 32 words, every dispatch ends a round and the tenant must wait for its next T-CONT's select, so a dispatch takes four port turns. Once a T-CONT has waited a frame it holds 64 saved words, so the 256 T-CONTs served first go back to their calendar holding an allocation, and when the budget is spent the take's select must set aside the 767 T-CONTs ahead of them, one per turn. The map of frame 4 misses 34,000 cycles on every port, latest 35,233 cycles, and later maps are on time (a run with the error limit raised; the test stops at the first failure). The allocation count, which lets a tenant with no allocation left sit out, shortens later frames (512, 256 and then no set-asides) but not this one (Design Review, DR-26, DR-45). A calendar that carries a round end's insert and the select of its take in one turn, or a choice of the next T-CONT two rounds ahead, would shorten the dispatch. |
 | Deadline missed at a 32-word round with light T-CONTs (`top_sweep_r32_g32_mix_long`) | In the full-length sweep at a round and grain of 32 words with heavy and light T-CONTs, `build_within_deadline_a` fails on the port 0 map of frame 4, the first after the queues are primed, and the run stops there. Three quarters of the T-CONTs hold 32 to 80 words, so most dispatches end a round. A run of that build on the revision before this one, with its turns counted, found the calendar busy in 93% of port 0's surplus turns: the insert and select of round ends took 62% of them, set-asides 21% and wait moves 9%, one calendar step per port turn. The full-length run was not repeated on this revision. The other 18 settings of the full-length sweep meet the deadline (section 5). |
-| Overflow walk without a bound (Design Review, DR-27) | A calendar base move walks the whole overflow list, one step per entry, including entries it leaves in place. In a case worked by hand in the review (two weight-64 T-CONTs and 1,000 weight-1 T-CONTs whose start tags are 2^23 ahead of the tenant virtual time, at the reset round) a frame takes about 17,000 walk steps, far past the deadline. No test reaches it. A second overflow level, filed when the base enters its span, would bound it. |
-| Refiling in visit order after a weight change (Design Review, DR-40) | A commit that changes the weights of a tenant's T-CONTs refiles each of them in the pass in visit order. With every weight of one tenant toggled between 1 and 2 in every frame, the review's model gave a longest wait of 32 frames with the late list. No test reaches it. |
-| Tenant lag at a 1,024-word round and a 4,096-word grain (`model_lag_soak_r1024_g4096`) | A dispatch there is a whole round of up to 1,039 words, and a fluid reference started after a tenant took a dispatch ahead can see two dispatches of lag (Interface Specification, section 20). The model alone exceeds the tenant lag bound of the requirements (1,072 words) from frame 33 and reaches 1,265.9 words over 200 frames (`make test-long`). Its T-CONT lag stays within the Test Plan's bound (3,672.0 against 10,004.6 words). |
-| T-CONT lag with heavy and light T-CONTs at a 32-word round (`model_lag_soak_r32_g32_mix`) | The allocation budget is spent in every frame and T-CONTs are set aside, which is outside the conditions of the Test Plan's T-CONT bound. The model alone exceeds that bound from frame 157 and reaches 522.2 words against 463.4 for T-CONT 723 (`make test-long`). Its tenant lag stays at 36.6 words against 80. |
-| Lag with a small surplus budget (`model_lag_soak_budget16`, `model_lag_soak_budget6`) | With assured words on 240 or 250 T-CONTs of tenants 0 to 7, the surplus phase has 16 or 6 allocations, which are spent early in every frame. T-CONTs are set aside and tenants 8 to 15, which hold no guaranteed allocation, sit out. The model alone reaches a tenant lag of 3,413.9 and 8,648.9 words against 80, and a T-CONT lag of 19,347.4 and 19,086.5 words against about 2,068 (`make test-long`). The specification gives no share to a tenant that holds no allocation when the budget is spent. |
-| Cuts of the pass and the surplus phase at the top level | Syncs of a port must be at least 34,000 cycles apart (Interface Specification, section 4.1), and builds end well before that, so a top-level test cuts a build only in its packing phase, with a stalled grant stream (`top_backpressure_overrun`, `top_review_close_take`). Which T-CONTs a build cut in its pass or surplus phase visited is not specified (section 4.4), so the model cannot predict the maps after such a cut, and no top-level test makes one. The tenant scheduler's unit test aborts surplus phases 0 to 10 cycles after their start and later, and `take_within_surplus_a` checks that no take carries into the next build. |
+| Overflow walk without a bound (Design Review, DR-27, `top_review_overflow_walk`) | A calendar base move walks the whole overflow list, one step per entry, including entries it leaves in place. With two weight-64 T-CONTs and 1,020 weight-1 T-CONTs of spread demand at a round of 38,880 words, the model's build of the port 0 map of frame 4 walks 12,086 entries in 12 base moves (`model_overflow_walk`), and the design's map of that frame is not finished 34,000 cycles after its sync (`build_within_deadline_a`, `make test`, listed as a known failure). A second level of 64 spans was planned and reviewed and not adopted (DR-27). Buckets that hold only the base's own span, spans for the rest of its `2^28` block and a far list walked when the base enters a new block would bound the walk. |
+| Wait after weight changes (Design Review, DR-40, `top_review_weight_toggle`) | A commit that changes the weights of a tenant's T-CONTs refiles each of them by its new key in the pass, in visit order. With every weight of one tenant toggled between 1 and 2 in every frame, the model's longest wait of a toggled T-CONT over 200 frames is 1 frame with the budget open and 8 frames with it spent, against 5 for a steady tenant (`model_weight_toggle`, `make test-long`). Late entries now keep their place (DR-52), which brought the spent case down from 84 frames. The specification gives no bound for this wait. |
+| Tenant lag at a 1,024-word round and a 4,096-word grain (`model_lag_soak_r1024_g4096`) | A dispatch there is a whole round of up to 1,039 words, and a fluid reference started after a tenant took a dispatch ahead can see two dispatches of lag (Interface Specification, section 20). The model alone exceeds the tenant lag bound of the requirements (1,072 words) from frame 73 and reaches 1,275.7 words over 200 frames (`make test-long`). Its T-CONT lag stays within the Test Plan's bound. A dispatch limited to about half of `max_alloc` plus the overhead kept every sweep setting within the bound in a model experiment, and was not adopted because it changes the dispatch rule. |
+| T-CONT lag with heavy and light T-CONTs at a 32-word round (`model_lag_soak_r32_g32_mix`) | The allocation budget is spent in every frame and T-CONTs are set aside, which is outside the conditions of the Test Plan's T-CONT bound. The model alone exceeds that bound from frame 112 and reaches 4,482.5 words against 2,331.8 for T-CONT 393 (`make test-long`). Its tenant lag stays at 41.1 words against 80. |
+| Lag with a small surplus budget (`model_lag_soak_budget16`, `model_lag_soak_budget6`) | With assured words on 240 or 250 T-CONTs of tenants 0 to 7, the surplus phase has 16 or 6 allocations, which are spent early in every frame. T-CONTs are set aside and tenants 8 to 15, which hold no guaranteed allocation, sit out. The model alone reaches a tenant lag of 3,354.5 and 6,951.3 words against 80, and a T-CONT lag of 19,286.0 and 19,055.4 words against about 2,068 (`make test-long`). The specification gives no share to a tenant that holds no allocation once the budget is spent. A reserve of one allocation for each candidate tenant that holds none brought the 16-allocation run to 41.6 words in a model experiment, and was not built, because the tenant scheduler would have to decide it with takes in flight. |
+| Cuts of the pass and the surplus phase at the top level | Syncs of a port must be at least 34,000 cycles apart (Interface Specification, section 4.1), and builds end well before that, so a top-level test cuts a build only in its packing phase, with a stalled grant stream (`top_backpressure_overrun`, `top_review_close_take`). Which T-CONTs a build cut in its pass or surplus phase visited, and the tenant tags that a cut surplus phase leaves, are not specified (section 4.4), so the model cannot predict the maps after such a cut, and no top-level test makes one. The tenant scheduler's unit test aborts surplus phases 0 to 10 cycles after their start and later, and `take_within_surplus_a` checks that no take carries into the next build. |
 | Token debits of a cut build | A T-CONT that the pass visited in a build cut by an overrun keeps the debits of its buckets, although no map is sent, as the Interface Specification allows (section 4.4). A T-CONT with 16 or more assured words per frame is refilled in full the next frame. One with fewer, which saves across frames to reach a grant, can lose what it saved. |
 | Mutants M07 and M25 are waived | M07 exchanges the flop and macro builds of one memory, which no test can tell apart by function. M25 changes only the cost that ranks macro tilings, so the behaviour is unchanged. |
 | Checks are bounded | The calendar lists and the packer record order have no failure within depth 30, and the allocation budget and dispatch size none within depth 46. `make formal-deep` checks the calendar to depth 33, within which a hand run of the M24 copy failed, and M27 was not found within depth 34. The tenant scheduler check never reaches a second build. That a port's build ends within its bound is checked only in simulation (`build_within_deadline_a`). See the Proofs document, sections 3 to 6. |
