@@ -504,6 +504,12 @@ by the assertion or testbench check named.
        that tie them to the membership shadow, and these are not written. A
        deeper bounded check takes longer than the CI time target allows.
      - the calendar checker in the calendar unit tests
+   * - the exact tenant charge and its remainder
+     - The tenant harness leaves out the tag unit, and the proof front end
+       does not take the checker's implications.
+     - ``ccd_tenant_charge_sva``, bound in the tenant scheduler unit test
+       and at the top level, which compares each charge with a division of
+       its own and keeps the remainder below the weight
 
 ``build_within_deadline_a`` counts from each accepted sync of a port until
 its build is done and the TLAST record of the port has then been
