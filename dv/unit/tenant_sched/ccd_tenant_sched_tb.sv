@@ -9,6 +9,7 @@ module ccd_tenant_sched_tb;
   import ccd_sched_model_pkg::*;
 
   localparam int WatchdogCycles = 6_000_000;
+  localparam int ErrorLimit = 200;
   localparam int ActiveTconts = 48;
 
   // ==========================================================================
@@ -451,6 +452,15 @@ module ccd_tenant_sched_tb;
   int        checks;
   model_port model     [PORTS];
   semaphore  pass_lock;
+
+  // A run that has already failed stops, so that a broken design ends within
+  // the wall-clock limit instead of finishing every scenario
+  always @(posedge clk) begin
+    if (errors >= ErrorLimit) begin
+      $display("ERROR: %0d errors by cycle %0d, the run stops", errors, cycle);
+      $fatal(1);
+    end
+  end
 
   typedef struct {
     int tenant;
