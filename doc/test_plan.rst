@@ -420,8 +420,8 @@ Point                                      Event                                
                                            entry
 ``cover_close_take_queued``                a surplus phase ends while a take of the last   ``top_full_load``
                                            dispatch is queued
-``cover_close_after_take``                 the close ends the round that such a take       ``top_full_load``
-                                           began, with nothing served
+``cover_close_after_take``                 the close puts back the T-CONT that such a      ``top_full_load``
+                                           take made current, with nothing served
 =========================================  ==============================================  ===========================
 
 An allocation whose placement from the cursor would pass word 38,879 cannot

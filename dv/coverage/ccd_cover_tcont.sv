@@ -107,9 +107,10 @@ module ccd_cover_tcont
     end
   end
 
-  // The close ends the fresh round of the T-CONT that the take made current
-  assign step_after_take = op_valid_s0 && phase_step_s0 && op_s0.op == OP_ROUND_END &&
-      op_s0.closing && queued_at_close[op_s0.port][op_s0.tenant] && op_s0.round.served == '0;
+  // The close puts back the T-CONT that the take made current, its fresh
+  // round unserved
+  assign step_after_take = op_valid_s0 && phase_step_s0 && op_s0.op == OP_RESTORE &&
+      queued_at_close[op_s0.port][op_s0.tenant];
 
   cover_close_take_queued :
   cover property (@(posedge clk) rst_n && close_queued);

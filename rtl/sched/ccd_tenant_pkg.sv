@@ -7,9 +7,6 @@ package ccd_tenant_pkg;
   import ccd_pkg::*;
   import ccd_sched_pkg::*;
 
-  // Tenant charge remainder, below the largest weight of 64
-  localparam int unsigned REMAINDER_W = WEIGHT_W;
-
   // ==========================================================================
   // Port sequence and the work of one port turn
   // ==========================================================================

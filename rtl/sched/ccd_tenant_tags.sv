@@ -182,6 +182,7 @@ module ccd_tenant_tags
   // Exact tenant charge: floor(n / w[t]) and n mod w[t]
   // ==========================================================================
 
+  localparam int unsigned RemainderW = WEIGHT_W;
   localparam int unsigned ChargeWordW = 13;
   localparam int unsigned MultiplierW = 26;
   localparam int unsigned MultiplierLowW = 13;
@@ -221,35 +222,35 @@ module ccd_tenant_tags
   typedef struct packed {
     logic [MultiplierW-1:0]  multiplier;
     logic [ShiftW-1:0]       shift;
-    logic [REMAINDER_W-1:0]  remainder;
+    logic [RemainderW-1:0]   remainder;
     logic [WEIGHT_VAL_W-1:0] weight;
   } divide_operands_t;
 
   typedef struct packed {
     logic [ChargeWordW+MultiplierLowW-1:0]  product_low;
     logic [ChargeWordW+MultiplierHighW-1:0] product_high;
-    logic [REMAINDER_W+MultiplierW-1:0]     product_remainder;
+    logic [RemainderW+MultiplierW-1:0]      product_remainder;
     logic [ShiftW-1:0]                      shift;
-    logic [REMAINDER_W-1:0]                 remainder;
+    logic [RemainderW-1:0]                  remainder;
     logic [WEIGHT_VAL_W-1:0]                weight;
   } divide_products_t;
 
   typedef struct packed {
     logic [QuotientW-1:0]    quotient;
-    logic [REMAINDER_W-1:0]  remainder;
+    logic [RemainderW-1:0]  remainder;
     logic [WEIGHT_VAL_W-1:0] weight;
   } divide_result_t;
 
-  logic             [      PORTS-1:0][TENANTS-1:0][REMAINDER_W-1:0] remainder_stored;
-  logic             [      PORTS-1:0][TENANTS-1:0][REMAINDER_W-1:0] remainder_read;
-  logic             [      PORTS-1:0][TENANTS-1:0][   WEIGHT_W-1:0] weight_before;
-  logic                                                             divide_valid_s4;
-  divide_operands_t                                                 divide_s5;
-  logic             [ChargeWordW-1:0]                               charge_words_s5;
-  divide_products_t                                                 divide_s6;
-  logic             [   ProductW-1:0]                               product_s6;
-  logic             [  QuotientW-1:0]                               quotient_s6;
-  divide_result_t                                                   divide_s7;
+  logic             [      PORTS-1:0][TENANTS-1:0][RemainderW-1:0] remainder_stored;
+  logic             [      PORTS-1:0][TENANTS-1:0][RemainderW-1:0] remainder_read;
+  logic             [      PORTS-1:0][TENANTS-1:0][  WEIGHT_W-1:0] weight_before;
+  logic                                                            divide_valid_s4;
+  divide_operands_t                                                divide_s5;
+  logic             [ChargeWordW-1:0]                              charge_words_s5;
+  divide_products_t                                                divide_s6;
+  logic             [   ProductW-1:0]                              product_s6;
+  logic             [  QuotientW-1:0]                              quotient_s6;
+  divide_result_t                                                  divide_s7;
 
   // A weight changed by a flip that the boundary has not yet seen reads as
   // a zero remainder. This keeps r[t] below w[t] for any dispatch that a
@@ -315,23 +316,23 @@ module ccd_tenant_tags
   end
 
   // Stage 7: the low six bits of n are r[t], because 4,096 * q has none
-  tag_t                   charge_s7;
-  logic [REMAINDER_W-1:0] remainder_charged_s7;
+  tag_t                  charge_s7;
+  logic [RemainderW-1:0] remainder_charged_s7;
 
   assign charge_s7 = TAG_W'(divide_s7.quotient);
   assign remainder_charged_s7 = divide_s7.remainder -
-                                REMAINDER_W'(divide_s7.quotient[REMAINDER_W-1:0] *
-                                             divide_s7.weight[REMAINDER_W-1:0]);
+                                RemainderW'(divide_s7.quotient[RemainderW-1:0] *
+                                             divide_s7.weight[RemainderW-1:0]);
 
   // Charge and clamp side by side. The clamp wins when the charged tag lies
   // after it, that is when clamp - (start + charge) is negative, and equal
   // tags keep the charge.
-  tag_t                   start_charged_s7;
-  tag_t                   clamp_over_s7;
-  logic                   clamp_wins_s7;
-  tag_t                   start_new_s7;
-  logic [REMAINDER_W-1:0] remainder_new_s7;
-  tag_t                   vtime_new_s7;
+  tag_t                  start_charged_s7;
+  tag_t                  clamp_over_s7;
+  logic                  clamp_wins_s7;
+  tag_t                  start_new_s7;
+  logic [RemainderW-1:0] remainder_new_s7;
+  tag_t                  vtime_new_s7;
 
   assign start_charged_s7 = tag_s7.start + charge_s7;
   assign clamp_over_s7 = tag_s7.clamp_gap - charge_s7;

@@ -7,18 +7,18 @@ module ccd_tenant_charge_sva
   import ccd_sched_pkg::*;
   import ccd_tenant_pkg::*;
 (
-    input logic                                                        clk,
-    input logic                                                        rst_n,
-    input tenant_cfg_t [      PORTS-1:0][TENANTS-1:0]                  cfg_all_tenant,
-    input logic        [      PORTS-1:0][TENANTS-1:0][REMAINDER_W-1:0] remainder_stored,
-    input logic        [      PORTS-1:0][TENANTS-1:0][   WEIGHT_W-1:0] weight_before,
-    input logic                                                        tns_tags_valid_s4,
-    input turn_t                                                       tns_tags_turn_s4,
-    input logic                                                        tns_tags_valid_s5,
-    input charge_t                                                     tns_tags_charge_s5,
-    input logic        [      PORTS-1:0][TENANTS-1:0]                  start_write_s7,
-    input tag_t                                                        charge_s7,
-    input logic        [REMAINDER_W-1:0]                               remainder_charged_s7
+    input logic                                                  clk,
+    input logic                                                  rst_n,
+    input tenant_cfg_t [   PORTS-1:0][TENANTS-1:0]               cfg_all_tenant,
+    input logic        [   PORTS-1:0][TENANTS-1:0][WEIGHT_W-1:0] remainder_stored,
+    input logic        [   PORTS-1:0][TENANTS-1:0][WEIGHT_W-1:0] weight_before,
+    input logic                                                  tns_tags_valid_s4,
+    input turn_t                                                 tns_tags_turn_s4,
+    input logic                                                  tns_tags_valid_s5,
+    input charge_t                                               tns_tags_charge_s5,
+    input logic        [   PORTS-1:0][TENANTS-1:0]               start_write_s7,
+    input tag_t                                                  charge_s7,
+    input logic        [WEIGHT_W-1:0]                            remainder_charged_s7
 );
 
   // The largest dispatch: max_alloc of 4,096 words and a tail under 16
@@ -27,7 +27,7 @@ module ccd_tenant_charge_sva
   typedef struct packed {
     logic [PORT_W-1:0]       port;
     logic [TENANT_W-1:0]     tenant;
-    logic [REMAINDER_W-1:0]  remainder;
+    logic [WEIGHT_W-1:0]     remainder;
     logic [WEIGHT_VAL_W-1:0] weight;
     logic [WORD_W-1:0]       words;
   } expect_t;
@@ -42,14 +42,14 @@ module ccd_tenant_charge_sva
 `ifndef FORMAL
   for (genvar port = 0; port < PORTS; port++) begin : g_port
     for (genvar tenant = 0; tenant < TENANTS; tenant++) begin : g_tenant
-      logic [REMAINDER_W-1:0] remainder_now;
+      logic [WEIGHT_W-1:0] remainder_now;
       assign remainder_now = (weight_before[port][tenant] == cfg_all_tenant[port][tenant].weight) ?
                              remainder_stored[port][tenant] : '0;
 
       remainder_below_weight_a :
       assert property (@(posedge clk) disable iff (!rst_n)
         cfg_all_tenant[port][tenant].enable |->
-          remainder_now <= REMAINDER_W'(cfg_all_tenant[port][tenant].weight));
+          remainder_now <= WEIGHT_W'(cfg_all_tenant[port][tenant].weight));
     end
   end
 
