@@ -955,8 +955,62 @@ section 2.4, each measured by ``make build/test/<run>/result`` and all part
 of ``make test-long``. The model follows the Changchun-DBA Interface
 Specification, sections 13.2 to 13.5, with the exact tenant charge and its
 remainder, the finish tag over the smaller of ``grain`` and ``max_alloc``,
-the late list and the hold of a tenant with no allocation left. The limits
-are the bounds of section 2.3. The sit-outs count the backlogged tenants
-that sat out, and in these runs each of them was a hold that kept a T-CONT.
+the late list with the put-back of unserved T-CONTs at its head, the pass
+reinsert kept in place and the hold of a tenant with no allocation left.
+The limits are the bounds of section 2.3. The sit-outs count the backlogged
+tenants that sat out, and in these runs each of them was a hold that kept
+a T-CONT.
 
-==================================  =====  ================  ===================  =========================  ===========  ========  ======
+==================================  =====  ================  ===================  =========================  ===========  ========  =============
+Run                                 Maps   Tenant lag        T-CONT lag           T-CONT with the            Set-asides   Sit-outs  Window moves
+                                           (limit)           (limit)              largest lag
+==================================  =====  ================  ===================  =========================  ===========  ========  =============
+``model_lag_soak``                  1,600  88.5 (1,072)      1,923.6 (5,943.1)    port 0, tenant 10,         0            0         0
+                                                                                  T-CONT 58, frame 166
+``model_lag_soak_r32_g32``          1,600  34.9 (80)         2,120.2 (2,327.4)    port 0, tenant 9,          875,888      0         0
+                                                                                  T-CONT 777, frame 212
+``model_lag_soak_r32_g32_mix``      1,600  41.1 (80)         4,482.5 (2,331.8)    port 0, tenant 9,          156,024      0         0
+                                                                                  T-CONT 393, frame 158
+``model_lag_soak_r1024_g4096``      1,600  1,275.7 (1,072)   2,001.9 (10,385.1)   port 0, tenant 9,          0            0         0
+                                                                                  T-CONT 201, frame 114
+``model_lag_soak_budget16``         1,600  3,354.5 (80)      19,286.0 (2,068.2)   port 0, tenant 14,         693,976      5,480     116,040
+                                                                                  T-CONT 78, frame 212
+``model_lag_soak_budget6``          1,600  6,951.3 (80)      19,055.4 (2,067.6)   port 0, tenant 14,         566,896      6,472     152,672
+                                                                                  T-CONT 846, frame 212
+==================================  =====  ================  ===================  =========================  ===========  ========  =============
+
+``model_lag_soak`` and ``model_lag_soak_r32_g32`` pass. Their least T-CONT
+margins are 3,809.9 words (T-CONT 302, frame 172) and 53.8 words (T-CONT
+953, frame 212). With the tenant start tag charged by ``INC(q, w[t])``, as
+in the revision before, ``model_lag_soak_r32_g32`` exceeded the tenant
+bound from frame 127 and reached 140.3 words, because the tenants whose
+weights divide 4,096 unevenly were charged less than their words and ran
+ahead. With the exact charge its tenant lag stays at 34.9 words over the
+200 frames, although the allocation budget is still spent in every frame.
+
+The other four runs fail and are listed as known failures in the
+``Makefile``:
+
+* ``model_lag_soak_r32_g32_mix`` keeps the tenant bound, but a T-CONT of
+  tenant 9 exceeds its T-CONT bound from frame 112 and the largest lag
+  reaches 4,482.5 words against 2,331.8. The run sets T-CONTs aside in
+  every frame, which is outside the conditions of the bound (section 2.3).
+* ``model_lag_soak_r1024_g4096`` exceeds the tenant bound from frame 73
+  (tenant 11, 1,270.8 words) and reaches 1,275.7 words. A dispatch there is
+  a whole round of up to 1,039 words, and a reference started after a
+  tenant took a dispatch ahead can see two dispatches of lag (Interface
+  Specification, section 20). Its T-CONT lag stays within the bound.
+* ``model_lag_soak_budget16`` and ``model_lag_soak_budget6`` leave 16 and 6
+  allocations to the surplus phase. They are spent early in every frame, so
+  T-CONTs are set aside and tenants 8 to 15, which hold no guaranteed
+  allocation, sit out from frame 13 on. The window of the pass also moves
+  tags. Both bounds are exceeded by far, and the lag grows with the run.
+
+The other settings of the sweep of section 5 (rounds of 32, 80, 128, 1,024
+and 38,880 words at grains of 32, 64 and 4,096 words) were run once for 200
+frames with ``+round`` and ``+grain`` set, outside make, on the model with
+the exact tenant charge but before the close put-back and the kept
+reinsert, so no target repeats them and their figures are not of this
+revision. All twelve that no run above covers passed. The closest tenant
+margins were at a grain of 4,096 words, 112.8 words against 128 at a round
+of 80 and 159.2 words against 176 at a round of 128.

@@ -200,11 +200,11 @@ figures of the use cases of the requirements.
 | One, full load | granted words plus overhead | at least 99% of the frame | 99.856% (lowest of 1,600 measured maps) (revision before) | `make test-long` (`top_full_load_soak`) |
 | One, full load | non-assured words against the weighted share, weights 1 to 64 | within 1% | 0.206% (largest over every port and tenant, 200 frames) (revision before) | `make test-long` (`top_full_load_soak`) |
 | One, full load | tenant and T-CONT lag over 200 frames | tenant at most 1,072 words, T-CONT within the Test Plan's bound | tenant 96.8 words, T-CONT 2,739.3 words against a bound of 5,940.8 (revision before) | `make test-long` (`top_full_load_soak`) |
-| One, full load | tenant lag behind its fluid share | at most one allocation plus one overhead (1,072 words) | 76.3 words, and 1,149.9 words of T-CONT lag against a bound of 6,062.7 | `make test` (`top_full_load`, 4 frames) |
+| One, full load | tenant lag behind its fluid share | at most one allocation plus one overhead (1,072 words) | 75.1 words, and 1,149.8 words of T-CONT lag against a bound of 6,062.7 | `make test` (`top_full_load`, 4 frames) |
 | One, full load | last record with a commit in every frame, 19 settings of round (32 to 38,880 words), grain (32 to 4,096 words) and mix, eight ports, 1,024 backlogged T-CONTs and 256 allocations a port | at most 34,000 cycles | 18 of 19 settings met it with every map equal to the model, latest 26,738 cycles (round and grain of 32 words), see the table below. At a round and grain of 32 words with heavy and light T-CONTs a map ended late (section 7) (revision before) | `make test-long` (`top_sweep_*_long`, 32 measured frames each) |
-| One, full load | the same at CI length, six settings | at most 34,000 cycles | every map equal to the model and on time in all six: 24,354 cycles at a round and grain of 32 words, 20,386 at 80 and 64, 15,914 at 128 and 4,096, 17,738 at 1,024 and 32, 15,140 at 1,024 and 64 with the mix, and 9,442 at 38,880 and 4,096, each the latest of 112 maps | `make test` (`top_sweep_*`, 3 measured frames each) |
-| One, full load | last record at the smallest round and grain with a commit in every frame, and with long set-aside chains | at most 34,000 cycles | 25,002 cycles, latest of 600 maps at a round and grain of 32 words (revision before), and 20,708 cycles with 48,640 set-asides in the chain test | `make test-long` (`top_worst_case_long`, 64 frames), `make test` (`top_review_chain_budget`) |
-| One, full load | every backlogged T-CONT granted, T-CONTs of weight one, round of 80 words | every T-CONT in 8 frames | 8,192 of 8,192 in 8 frames, and 8,192 of 8,192 in 128 frames at a round of 1,024 words (`top_all_granted_long`). With T-CONTs of weight 32, 8,192 of 8,192 in 8 frames (`top_all_granted_w32`, `make test-long`) | `make test` (`top_all_granted`) |
+| One, full load | the same at CI length, six settings | at most 34,000 cycles | every map equal to the model and on time in all six: 26,186 cycles at a round and grain of 32 words, 21,074 at 80 and 64, 15,362 at 128 and 4,096, 17,778 at 1,024 and 32, 14,876 at 1,024 and 64 with the mix, and 9,442 at 38,880 and 4,096, each the latest of 112 maps | `make test` (`top_sweep_*`, 3 measured frames each) |
+| One, full load | last record at the smallest round and grain with a commit in every frame, and with long set-aside chains | at most 34,000 cycles | 25,818 cycles, latest of 112 maps at a round and grain of 32 words, and 20,708 cycles with 48,640 set-asides in the chain test, and 25,002 cycles over 600 maps in the 64-frame run (revision before) | `make test` (`top_worst_case`, `top_review_chain_budget`), `make test-long` (`top_worst_case_long`) |
+| One, full load | every backlogged T-CONT granted, T-CONTs of weight one, round of 80 words | every T-CONT in 8 frames | 8,192 of 8,192 in 8 frames, each within the order bound of 7 maps, and 8,192 of 8,192 in 128 frames at a round of 1,024 words (`top_all_granted_long`, revision before). With T-CONTs of weight 32, 8,192 of 8,192 in 8 frames, where the revision before granted 5,458 (`top_all_granted_w32`, `make test-long`) | `make test` (`top_all_granted`) |
 | Two, reconfiguration | each commit governs exactly the second frame after it | every commit | 1,536 of 1,536 accepted commits (release 1.0) | `make test-long` (`top_reconfig_long`, 200 frames, a commit in every frame) |
 | Two, reconfiguration | no untouched T-CONT misses an assured word | every map | 104,482 T-CONT maps checked (release 1.0) | `make test-long` (`top_reconfig_long`) |
 | Two, reconfiguration | no grant names a disabled T-CONT | every map | 3,584 maps of T-CONTs under a deleted tenant (release 1.0) | `make test-long` (`top_reconfig_long`) |
@@ -256,25 +256,22 @@ The second table gives the checks of the whole design.
 
 | Check | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Line coverage of the shipped RTL | at least 90% | 99.00% (5,047 of 5,098 lines) | `make coverage` |
-| Branch coverage of the shipped RTL | at least 90% | 98.12% (1,984 of 2,022 arms) | `make coverage` |
-| Cover points of the Test Plan | every one | 67 of 67 | `make coverage` |
-| Tests | every one passes | 62 of 63 pass, and `top_review_late_drain` fails as listed in section 7 | `make test` |
-| Mutants (deliberate test bugs) killed | every one, at most two waived | 28 of 30, M07 and M25 waived. In the CI run M12 was reported as gone, because a new reset line of the same text made its line ambiguous. Its row now names its line again, and `make build/mutants/M12/verdict` killed it | `make mutants` |
+| Line coverage of the shipped RTL | at least 90% | 98.74% (5,114 of 5,179 lines) | `make coverage` |
+| Branch coverage of the shipped RTL | at least 90% | 98.15% (2,019 of 2,057 arms) | `make coverage` |
+| Cover points of the Test Plan | every one | 67 of 68 in the CI run, `cover_close_after_take` missed, because its event, a close that ends an unserved round, no longer occurs. It now watches the put-back of that T-CONT, and its rerun is given below | `make coverage` |
+| Tests | every one passes | 63 of 65 pass, and `top_review_late_drain` and `top_review_overflow_walk` fail as listed in section 7 | `make test` |
+| Mutants (deliberate test bugs) killed | every one, at most two waived | 27 of 30 in the CI run, M07 and M25 waived. M11 was not killed in it: its tenant scheduler run, which the longer test now makes, reached the wall-clock limit while it reported errors. The test now stops after 200 errors, and `make build/mutants/M11/verdict` then killed it | `make mutants` |
 | Proof jobs | every job passes | 6 of 6. FIFO, stream slice and tenant selection are proved unbounded. The calendar lists with their late lists, its per-port queue and progress bound, and the packer record order have no failure within depth 30, and the allocation budget and dispatch size none within depth 46. | `make formal` |
 | Second simulator, `top_guaranteed` with every checker | pass | passed, 64 maps equal to the model. In the CI run below it failed to compile, because the tenant move case called a frame comparison that two imported packages offer. The call now names its package, and `make test-sim2` passed on this revision | `make formal` (runs `make test-sim2`) |
 | Worst setup slack of the whole block, 3.215 ns, slow corner | 0 ps or more | +143.9 ps (1,104,590 cells, 242,000 registers) on release 1.0, not repeated on this revision | `make synth SYNTH_BUILD=top` |
 | Layout of the units | every unit | 12 of 12 passed on release 1.0, each with every net routed, no router violation, no negative setup or hold slack at the slow and the fast corner, and its routed netlist proved equal to its RTL. The calendar, the two schedulers and the packer changed since and were not laid out again | `make pnr.<build>` |
 | Netlist from an unknown state leaves reset with every control output known | pass | passed, 20,014 cycles, on the release 1.0 netlist | `make gate-reset` |
 | Top-level test on the synthesized block netlist | pass | passed on the release 1.0 netlist, `top_merge_frame_end` on port 0 over six frames, 41 maps equal to the model | `make gate-sim` |
-| CI, `bash .ci/run` on eight cores | about 30 minutes | 38 min 4 s and 253 CPU-minutes, on the revision before the package-name fix of the second simulator, exit 1 from that job alone. Two top-level tests, a unit synthesis and the rerun of the second simulator shared the machine for about its first 30 minutes | `.ci/run` |
-| CI, `bash .ci/run` on two cores | well within 120 minutes | 1 h 48 min and 213 CPU-minutes, on the revision before the late list with the same test list, so not met. It ended with exit 1 on a proof job whose checker the proof front end refused, since rewritten | `.ci/run` |
+| CI, `bash .ci/run` on eight cores | about 30 minutes | 54 min 44 s and 348 CPU-minutes, exit 1 from lint (an unused package parameter), the M11 time-out and the cover point above, each fixed after it. Five integration tests shared the machine for about its first 17 minutes, and a mutant rerun for about 12 minutes near its end | `.ci/run` |
+| CI, `bash .ci/run` on two cores | well within 120 minutes | not measured on this revision. The last figure, 1 h 48 min and 213 CPU-minutes on an older revision, did not meet it, and this revision runs more CPU-minutes, so it is not met | `.ci/run` |
 
-Both CI times were measured in a clean clone with an empty home folder with
-GNU time (`/usr/bin/time -v bash .ci/run`), the two-core one with
-`JOBS=2 taskset -c 0,1`. Other jobs of the machine shared the two cores of
-that run for about its first 20 minutes. Its builds took about 55 minutes
-of it.
+The eight-core CI time was measured in a clean clone with an empty home
+folder with GNU time (`/usr/bin/time -v bash .ci/run`).
 
 The slack of each unit synthesized on its own is given below, each from
 `make synth SYNTH_BUILD=name`. The calendar, the two schedulers and the
