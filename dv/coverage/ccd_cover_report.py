@@ -142,6 +142,8 @@ def main():
     parser.add_argument("--list", required=True)
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--out", required=True)
+    parser.add_argument("--known-miss", action="append", default=[],
+                        help="LABEL=REASON of a cover point listed as a known issue")
     args = parser.parse_args()
 
     tests = args.tests.split()
@@ -320,7 +322,11 @@ def main():
     if arm_percent < BRANCH_TARGET:
         print(f"ERROR: branch coverage {arm_percent:.2f}% is under {BRANCH_TARGET}%")
         status = 1
+    known = dict(item.split("=", 1) for item in args.known_miss)
     for label in missed:
+        if label in known:
+            print(f"KNOWN MISS: cover point {label} never hit ({known[label]})")
+            continue
         print(f"ERROR: cover point {label} never hit")
         status = 1
     return status

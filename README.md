@@ -258,7 +258,7 @@ The second table gives the checks of the whole design.
 | --- | --- | --- | --- |
 | Line coverage of the shipped RTL | at least 90% | 98.74% (5,114 of 5,179 lines) | `make coverage` |
 | Branch coverage of the shipped RTL | at least 90% | 98.15% (2,019 of 2,057 arms) | `make coverage` |
-| Cover points of the Test Plan | every one | 67 of 68 in the CI run, `cover_close_after_take` missed, because its event, a close that ends an unserved round, no longer occurs. It now watches the put-back of that T-CONT, and its rerun is given below | `make coverage` |
+| Cover points of the Test Plan | every one | 67 of 68 in the CI run. `cover_close_after_take` was missed, because its event, a close that ends a round with nothing served, no longer occurs: such a T-CONT is now put back. It now watches the put-back, was not hit by `top_full_load` in a rerun, and is listed as a known issue (section 7) | `make coverage` |
 | Tests | every one passes | 63 of 65 pass, and `top_review_late_drain` and `top_review_overflow_walk` fail as listed in section 7 | `make test` |
 | Mutants (deliberate test bugs) killed | every one, at most two waived | 27 of 30 in the CI run, M07 and M25 waived. M11 was not killed in it: its tenant scheduler run, which the longer test now makes, reached the wall-clock limit while it reported errors. The test now stops after 200 errors, and `make build/mutants/M11/verdict` then killed it | `make mutants` |
 | Proof jobs | every job passes | 6 of 6. FIFO, stream slice and tenant selection are proved unbounded. The calendar lists with their late lists, its per-port queue and progress bound, and the packer record order have no failure within depth 30, and the allocation budget and dispatch size none within depth 46. | `make formal` |
@@ -381,6 +381,7 @@ are reported as known failures without failing CI.
 | Lag with a small surplus budget (`model_lag_soak_budget16`, `model_lag_soak_budget6`) | With assured words on 240 or 250 T-CONTs of tenants 0 to 7, the surplus phase has 16 or 6 allocations, which are spent early in every frame. T-CONTs are set aside and tenants 8 to 15, which hold no guaranteed allocation, sit out. The model alone reaches a tenant lag of 3,354.5 and 6,951.3 words against 80, and a T-CONT lag of 19,286.0 and 19,055.4 words against about 2,068 (`make test-long`). The specification gives no share to a tenant that holds no allocation once the budget is spent. A reserve of one allocation for each candidate tenant that holds none brought the 16-allocation run to 41.6 words in a model experiment, and was not built, because the tenant scheduler would have to decide it with takes in flight. |
 | Cuts of the pass and the surplus phase at the top level | Syncs of a port must be at least 34,000 cycles apart (Interface Specification, section 4.1), and builds end well before that, so a top-level test cuts a build only in its packing phase, with a stalled grant stream (`top_backpressure_overrun`, `top_review_close_take`). Which T-CONTs a build cut in its pass or surplus phase visited, and the tenant tags that a cut surplus phase leaves, are not specified (section 4.4), so the model cannot predict the maps after such a cut, and no top-level test makes one. The tenant scheduler's unit test aborts surplus phases 0 to 10 cycles after their start and later, and `take_within_surplus_a` checks that no take carries into the next build. |
 | Token debits of a cut build | A T-CONT that the pass visited in a build cut by an overrun keeps the debits of its buckets, although no map is sent, as the Interface Specification allows (section 4.4). A T-CONT with 16 or more assured words per frame is refilled in full the next frame. One with fewer, which saves across frames to reach a grant, can lose what it saved. |
+| Cover point `cover_close_after_take` not reached | A close that finds a tenant's take still queued now puts the T-CONT that the take made current back at the head of the late list instead of ending its unserved round. The cover point was moved to that put-back, and no CI test was shown to reach it (`top_full_load` did not in a rerun). It is reported as a known miss by `make coverage` and does not fail it. |
 | Mutants M07 and M25 are waived | M07 exchanges the flop and macro builds of one memory, which no test can tell apart by function. M25 changes only the cost that ranks macro tilings, so the behaviour is unchanged. |
 | Checks are bounded | The calendar lists and the packer record order have no failure within depth 30, and the allocation budget and dispatch size none within depth 46. `make formal-deep` checks the calendar to depth 33, within which a hand run of the M24 copy failed, and M27 was not found within depth 34. The tenant scheduler check never reaches a second build. That a port's build ends within its bound is checked only in simulation (`build_within_deadline_a`). See the Proofs document, sections 3 to 6. |
 | Wiring between units | The units are laid out one by one, and the wiring between them is not laid out. See Tools, section 6. |
