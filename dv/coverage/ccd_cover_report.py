@@ -322,7 +322,7 @@ def main():
     if arm_percent < BRANCH_TARGET:
         print(f"ERROR: branch coverage {arm_percent:.2f}% is under {BRANCH_TARGET}%")
         status = 1
-    known = dict(item.split("=", 1) for item in args.known_miss)
+    known = dict(item.split("=", 1) for item in args.known_miss if item)
     for label in missed:
         if label in known:
             print(f"KNOWN MISS: cover point {label} never hit ({known[label]})")
