@@ -103,6 +103,7 @@ coverage=()
 # Plusargs of the caller, such as the mutant runs' stop at the first error
 read -ra extra <<< "${SIM_ARGS:-}"
 
+failure_lines='ERROR|%Error|%Fatal|[Aa]ssertion failed'
 verdict=PASS
 if [[ ! -x $build/sim ]]; then
   verdict="FAIL build (see $dir/build.log)"
@@ -115,7 +116,7 @@ else
   code=$?
   if ((code != 0)); then
     verdict="FAIL exit code $code (see $dir/run.log)"
-  elif grep -qE 'ERROR|%Error|%Fatal|[Aa]ssertion failed' "$dir/run.log"; then
+  elif grep -qE "$failure_lines" "$dir/run.log"; then
     verdict="FAIL error in $dir/run.log"
   elif ! grep -q 'TEST PASSED' "$dir/run.log"; then
     verdict="FAIL no pass line in $dir/run.log"
@@ -124,11 +125,67 @@ else
   fi
 fi
 
-# Known failures are reported without failing the run
+# -----------------------------------------------------------------------------
+# Known failures
+# -----------------------------------------------------------------------------
+
+# A known failure passes CI only when it ends as listed. Its ending is a
+# checker, then fields such as "port 0" and "frame 4", separated by commas,
+# and optionally "; also" and more checkers that may fail later in the run.
+# The first failure line must name the checker and carry each field as its
+# first field of that name, and every later failure line must name a checker
+# of the ending. The run must have stopped on its own with exit code 1.
+# Errors that the testbench left unprinted cannot be judged, so that line
+# counts as another failure.
+closing_lines='TEST FAILED|Verilog \$stop'
+
+trim() {
+  local text=$1
+  text=${text#"${text%%[![:space:]]*}"}
+  printf '%s' "${text%"${text##*[![:space:]]}"}"
+}
+
+first_field() {
+  grep -oE "(^|[^[:alnum:]_-])$1 [0-9]+" <<< "$2" | head -n 1 | grep -oE "$1 [0-9]+\$"
+}
+
+judge_ending() {
+  local expected also field line first named checker
+  local -a fields more checkers failures
+  IFS=';' read -r expected also <<< "$KNOWN_ENDING"
+  IFS=',' read -ra fields <<< "$expected"
+  checkers=("$(trim "${fields[0]}")")
+  also=$(trim "${also#*also}")
+  if [[ -n $also ]]; then
+    IFS=',' read -ra more <<< "$also"
+    for field in "${more[@]}"; do checkers+=("$(trim "$field")"); done
+  fi
+  mapfile -t failures < <(grep -E "$failure_lines" "$dir/run.log" | grep -vE "$closing_lines")
+  first=${failures[0]:-}
+  [[ -n $first ]] || { echo "no failure line"; return 1; }
+  grep -qwF -- "${checkers[0]}" <<< "$first" || { echo "first failure: $first"; return 1; }
+  for field in "${fields[@]:1}"; do
+    field=$(trim "$field")
+    [[ $(first_field "${field% *}" "$first") == "$field" ]] || { echo "first failure: $first"; return 1; }
+  done
+  for line in "${failures[@]:1}"; do
+    named=0
+    for checker in "${checkers[@]}"; do grep -qwF -- "$checker" <<< "$line" && named=1; done
+    ((named)) || { echo "another failure: $line"; return 1; }
+  done
+}
+
 if [[ -n ${KNOWN_FAILURE:-} ]]; then
-  case $verdict in
-    PASS) verdict="PASS, although listed as a known failure ($KNOWN_FAILURE)" ;;
-    *) verdict="KNOWN FAILURE ($KNOWN_FAILURE): ${verdict#FAIL }" ;;
-  esac
+  if [[ $verdict == PASS ]]; then
+    verdict="PASS, although listed as a known failure ($KNOWN_FAILURE)"
+  elif [[ -z ${KNOWN_ENDING:-} ]]; then
+    verdict="FAIL known failure with no ending listed: ${verdict#FAIL }"
+  elif [[ ${code:-none} != 1 ]]; then
+    verdict="FAIL not the listed ending ($KNOWN_ENDING): ${verdict#FAIL }"
+  elif found=$(judge_ending); then
+    verdict="KNOWN FAILURE ($KNOWN_FAILURE): ended as listed, $KNOWN_ENDING"
+  else
+    verdict="FAIL not the listed ending ($KNOWN_ENDING), $found, in $dir/run.log"
+  fi
 fi
 echo "$verdict" > "$dir/result"

@@ -38,6 +38,8 @@ module ccd_build_bound_sva
   logic [PORTS-1:0]               sent_early;
   logic [PORTS-1:0]               stalled;
   logic [PORTS-1:0][AgeWidth-1:0] age;
+  logic [PORTS-1:0][        15:0] frame_count;
+  logic [PORTS-1:0][        15:0] map_frame;
 
   for (genvar port = 0; port < PORTS; port++) begin : g_port
     logic start;
@@ -46,6 +48,24 @@ module ccd_build_bound_sva
     assign start = frame_sync[port] && seq_all_init_done;
     assign sent  = m_axis_grant_tvalid && m_axis_grant_tready && m_axis_grant_tlast &&
         (m_axis_grant_tid == PORT_W'(port));
+
+    // Frame count of the port and the frame of the open map, for the failure
+    // message only. The sync that sets the count to k builds the map of k+1.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        frame_count[port] <= '0;
+      end else if (frame_sync[port]) begin
+        frame_count[port] <= frame_count[port] + 16'd1;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        map_frame[port] <= '0;
+      end else if (start) begin
+        map_frame[port] <= frame_count[port] + 16'd2;
+      end
+    end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -86,7 +106,14 @@ module ccd_build_bound_sva
 `ifndef FORMAL
     build_within_deadline_a :
     assert property (@(posedge clk) disable iff (!rst_n)
-      (build_open[port] || send_open[port]) && !stalled[port] |-> age[port] < AgeLimit);
+      (build_open[port] || send_open[port]) && !stalled[port] |-> age[port] < AgeLimit)
+    else
+      $error(
+          "build_within_deadline_a: map of port %0d frame %0d not sent %0d cycles after its sync",
+          port,
+          map_frame[port],
+          DEADLINE
+      );
 `else
     build_within_deadline_f :
     assert property (@(posedge clk)

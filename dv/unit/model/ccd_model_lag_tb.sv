@@ -40,6 +40,7 @@ module ccd_model_lag_tb;
   int lag_maps;
   int lag_checks;
   real tenant_lag_max;
+  string tenant_lag_where;
   real tcont_lag_max;
   real tcont_lag_limit;
   real tcont_excess_max;
@@ -53,9 +54,23 @@ module ccd_model_lag_tb;
   int clamp_base[PORTS];
   int sit_base[PORTS];
 
+  // The first 20 failures are printed, and after them the first of every
+  // other check, named by the text before a colon, so that a known failure
+  // can be judged by its printed lines
+  bit printed[string];
+
   function automatic void fail(string text);
+    string check;
+    check = text;
+    for (int n = 0; n < text.len(); n++) begin
+      if (text[n] == ":") begin
+        check = text.substr(0, n - 1);
+        break;
+      end
+    end
     errors++;
-    if (errors <= 20) $display("ERROR: %s", text);
+    if (errors <= 20 || !printed.exists(check)) $display("ERROR: %s", text);
+    printed[check] = 1'b1;
   endfunction
 
   // ===========================================================================
@@ -197,7 +212,7 @@ module ccd_model_lag_tb;
     lag_maps++;
     if (gps.fill_error() > 0.01)
       fail($sformatf(
-           "port %0d frame %0d: T-CONT fluid shares differ from the tenant's by %0.3f",
+           "fluid_fill: port %0d frame %0d T-CONT fluid shares differ from the tenant's by %0.3f",
            p,
            frame,
            gps.fill_error()
@@ -215,10 +230,13 @@ module ccd_model_lag_tb;
     end
     foreach (backlogged[t]) begin
       if (!backlogged[t]) continue;
-      if (gps.lag(p, t) > tenant_lag_max) tenant_lag_max = gps.lag(p, t);
+      if (gps.lag(p, t) > tenant_lag_max) begin
+        tenant_lag_max   = gps.lag(p, t);
+        tenant_lag_where = $sformatf("port %0d frame %0d tenant %0d", p, frame, t);
+      end
       if (gps.lag(p, t) > tenant_limit)
         fail($sformatf(
-             "port %0d frame %0d tenant %0d lags by %0.1f words, limit %0.0f",
+             "tenant_lag_bound: port %0d frame %0d tenant %0d lags by %0.1f words, limit %0.0f",
              p,
              frame,
              t,
@@ -242,7 +260,7 @@ module ccd_model_lag_tb;
       w     = (tcont[i].weight_na > tcont[i].weight_be) ? tcont[i].weight_na : tcont[i].weight_be;
       total = weight_top[p][t];
       if (total > ccd_gps_pkg::WeightLimit)
-        fail($sformatf("port %0d tenant %0d: W of %0d is outside the bound", p, t, total));
+        fail($sformatf("weight_limit: port %0d tenant %0d W of %0d is outside the bound", p, t, total));
       fluid = gps.tcont_fluid(p, i);
       limit = ccd_gps_pkg::tcont_lag_bound(int'(plan.port.max_alloc), plan.hmax(),
                                            int'(plan.port.grain), w, total, fluid);
@@ -266,7 +284,7 @@ module ccd_model_lag_tb;
       if (seen > limit) begin
         if (first_fail_frame < 0) first_fail_frame = frame;
         fail($sformatf(
-             "port %0d frame %0d tenant %0d T-CONT %0d lags the two-level fluid share by %0.1f words (fluid %0.1f), limit %0.1f",
+             "tcont_lag_bound: port %0d frame %0d tenant %0d T-CONT %0d lags the two-level fluid share by %0.1f words (fluid %0.1f), limit %0.1f",
              p,
              frame,
              t,
@@ -424,8 +442,8 @@ module ccd_model_lag_tb;
     if (lag_maps < PORTS * frames)
       fail($sformatf("%0d maps checked, expected %0d", lag_maps, PORTS * frames));
     $display(
-        "FIGURE model_lag_r%0d_g%0d: largest tenant lag %0.1f words (limit %0d), largest T-CONT lag %0.1f words at %s (limit %0.1f), %0d maps, %0d T-CONT checks",
-        plan.port.max_alloc, plan.port.grain, tenant_lag_max, tenant_limit, tcont_lag_max,
+        "FIGURE model_lag_r%0d_g%0d: largest tenant lag %0.1f words at %s (limit %0d), largest T-CONT lag %0.1f words at %s (limit %0.1f), %0d maps, %0d T-CONT checks",
+        plan.port.max_alloc, plan.port.grain, tenant_lag_max, tenant_lag_where, tenant_limit, tcont_lag_max,
         tcont_lag_where, tcont_lag_limit, lag_maps, lag_checks);
     $display("FIGURE model_lag_r%0d_g%0d_margin: least margin %0.1f words at %s",
              plan.port.max_alloc, plan.port.grain, -tcont_excess_max, tcont_excess_where);
@@ -448,7 +466,7 @@ module ccd_model_lag_tb;
     $display("%0d errors", errors);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
-    if (errors != 0) $fatal(1);
+    if (errors != 0) $fatal(1, "TEST FAILED: %0d errors", errors);
     $finish;
   end
 
