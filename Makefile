@@ -132,17 +132,17 @@ MUTANT_LISTED := $(patsubst MUTANT_WAIVED.%,%,$(filter MUTANT_WAIVED.%,$(.VARIAB
 # -----------------------------------------------------------------------------
 
 KNOWN_FAILURE.model_lag_soak_r32_g32_mix := with heavy and light T-CONTs at a round and grain of 32 words the allocation budget is spent in every frame and T-CONTs are set aside, which is outside the conditions of the Test Plan's T-CONT bound, and the model's T-CONT lag exceeds that bound from frame 112 and reaches 4,482.5 words against 2,331.8 (T-CONT 393, frame 158), while its tenant lag stays within 80 words at 41.1
-KNOWN_ENDING.model_lag_soak_r32_g32_mix := tcont_lag_bound, port 0, frame 112
+KNOWN_ENDING.model_lag_soak_r32_g32_mix := tcont_lag_bound, port 0, frame 112, T-CONT 713
 KNOWN_FAILURE.model_lag_soak_r32_g32_h0 := max_alloc + HMAX is 32, below the 94 words from which the tenant bound is derived, and a dispatch stays at 32 words or more, so the model's tenant lag exceeds 32 words from frame 13 and reaches 34.4, and its T-CONT lag exceeds the Test Plan's bound from frame 174 and reaches 2,129.8 words against 1,871.2 (T-CONT 954, frame 178)
-KNOWN_ENDING.model_lag_soak_r32_g32_h0 := tenant_lag_bound, port 0, frame 13; also tcont_lag_bound
+KNOWN_ENDING.model_lag_soak_r32_g32_h0 := tenant_lag_bound, port 0, frame 13, tenant 10; also tcont_lag_bound
 KNOWN_FAILURE.model_lag_soak_r32_g32_h8 := max_alloc + HMAX is 40, below the 94 words from which the tenant bound is derived, and a dispatch stays at 32 words or more, so the model's tenant lag exceeds 40 words in frame 83 and reaches 43.5, while its T-CONT lag stays within the Test Plan's bound
-KNOWN_ENDING.model_lag_soak_r32_g32_h8 := tenant_lag_bound, port 0, frame 83
+KNOWN_ENDING.model_lag_soak_r32_g32_h8 := tenant_lag_bound, port 0, frame 83, tenant 1
 KNOWN_FAILURE.model_lag_soak_r48_g48_h0 := max_alloc + HMAX is 48, below the 94 words from which the tenant bound is derived, the dispatch limit of 32 words cuts every 48-word round in two, and T-CONTs are set aside in every frame, which is outside the conditions of the Test Plan's T-CONT bound, so the model's T-CONT lag exceeds that bound from frame 97 and reaches 2,891.1 words against 1,950.3 (T-CONT 762, frame 166), while its tenant lag stays within 48 words at 35.4
-KNOWN_ENDING.model_lag_soak_r48_g48_h0 := tcont_lag_bound, port 0, frame 97
+KNOWN_ENDING.model_lag_soak_r48_g48_h0 := tcont_lag_bound, port 0, frame 97, T-CONT 762
 KNOWN_FAILURE.model_lag_soak_budget16 := the 16 allocations left by the guaranteed ones are spent early in every frame, so T-CONTs are set aside, which is outside the conditions of the Test Plan's T-CONT bound, and the model's T-CONT lag exceeds that bound from frame 33 and reaches 19,428.0 words against 2,068.4 (T-CONT 14, frame 212), while the budget reserve keeps BUDGET_SHORT clear and the tenant lag within 80 words at 43.3
-KNOWN_ENDING.model_lag_soak_budget16 := tcont_lag_bound, port 0, frame 33
+KNOWN_ENDING.model_lag_soak_budget16 := tcont_lag_bound, port 0, frame 33, T-CONT 14
 KNOWN_FAILURE.model_lag_soak_budget6 := the 6 allocations left by the guaranteed ones are fewer than the 8 tenants marked as needy, so BUDGET_SHORT is set in all 1,600 builds and the tenant bound is outside its conditions, and the model's tenant lag reaches 3,572.2 words against 80 from frame 13 and its T-CONT lag 19,099.9 words against 2,067.7
-KNOWN_ENDING.model_lag_soak_budget6 := tenant_lag_bound, port 0, frame 13; also tcont_lag_bound
+KNOWN_ENDING.model_lag_soak_budget6 := tenant_lag_bound, port 0, frame 13, tenant 8; also tcont_lag_bound
 
 # -----------------------------------------------------------------------------
 # Rules
