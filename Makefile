@@ -79,6 +79,7 @@ TEST.model_share     := ccd_model_tb       dv/unit/model/ccd_model_tb.f +share
 TEST.model_budget    := ccd_model_tb       dv/unit/model/ccd_model_tb.f +budget
 TEST.model_lag       := ccd_model_lag_tb   dv/unit/model/ccd_model_lag_tb.f +seed=1 +frames=24
 TEST.model_lag_r32_g32 := ccd_model_lag_tb dv/unit/model/ccd_model_lag_tb.f +seed=1 +frames=24 +round=32 +grain=32
+TEST.model_lag_budget56 := ccd_model_lag_tb dv/unit/model/ccd_model_lag_tb.f +seed=1 +frames=24 +assured=200 +light=300 +overhead=24
 
 # The model's T-CONT lag over the 200 frames of the full-load soak, without the RTL
 LONG_TEST.model_lag_soak         := ccd_model_lag_tb dv/unit/model/ccd_model_lag_tb.f +seed=1 +frames=200
@@ -98,6 +99,10 @@ LONG_TEST.model_lag_soak_r48_g48_h0 := ccd_model_lag_tb dv/unit/model/ccd_model_
 # allocations of the budget for the surplus phase
 LONG_TEST.model_lag_soak_budget16 := ccd_model_lag_tb dv/unit/model/ccd_model_lag_tb.f +seed=1 +frames=200 +round=32 +grain=32 +assured=240
 LONG_TEST.model_lag_soak_budget6  := ccd_model_lag_tb dv/unit/model/ccd_model_lag_tb.f +seed=1 +frames=200 +round=32 +grain=32 +assured=250
+
+# Assured words on 200 T-CONTs of tenants 0 to 7 leave 56 allocations for
+# 300 T-CONTs of 16 to 80 words a frame in tenants 8 to 11, at random weights
+LONG_TEST.model_lag_soak_budget56 := ccd_model_lag_tb dv/unit/model/ccd_model_lag_tb.f +seed=1 +frames=200 +assured=200 +light=300 +overhead=24
 
 # The weight toggle and overflow walk review cases on the model alone
 LONG_TEST.model_weight_toggle := ccd_model_review_tb dv/unit/model/ccd_model_review_tb.f +case=weight_toggle +frames=200
@@ -143,6 +148,10 @@ KNOWN_FAILURE.model_lag_soak_budget16 := the 16 allocations left by the guarante
 KNOWN_ENDING.model_lag_soak_budget16 := tcont_lag_bound, port 0, frame 33, T-CONT 14
 KNOWN_FAILURE.model_lag_soak_budget6 := the 6 allocations left by the guaranteed ones are fewer than the 8 tenants marked as needy, so BUDGET_SHORT is set in all 1,600 builds and the tenant bound is outside its conditions, and the model's tenant lag reaches 3,572.2 words against 80 from frame 13 and its T-CONT lag 19,099.9 words against 2,067.7
 KNOWN_ENDING.model_lag_soak_budget6 := tenant_lag_bound, port 0, frame 13, tenant 8; also tcont_lag_bound
+KNOWN_FAILURE.model_lag_budget56 := assured words on 200 T-CONTs of tenants 0 to 7 leave 56 allocations, and tenants 8 to 11 hold 300 T-CONTs of 16 to 80 words a frame, which run out of demand within a few dispatches, so each of these needy tenants uses its one reserved allocation, is not marked again and sits out once the budget is spent, so BUDGET_SHORT is set in all 192 builds and the tenant bound is outside its conditions, and the model's tenant lag exceeds 1,048 words from frame 13 (tenant 10, 1,177.9) and reaches 59,150.5 (tenant 11, frame 36), while its T-CONT lag stays within the Test Plan's bound
+KNOWN_ENDING.model_lag_budget56 := tenant_lag_bound, port 0, frame 13, tenant 10
+KNOWN_FAILURE.model_lag_soak_budget56 := assured words on 200 T-CONTs of tenants 0 to 7 leave 56 allocations, and tenants 8 to 11 hold 300 T-CONTs of 16 to 80 words a frame, which run out of demand within a few dispatches, so each of these needy tenants uses its one reserved allocation, is not marked again and sits out once the budget is spent, so BUDGET_SHORT is set in all 1,600 builds and the tenant bound is outside its conditions, and the model's tenant lag exceeds 1,048 words from frame 13 and grows with the run to 477,788.2 (tenant 11, frame 212), and its T-CONT lag exceeds the Test Plan's bound from frame 70 and reaches 18,870.5 words against 5,555.3 (T-CONT 443, frame 212)
+KNOWN_ENDING.model_lag_soak_budget56 := tenant_lag_bound, port 0, frame 13, tenant 10; also tcont_lag_bound
 
 # -----------------------------------------------------------------------------
 # Rules

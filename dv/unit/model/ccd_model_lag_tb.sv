@@ -305,6 +305,7 @@ module ccd_model_lag_tb;
     int round;
     int grain;
     int assured;
+    int light;
     string plan_text;
     int last;
     int asides;
@@ -361,8 +362,31 @@ module ccd_model_lag_tb;
         end
       end
     end
+
+    // Light T-CONTs beside the assured ones. The first N T-CONTs without
+    // assured words move to tenants 8 to 11 in turn, with 16 to 80
+    // non-assured words a frame at random weights, and every other T-CONT
+    // without assured words is disabled.
+    if ($value$plusargs("light=%d", light)) begin
+      int given;
+      given = 0;
+      foreach (plan.tcont[i]) begin
+        if (plan.tcont[i].assured != 16'd0) continue;
+        if (given < light) begin
+          plan.tcont[i].tenant     = 4'(TENANTS / 2 + given % 4);
+          plan.tcont[i].nonassured = 16'(16 + 16 * $urandom_range(4, 0));
+          plan.tcont[i].weight_na  = 6'($urandom_range(63, 0));
+          plan.tcont[i].weight_be  = 6'($urandom_range(63, 0));
+          given++;
+        end else begin
+          plan.tcont[i].enable = 1'b0;
+        end
+      end
+    end
     if ($test$plusargs("mix")) plan_text = {plan_text, " with mixed T-CONTs"};
     if ($test$plusargs("assured=")) plan_text = {plan_text, " with assured words on tenants 0 to 7"};
+    if ($test$plusargs("light="))
+      plan_text = {plan_text, $sformatf(" and %0d light T-CONTs in tenants 8 to 11", light)};
     $display("plan: full load%s, round %0d words, grain %0d words, HMAX %0d, %0d frames from frame %0d",
              plan_text, plan.port.max_alloc, plan.port.grain, plan.hmax(), frames, from_frame);
 
