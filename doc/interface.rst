@@ -104,7 +104,9 @@ rules and ignores ``awprot`` and ``arprot``, which it does not have. A write
 with ``s_axil_wstrb`` other than ``4'hF`` updates only the enabled bytes of a
 read-write register. The slave accepts one read and one write at a time, and
 a read and a write presented in the same cycle are both accepted, the read
-returning the value before the write.
+returning the value before the write. The slave accepts the address and data
+of a write in one cycle, and a ``CMD`` write is stamped in that cycle
+(section 4.2).
 
 3. Clock, reset and initialization
 ==================================
@@ -123,6 +125,8 @@ It takes at most 1,200 cycles. During the sweep:
 
 * the AXI4-Lite port answers register accesses from the first cycle after
   reset, and an indirect access completes with status ``BUSY``;
+* a ``CMD`` write is refused with ``BUSY``, or with ``BAD_VALUE`` for an
+  unknown operation;
 * ``s_axis_report_tready`` and ``s_axis_hint_tready`` stay low;
 * a frame sync advances the port's frame count but starts no build.
 
@@ -179,8 +183,8 @@ A build is finished when the last record of its map has been queued for the
 grant stream. With the grant stream never stalled, the last record of every
 map is transferred within ``DEADLINE`` cycles of its sync, with all eight
 ports syncing in any phase and in frames with a commit. ``PORT_BUILD``
-reports the number of cycles from the sync to the transfer of the map's
-TLAST record for the last finished map of each port.
+reports the cycle of the TLAST transfer less the cycle of the sync for the
+last finished map of each port.
 
 A sync of port ``p`` that arrives before build ``k-1`` of that port is
 finished is an overrun. The records of the unfinished map that are already
@@ -465,7 +469,9 @@ DATA2    7:0      phase           due frames, see section 11.1
 =======  =======  ==============  ==========================================
 
 A write with ``words`` below 16 and ``enable`` set is refused with status
-``BAD_VALUE``.
+``BAD_VALUE``. At most one enabled placement may name a T-CONT, and the
+admission check does not test this. With two, the regions and grants of that
+T-CONT are not specified.
 
 7.6 Port parameters (table 5, index 0)
 --------------------------------------
@@ -509,6 +515,10 @@ just before it (section 15).
 If it fails, the old generation stays active, the shadow keeps its edits,
 the commit is counted as rejected, ``PORT_FLAGS.LAST_REJECTED`` is set, and
 interrupt cause ``COMMIT_REJECTED`` is raised. The shadow opens again.
+
+A commit is decided within 2,000 cycles of its sync. By then
+``STATUS.COMMIT_PENDING[p]`` is clear, ``LAST_ACCEPTED`` or ``LAST_REJECTED``
+is set and the interrupt cause is raised.
 
 After a flip, every entry that was written since the previous flip or discard
 is copied from the new active generation into the new shadow. Copy-forward
@@ -559,9 +569,11 @@ and indirect writes are refused with status ``BUSY``.
 ------------------
 
 For each T-CONT and each record kind, build ``k`` uses the newest record of
-that kind accepted with a stamp before ``k``. A record is new at the first
-build that uses it. Records of a kind that the T-CONT's ``reporting`` bit
-does not select are ignored.
+that kind accepted with a stamp before ``k``. The newest record is the one
+accepted last, whatever its frame. A record is new at the first build that
+uses it. Records of a kind that the T-CONT's ``reporting`` bit does not
+select are ignored. Such a record is no longer new after the build that
+finds it.
 
 9.2 Reporting T-CONTs
 ---------------------
@@ -577,9 +589,9 @@ is new:
   ``acc = G(r+1) + ... + G(k)``.
 
 A stale report is counted and raises interrupt cause ``STALE``. When the
-report in use is not new, ``acc`` grows by ``G(k)``. The demand is
-``max(0, occ - acc)`` for a valid report and zero otherwise. ``acc`` and
-``occ`` saturate at 2^24 - 1.
+report in use is not new, or is stale under the move mark, ``acc`` grows by
+``G(k)``. The demand is ``max(0, occ - acc)`` for a valid report and zero
+otherwise. ``acc`` and ``occ`` saturate at 2^24 - 1.
 
 9.3 Non-reporting T-CONTs
 -------------------------
@@ -598,17 +610,20 @@ The demand of a non-reporting T-CONT is ``est``.
 9.4 Moves and disabled T-CONTs
 ------------------------------
 
-Every T-CONT records the ONU, tenant and weights that it last ran with. Build
-``k`` compares them with the active entry. A T-CONT whose ONU differs has
-moved. Its report becomes invalid, ``acc`` and ``est`` become zero and it
-takes the move mark ``m = k + 1``. A T-CONT that is disabled gets the same
-treatment in every build in which it is disabled. A move mark is dropped in
-the first build ``k`` with ``m < k - 4``, because every report it would
-reject is then rejected by the history rule as well, and no T-CONT holds a
-move mark after reset. The move rules of 9.2 and 9.3 are applied after this
-treatment, so a report of the build's own frame or earlier is stale in the
-build that finds the move. The comparison is with the recorded values,
-so it does not depend on when copy-forward runs.
+Every T-CONT records its ONU at every visit, and its tenant and weights only
+at a visit that leaves surplus demand (section 10.4). A T-CONT that is
+disabled, holds a region or has no surplus demand therefore keeps the tenant
+and weights it last ran with. Build ``k`` compares them with the active
+entry. A T-CONT whose ONU differs has moved. Its report becomes invalid,
+``acc`` and ``est`` become zero and it takes the move mark ``m = k + 1``. A
+T-CONT that is disabled gets the same treatment in every build in which it
+is disabled. A move mark is dropped in the first build ``k`` with
+``m < k - 4``, because every report it would reject is then rejected by the
+history rule as well, and no T-CONT holds a move mark after reset. The move
+rules of 9.2 and 9.3 are applied after this treatment, so a report of the
+build's own frame or earlier is stale in the build that finds the move. The
+comparison is with the recorded values, so it does not depend on when
+copy-forward runs.
 
 9.5 Grant age
 -------------
@@ -709,9 +724,11 @@ was accepted before the sync that starts build ``k``.
 ------------------
 
 The host requests a quiet window for a port with ``QW_FRAME``, ``QW_PARAM``
-and a ``CMD`` write with operation ``QUIET``. One request per port can be
-pending, and a further ``QUIET`` for that port is refused with status
-``BUSY``. A request with length zero cancels the pending request.
+and a ``CMD`` write with operation ``QUIET``. The request takes ``QW_FRAME``
+and ``QW_PARAM`` as they stand at the ``CMD`` write. One request per port
+can be pending. A further ``QUIET`` for that port is refused with status
+``BUSY`` unless its length is zero, and a ``QUIET`` of length zero cancels
+the pending request.
 
 Build ``k`` considers a pending request whose frame is ``k+1`` or earlier.
 The gaps of the frame are the word ranges between consecutive regions and
@@ -958,11 +975,10 @@ late list of its ready calendar.
 In step 10.5 of the pass, with ``NA`` and ``BE`` from 10.4:
 
 1. ``na[i] = NA`` and ``be[i] = BE``.
-2. If the tenant differs from the recorded one, the T-CONT is removed from
-   the old tenant's calendar if it is in one, and
-   ``s[i] = f[i] = v[new tenant]``. If the surplus demand is above zero,
-   ``f[i] = s[i] + INC(L[i], wc[i])`` and it is inserted in the new
-   tenant's calendar.
+2. If the surplus demand is above zero and the tenant differs from the
+   recorded one, the T-CONT is removed from the old tenant's calendar if it
+   is in one, ``s[i] = v[new tenant]``, ``f[i] = s[i] + INC(L[i], wc[i])``
+   and it is inserted in the new tenant's calendar.
 3. Otherwise, a T-CONT in a calendar is removed if the surplus demand is
    zero. Else if a weight differs from the recorded one, it is removed,
    ``f[i] = s[i] + INC(L[i], wc[i])`` and it is inserted again. Else it
@@ -975,7 +991,8 @@ In step 10.5 of the pass, with ``NA`` and ``BE`` from 10.4:
    ``v[t] - d`` it becomes ``v[t] - d``, and if it is after ``v[t] + d`` it
    becomes ``v[t] + d``. A T-CONT whose ``s[i]`` changes gets
    ``f[i] = s[i] + INC(L[i], wc[i])`` and is removed and inserted again.
-6. A T-CONT in no calendar after these steps gets ``f[i] = max(f[i], v[t])``.
+6. A T-CONT in no calendar after these steps gets ``f[i] = max(f[i], v[t])``
+   with the tenant it is recorded under.
 
 When step 3 or step 5 removes a T-CONT that is in a late list and inserts
 it again into the same calendar of the same tenant, it keeps its place in
@@ -1083,7 +1100,8 @@ gives one grant record. Its ``start`` is its first payload word, and
 15. Statistics
 ==============
 
-Each port keeps the live counters below, 32 bits each, wrapping. At each
+Each port keeps the live counters below. Every counter wraps, a tenant
+counter at 32 bits and each field of the port row at its own width. At each
 accepted commit the live counters of the port are copied into its snapshot.
 Both are read through the indirect tables of section 17.
 
@@ -1114,10 +1132,12 @@ DATA3    23:16    quiet_deferred       deferred quiet windows
 DATA3    31:24    quiet_placed         placed quiet windows
 =======  =======  ===================  ======================================
 
-The counters of a build are added when its surplus phase ends.
-``granted_words`` is added as records are queued. The copy of the snapshot
-is complete 400 cycles after the sync of the accepted commit, and a read
-during the copy may return the old or the new value of each word.
+The counts of a build are made by the end of its surplus phase, and the
+count of a grant record in ``granted_words`` when the record is queued. A
+live read includes every count made 140 cycles or more before its
+``IND_CMD`` write, and may include later ones. The copy of the snapshot is
+complete 400 cycles after the sync of the accepted commit, and a read during
+the copy may return the old or the new value of each word.
 
 The snapshot of a commit accepted at sync ``k`` holds exactly the counts
 made before that sync:
@@ -1149,6 +1169,7 @@ full.
 
 The register map is given in the table below. Addresses are byte offsets.
 An access to an address not listed completes with ``SLVERR`` and has no
+effect. A write to a read-only register completes with ``OKAY`` and has no
 effect. Write-only registers read as zero.
 
 =========  ===============  ======  ===========================================
@@ -1183,11 +1204,12 @@ Offset     Name             Access  Description
 ``PORT_FLAGS`` holds ``LAST_ACCEPTED`` in bit 0, ``LAST_REJECTED`` in bit 1,
 ``QUIET_DEFERRED`` in bit 2 (the last decision deferred the window),
 ``OVERRUN`` in bit 3 (the last build ended in an overrun) and
-``BUDGET_SHORT`` in bit 4. ``BUDGET_SHORT`` is written when a surplus phase
-ends, and is set when a tenant that still had a next T-CONT or a T-CONT in
-its calendars sat out in that phase by step 1 of a take (section 13.3).
-Its value after a surplus phase cut by an overrun is not
-specified. It raises no interrupt.
+``BUDGET_SHORT`` in bit 4. Each commit decision sets one of
+``LAST_ACCEPTED`` and ``LAST_REJECTED`` and clears the other.
+``BUDGET_SHORT`` is written when a surplus phase ends, and is set when a
+tenant that still had a next T-CONT or a T-CONT in its calendars sat out in
+that phase by step 1 of a take (section 13.3). Its value after a surplus
+phase cut by an overrun is not specified. It raises no interrupt.
 
 ``PORT_CUT`` gives the phase and the counts of the build that the last
 overrun of the port cut (section 4.4). It is zero after reset, is written
@@ -1220,8 +1242,9 @@ more, so a phase makes at most ``FRAME_WORDS / 16`` dispatches.
 The operations of ``CMD`` are 1 ``COMMIT``, 2 ``DISCARD`` and 3 ``QUIET``.
 Other values are refused with ``BAD_VALUE``.
 
-The interrupt causes are listed below. ``irq`` is high while any bit of
-``IRQ_STATUS & IRQ_ENABLE`` is set.
+The interrupt causes are listed below. A cause is raised within 64 cycles of
+its event. ``irq`` is high in the cycle after any bit of
+``IRQ_STATUS & IRQ_ENABLE`` is set, and low in the cycle after none is.
 
 =====  ==================  =================================================
 Bit    Cause               Raised when
@@ -1245,9 +1268,11 @@ Bit    Cause               Raised when
 bits 14:12, the table in bits 19:16 and, for reads of configuration tables,
 the generation in bit 24 (0 shadow, 1 active). A write of 1 to
 ``IND_CMD`` reads the entry into ``IND_DATA0`` to ``IND_DATA3``. A write of
-2 writes ``IND_DATA0`` to ``IND_DATA3`` into the shadow entry. The write
-response of ``IND_CMD`` is given when the access is done, which takes at
-most 64 cycles, and ``IND_STATUS`` then holds its result code.
+2 writes ``IND_DATA0`` to ``IND_DATA3`` into the shadow entry. Bits 1:0 of
+``IND_CMD`` give the operation and the other bits are ignored, and 0 and 3
+are refused with ``BAD_VALUE`` before any other code. The write response of
+``IND_CMD`` is given when the access is done, which takes at most 64 cycles,
+and ``IND_STATUS`` then holds its result code.
 
 The tables are 0 to 5 as in section 7, 8 for the live statistics and 9 for
 the statistics snapshot (index 0 to 16, read only). The result codes of an
@@ -1310,7 +1335,8 @@ sync during initialization                      counted, no build
 register read in the first cycle after reset    answered
 indirect access during initialization           refused with ``BUSY``
 stream transfer in the first cycle after reset  not accepted, TREADY low
-quiet request while one is pending              refused with ``BUSY``
+quiet request while one is pending              refused with ``BUSY``, or cancels
+                                                it at length zero
 statistics read during the snapshot copy        old or new value per word
 ``PORT_CUT`` read and its write in one cycle    old value
 records of different ports on the grant stream  order free
