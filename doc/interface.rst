@@ -201,16 +201,16 @@ it. The cut point is given by the phase of the build at the sync, by
 ``DECIDED`` for a cut in the boundary phase, and by the three counts below,
 all of which ``PORT_CUT`` holds.
 
-=============  ===============================================================
-Count          One unit
-=============  ===============================================================
-``VISITS``     a pass visit, which applies to one T-CONT the rules of
-               sections 9.2 to 9.5 and steps 10.1 to 10.5 for the build
-``DISPATCHES`` an iteration of section 13.5 that dispatches (steps 4 to 7),
-               with the take that its round end makes at once (section 13.3)
-``TAKES``      an iteration of section 13.5 that makes a take in step 3,
-               whether the take makes a T-CONT current or the tenant sits out
-=============  ===============================================================
+==============  ==============================================================
+Count           One unit
+==============  ==============================================================
+``VISITS``      a pass visit, which applies to one T-CONT the rules of
+                sections 9.2 to 9.5 and steps 10.1 to 10.5 for the build
+``DISPATCHES``  an iteration of section 13.5 that dispatches (steps 4 to 7),
+                with the take that its round end makes at once (section 13.3)
+``TAKES``       an iteration of section 13.5 that makes a take in step 3,
+                whether the take makes a T-CONT current or the tenant sits out
+==============  ==============================================================
 
 The pass makes its visits in the order of section 10, so ``VISITS`` names
 the T-CONTs visited. An iteration of the surplus phase that takes in step 3

@@ -456,16 +456,16 @@ four cycles after the abort the sequencer sends the phase, ``DECIDED`` and
 the counts with ``seq_reg_cut_write[p]``, and the register block stores them
 as ``PORT_CUT``. The counts are listed below.
 
-==============  ===================  ==========================================
-Count           Kept in              Moves
-==============  ===================  ==========================================
-``VISITS``      ``ccd_sla_engine``   at each issue of a visit, cleared when a
-                                     pass begins
-``TAKES``       ``ccd_tenant_sched`` at stage 3, in a turn that starts the
-                                     first take of a tenant in the phase
-``DISPATCHES``  ``ccd_tenant_sched`` at stage 5, for each dispatch sent to the
-                                     T-CONT scheduler
-==============  ===================  ==========================================
+==============  ====================  ==========================================
+Count           Kept in               Moves
+==============  ====================  ==========================================
+``VISITS``      ``ccd_sla_engine``    at each issue of a visit, cleared when a
+                                      pass begins
+``TAKES``       ``ccd_tenant_sched``  at stage 3, in a turn that starts the
+                                      first take of a tenant in the phase
+``DISPATCHES``  ``ccd_tenant_sched``  at stage 5, for each dispatch sent to the
+                                      T-CONT scheduler
+==============  ====================  ==========================================
 
 The tenant counts are cleared in the first boundary turn of a build and at
 the start of a surplus phase. The sequencer sends zero for a count of a
