@@ -411,6 +411,7 @@
     int         t;
     int         wc;
     bit         in_cal;
+    bit         leave;
 
     c = gen_tcont[gen][i];
     t = int'(c.tenant);
@@ -419,23 +420,23 @@
     wc = round_weight_of(i);
     in_cal = st.tc[i].cal >= 0;
 
-    if (t != st.tc[i].rec_tenant) begin
+    // Tenant and weights are recorded only by a visit that leaves surplus
+    // demand, so a T-CONT without demand stays under its recorded tenant
+    leave = (na + be > 0);
+    if (leave && t != st.tc[i].rec_tenant) begin
       if (in_cal) begin
         st.weight_sum[st.tc[i].cal/2] -= st.tc[i].weight_in;
         cal_remove(i);
         st.tc[i].weight_in = 0;
       end
       st.tc[i].s = st.tenant_vtime[t];
-      st.tc[i].f = st.tenant_vtime[t];
-      if (na + be > 0) begin
-        st.tc[i].f = st.tc[i].s + tag_inc(round_length(i), wc);
-        insert_tcont(t, i);
-        st.weight_sum[t] += wc;
-        st.tc[i].weight_in = wc;
-      end
+      st.tc[i].f = st.tc[i].s + tag_inc(round_length(i), wc);
+      insert_tcont(t, i);
+      st.weight_sum[t] += wc;
+      st.tc[i].weight_in = wc;
     end else if (in_cal) begin
-      if (na + be == 0) begin
-        st.weight_sum[t] -= st.tc[i].weight_in;
+      if (!leave) begin
+        st.weight_sum[st.tc[i].cal/2] -= st.tc[i].weight_in;
         cal_remove(i);
         st.tc[i].weight_in = 0;
       end else if (int'(c.weight_na) != st.tc[i].rec_weight_na ||
@@ -450,7 +451,7 @@
         st.weight_sum[t] += wc - st.tc[i].weight_in;
         st.tc[i].weight_in = wc;
       end
-    end else if (na + be > 0) begin
+    end else if (leave) begin
       st.tc[i].s = tag_max(st.tc[i].f, st.tenant_vtime[t]);
       st.tc[i].f = st.tc[i].s + tag_inc(round_length(i), wc);
       insert_tcont(t, i);
@@ -458,11 +459,15 @@
       st.tc[i].weight_in = wc;
     end
 
+    if (leave) begin
+      st.tc[i].rec_tenant    = t;
+      st.tc[i].rec_weight_na = int'(c.weight_na);
+      st.tc[i].rec_weight_be = int'(c.weight_be);
+    end
     if (st.tc[i].cal >= 0) clamp_window(t, i, wc);
-    if (st.tc[i].cal < 0) st.tc[i].f = tag_max(st.tc[i].f, st.tenant_vtime[t]);
-    st.tc[i].rec_tenant    = t;
-    st.tc[i].rec_weight_na = int'(c.weight_na);
-    st.tc[i].rec_weight_be = int'(c.weight_be);
+    if (st.tc[i].cal < 0) begin
+      st.tc[i].f = tag_max(st.tc[i].f, st.tenant_vtime[st.tc[i].rec_tenant]);
+    end
   endfunction
 
   // ===========================================================================
