@@ -225,8 +225,14 @@ to 7 keep 64 assured words, so that the guaranteed allocations leave
 (Interface Specification, section 13.3) find six allocations, so two of them
 sit out in every build, ``BUDGET_SHORT`` is set, and the tenant bound is
 outside the conditions of its derivation. The run is kept to measure the
-lag there. With ``+overhead=N`` every burst profile has an overhead of ``N``
-words. The testbench also prints the surplus dispatches of a build and the
+lag there. With ``+light=N`` the first ``N`` T-CONTs without assured words
+move to tenants 8 to 11 in turn, each with 16 to 80 non-assured words a
+frame at random weights, and every other T-CONT without assured words is
+disabled. With ``+assured=200 +light=300`` the guaranteed allocations leave
+56 allocations, and ``BUDGET_SHORT`` is set in every build. With
+``+overhead=N`` every burst profile has an overhead of ``N`` words. A
+failure line names its check (``tenant_lag_bound``, ``tcont_lag_bound``,
+``fluid_fill`` or ``weight_limit``) with the port and frame. The testbench also prints the surplus dispatches of a build and the
 builds that set ``BUDGET_SHORT``. The runs are listed in the table below.
 
 ================================  =============  =============  ======  ==================  =================
@@ -245,6 +251,10 @@ Run                               Round (words)  Grain (words)  Frames  T-CONTs 
 ``model_lag_soak_r48_g48_h0``     48             48             200     ``+overhead=0``     ``make test-long``
 ``model_lag_soak_budget16``       32             32             200     ``+assured=240``    ``make test-long``
 ``model_lag_soak_budget6``        32             32             200     ``+assured=250``    ``make test-long``
+``model_lag_budget56``            1,024          64             24      ``+assured=200``,   ``make test``
+                                                                        ``+light=300``,
+                                                                        ``+overhead=24``
+``model_lag_soak_budget56``       1,024          64             200     as above            ``make test-long``
 ================================  =============  =============  ======  ==================  =================
 
 2.5 Cut maps
@@ -1092,6 +1102,8 @@ Run                                Maps   Tenant lag        T-CONT lag          
                                                                                  T-CONT 14, frame 212
 ``model_lag_soak_budget6``         1,600  3,572.2 (80)      19,099.9 (2,067.7)   port 0, tenant 14,         569,736      3,184     378,632
                                                                                  T-CONT 14, frame 212
+``model_lag_soak_budget56``        1,600  477,788.2         18,870.5 (5,555.3)   port 0, tenant 11,         0            6,368     0
+                                          (1,048)                                T-CONT 443, frame 212
 =================================  =====  ================  ===================  =========================  ===========  ========  =============
 
 The dispatches of a build and the builds with ``BUDGET_SHORT`` in the same
@@ -1112,6 +1124,7 @@ Run                                Dispatches a build    Dispatches a build    B
 ``model_lag_soak_r48_g48_h0``      1,446.2               1,448                 0
 ``model_lag_soak_budget16``        663.3                 667                   0
 ``model_lag_soak_budget6``         651.0                 653                   1,600
+``model_lag_soak_budget56``        391.5                 398                   1,600
 =================================  ====================  ====================  ======================
 
 ``model_lag_soak``, ``model_lag_soak_r32_g32``,
@@ -1124,7 +1137,7 @@ before the limit and now stays at 609.3 words. At a round of 48 words with
 overheads up to 48 the limit is 33 words, and the tail rule still takes
 each round in one dispatch.
 
-The other six runs fail and are listed as known failures in the
+The other seven runs fail and are listed as known failures in the
 ``Makefile``:
 
 * ``model_lag_soak_r32_g32_mix`` keeps the tenant bound, but a T-CONT of
@@ -1152,6 +1165,11 @@ The other six runs fail and are listed as known failures in the
   as needy, so two of them sit out in every build and ``BUDGET_SHORT`` is
   set in all of them. Both bounds are exceeded by far, and the lag grows
   with the run.
+* ``model_lag_soak_budget56`` leaves 56 allocations, and tenants 8 to 11
+  hold only T-CONTs of 16 to 80 words a frame. Each uses its one reserved
+  allocation and sits out once the budget is spent, so ``BUDGET_SHORT`` is
+  set in every build. The tenant lag exceeds the bound from frame 13 and
+  grows with the run, and the T-CONT lag exceeds its bound from frame 70.
 
 The other settings of the sweep of section 5 (rounds of 32, 80, 128, 1,024
 and 38,880 words at grains of 32, 64 and 4,096 words) were run once for 200
