@@ -391,8 +391,9 @@ listed below with their figures.
 ## 7. Known issues
 
 The issues below are known in this revision, each with its reason and best
-figure. Tests listed here still run in `make test` or `make test-long` and
-are reported as known failures without failing CI.
+figure. Tests listed here still run in `make test` or `make test-long`. Each is
+listed with the checker, port and frame of its first failure, and is
+reported as a known failure without failing CI only when it ends there.
 
 | Issue | Reason and best figure |
 | --- | --- |
@@ -403,6 +404,7 @@ are reported as known failures without failing CI.
 | Tenant lag where `max_alloc + HMAX` is below 94 words (`model_lag_soak_r32_g32_h0`, `model_lag_soak_r32_g32_h8`, `model_lag_soak_r48_g48_h0`) | The tenant lag bound of the requirements is derived for `max_alloc + HMAX` of 94 words or more (Interface Specification, section 20). Below that, a dispatch of 32 words is already more than half the bound, and a smaller dispatch limit would double the dispatches of a 32-word round. The model alone (200 frames, `make test-long`) reaches a tenant lag of 34.4 words against 32 with no overhead and 43.5 against 40 with an overhead of 8 words at a round of 32. At a round of 48 with no overhead the tenant lag holds (35.4 against 48) but the T-CONT lag reaches 2,891.1 against 1,950.3 with set-asides in every frame. The rules before the dispatch limit gave the same or larger lags at these settings. The dispatch limit brought `model_lag_soak_r1024_g4096` within the bound (609.3 words against 1,072, was 1,275.7). |
 | T-CONT lag with heavy and light T-CONTs at a 32-word round (`model_lag_soak_r32_g32_mix`) | The allocation budget is spent in every frame and T-CONTs are set aside, which is outside the conditions of the Test Plan's T-CONT bound. The model alone exceeds that bound from frame 112 and reaches 4,482.5 words against 2,331.8 for T-CONT 393 (`make test-long`). Its tenant lag stays at 41.1 words against 80. |
 | Lag with a small surplus budget (`model_lag_soak_budget16`, `model_lag_soak_budget6`) | With assured words on 240 or 250 T-CONTs of tenants 0 to 7, the surplus phase has 16 or 6 allocations. The budget reserve for needy tenants (Interface Specification, section 13.3) keeps the tenant lag of the 16-allocation run within 80 words (43.3 in the model over 200 frames, 34.2 at the top level over 18 frames in `top_budget16_long`), with `BUDGET_SHORT` clear. Its T-CONT lag still reaches 19,428.0 words against 2,068.4 in the model, because T-CONTs are set aside in every frame, which is outside the conditions of the Test Plan's T-CONT bound. With 6 allocations for 8 needy tenants no rule can give each tenant an allocation, `BUDGET_SHORT` is set in every build, and the model's tenant lag reaches 3,572.2 words against 80. The admission check does not refuse such a configuration. |
+| Tenant lag whenever a build sets `BUDGET_SHORT` (`model_lag_budget56`, `model_lag_soak_budget56`) | The tenant lag bound of the requirements does not hold in a build that sets `BUDGET_SHORT`, and the Interface Specification derives none there (sections 13.3 and 20). The budget reserve marks a needy tenant once in a phase. A tenant whose T-CONTs carry less than its share of a phase uses its one reserved allocation, is not marked again, and sits out once the budget is spent, while the other tenants take its share through allocations they already hold. This happens at budgets well above the number of needy tenants too, and the admission check does not refuse such a configuration. With assured words on 200 T-CONTs of tenants 0 to 7, which leaves 56 allocations, and 300 T-CONTs of 16 to 80 words a frame at random weights in tenants 8 to 11, every build sets `BUDGET_SHORT`. The model alone exceeds the bound of 1,048 words from the first measured map, and tenant 10 lags by 5,239.6 words after four maps (`model_lag_budget56`, `make test`). Over 200 frames the lag grows with the run to 477,788.2 words (tenant 11), and the T-CONT lag reaches 18,870.5 words against 5,555.3 (`model_lag_soak_budget56`, `make test-long`). |
 | Cuts of the boundary and capacity phases at the top level | Early syncs cut builds in their pass, surplus and packing phases, and the model replays each cut build from `PORT_CUT` (Interface Specification, section 4.4), with every later map equal to the model's (`top_early_sync_pass`, `top_early_sync_surplus`, `top_early_sync_packing`). No top-level test cuts the boundary phase, which ends about 200 cycles after the sync, or the capacity phase, and the model's replay of a boundary cut is not checked. Whether a surplus phase cut before its first take counts its surplus statistics is not specified (section 15). The state that a build cut in its boundary phase leaves is not specified when a further commit is decided at the next sync, or when the close of the cut build is still running as the next build decides (Design Review, DR-75). |
 | Token debits of a cut build | A T-CONT that the pass visited in a build cut by an overrun keeps the debits of its buckets, although no map is sent, as the Interface Specification allows (section 4.4). A T-CONT with 16 or more assured words per frame is refilled in full the next frame. One with fewer, which saves across frames to reach a grant, can lose what it saved. |
 | Mutants M07 and M25 are waived | M07 exchanges the flop and macro builds of one memory, which no test can tell apart by function. M25 changes only the cost that ranks macro tilings, so the behaviour is unchanged. |
