@@ -20,6 +20,7 @@ export CCACHE_NOHASHDIR := 1
 # -----------------------------------------------------------------------------
 # Shipped builds
 # BUILD.name := top file-list [-Gparameter=value ...]
+# A unit build takes the parameters that ccd_top gives its instance.
 # -----------------------------------------------------------------------------
 
 BUILD.top            := ccd_top         rtl/ccd_top.f
@@ -39,10 +40,11 @@ BUILD.sla_engine     := ccd_sla_engine  rtl/ccd_pass.f
 BUILD.calendar       := ccd_calendar    rtl/ccd_calendar.f
 BUILD.tcont_sched    := ccd_tcont_sched rtl/ccd_sched.f
 BUILD.tenant_sched   := ccd_tenant_sched rtl/ccd_sched.f
-BUILD.frame_seq      := ccd_frame_seq   rtl/ccd_backend.f
+BUILD.frame_seq      := ccd_frame_seq   rtl/ccd_backend.f -GUNITS=10 -GFLIP_UNIT=0
 BUILD.placer         := ccd_placer      rtl/ccd_backend.f
 BUILD.packer         := ccd_packer      rtl/ccd_backend.f
 BUILD.map_writer     := ccd_map_writer  rtl/ccd_backend.f
+BUILD.cfg_read_share := ccd_cfg_read_share rtl/ccd_backend.f
 
 # -----------------------------------------------------------------------------
 # Tests
