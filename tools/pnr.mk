@@ -5,11 +5,11 @@
 
 REQUIRED_TOOLS += laypnr
 
-# Units in order of cell count, smallest first. The block is far past the
-# size that the flow takes in one piece, so every unit is laid out on its own
-# from syn/config.mk and syn/ccd_top.sdc.
-PNR_UNITS ?= frame_seq host_regs map_writer report_ingest sla_engine host_stats \
-  packer calendar tenant_sched tcont_sched placer host_cfg_bank
+# Every module that ccd_top instantiates, in order of cell count, smallest
+# first. The block is far past the size that the flow takes in one piece, so
+# every unit is laid out on its own from syn/config.mk and syn/ccd_top.sdc.
+PNR_UNITS ?= reset_sync cfg_read_share frame_seq host_regs map_writer report_ingest \
+  sla_engine host_stats packer calendar tenant_sched tcont_sched placer host_cfg_bank
 
 PNR_CORES ?= 2
 
