@@ -46,7 +46,7 @@ cp -r "$stages" "$out_dir/in/stages"
 sources=(-f rtl/ccd_macros_sim.f)
 for word in "$@"; do
   case $word in
-    -G*) sources+=(--parameter "${word#-G}") ;;
+    -G*) sources+=(-G "${word#-G}") ;;
     *) sources+=(-f "$word") ;;
   esac
 done
