@@ -24,7 +24,7 @@ fail() {
 
 mkdir -p "$out_dir"
 results=(netlist.v results.txt cells.txt estimate.txt timing.rpt timing_ends.rpt
-  timing_inner.rpt timing_reset.rpt slack_all.txt synth.log summary.txt result)
+  timing_inner.rpt timing_reset.rpt reset_untimed.txt slack_all.txt synth.log summary.txt result)
 for file in "${results[@]}"; do
   rm -f "${out_dir:?}/$file"
 done
@@ -38,8 +38,10 @@ command -v gatesyn > /dev/null || fail "gatesyn is not on PATH"
 # Run
 # -----------------------------------------------------------------------------
 
+# The SDC tells the block from its units by DESIGN_NAME, as the layout flow
+# sets it
 echo "synth $top: $* -> $out_dir"
-gatesyn tools/synth.tcl "$out_dir" "$top" "$sdc" "$@" > "$out_dir/synth.log" 2>&1
+DESIGN_NAME=$top gatesyn tools/synth.tcl "$out_dir" "$top" "$sdc" "$@" > "$out_dir/synth.log" 2>&1
 status=$?
 
 grep -E '^(ERROR|Warning)' "$out_dir/synth.log" | head -40
@@ -63,6 +65,7 @@ fi
 for file in netlist.v results.txt timing.rpt timing_ends.rpt slack_all.txt; do
   [[ -s $out_dir/$file ]] || fail "$file was not written"
 done
+[[ -f $out_dir/reset_untimed.txt ]] || fail "reset_untimed.txt was not written"
 
 cells=$(awk '$1 == "cells" { print $2 }' "$out_dir/results.txt")
 registers=$(awk '$1 == "registers" { print $2 }' "$out_dir/results.txt")
@@ -97,11 +100,16 @@ if [[ -z ${data_slack:-} ]] || ! [[ $data_slack =~ ^-?[0-9]+(\.[0-9]+)?$ ]]; the
   fail "no slack could be read from timing.rpt"
 fi
 
-# Recovery of the register resets, shown but not judged
+# Recovery of the register resets. Only the two registers of the reset
+# synchronizer may go untimed, behind the false path from the reset pin.
 reset_slack=none
 if [[ -s $out_dir/timing_reset.rpt ]] && ! grep -qx 'no path is found' "$out_dir/timing_reset.rpt"; then
   reset_slack=$(awk '/^Endpoint / { print $4; exit }' "$out_dir/timing_reset.rpt")
-  [[ -n $reset_slack ]] || fail "timing_reset.rpt cannot be read"
+  [[ $reset_slack =~ ^-?[0-9]+(\.[0-9]+)?$ ]] || fail "timing_reset.rpt cannot be read"
+fi
+untimed=$(grep -cvE '(^|\.)(first_rst_n|sync_rst_n)\$' "$out_dir/reset_untimed.txt")
+if ((untimed > 0)); then
+  fail "$untimed registers have no timed reset path, see $out_dir/reset_untimed.txt"
 fi
 
 inner=none
@@ -156,6 +164,9 @@ fi
 if awk -v slack="$data_slack" 'BEGIN { exit !(slack < 0) }'; then
   fail "worst setup slack $data_slack ps from $startpoint to $endpoint"
 fi
+if [[ $reset_slack != none ]] && awk -v slack="$reset_slack" 'BEGIN { exit !(slack < 0) }'; then
+  fail "worst recovery slack $reset_slack ps, see $out_dir/timing_reset.rpt"
+fi
 
 # The estimate also counts wires, the clock tree and the buffers that layout
 # adds, which the report of the netlist lacks, so a miss there fails the run.
@@ -164,5 +175,5 @@ if awk -v slack="$estimate_slack" 'BEGIN { exit !(slack < 0) }'; then
   fail "the estimate of the layout misses the clock by ${estimate_slack#-} ps"
 fi
 
-echo "PASS slack $data_slack" > "$out_dir/result"
-echo "SYNTH PASS $top: $cells cells, worst setup slack $data_slack ps"
+echo "PASS slack $data_slack recovery $reset_slack" > "$out_dir/result"
+echo "SYNTH PASS $top: $cells cells, worst setup slack $data_slack ps, worst recovery slack $reset_slack ps"

@@ -156,27 +156,52 @@ report_results > $out_dir/results.txt
 report_cell_usage > $out_dir/cells.txt
 report_estimate -path_count 4 > $out_dir/estimate.txt
 
-# Data ends: register data pins, macro inputs and outputs. Resets have no
-# buffers before placement, so their recovery paths are listed apart and do
-# not decide the slack.
+# Data ends: register data pins, macro inputs and outputs. Reset ends:
+# asynchronous set and reset pins, whose recovery is judged apart. A reset net
+# has no buffers before layout, but gatesyn times a net that wide as buffered,
+# with a tree estimated from its fan-out (240 ps for the 31,470 resets of
+# ccd_tenant_sched), so recovery is judged on that estimate here and on the
+# real tree in layout.
 set macro_cells [get_cells -quiet -filter is_macro==true *]
 set macro_inputs {}
 if {[llength $macro_cells] > 0} {
   set macro_inputs [get_pins -quiet -of_objects $macro_cells -filter direction==input]
 }
-set data_ends [concat [all_registers -data_pins] $macro_inputs [all_outputs]]
+# gatesyn lists the set and reset pins among the data pins of a register.
 set reset_ends [all_registers -async_pins]
+set register_data_pins [delete_from_list [all_registers -data_pins] $reset_ends]
+set data_ends [concat $register_data_pins $macro_inputs [all_outputs]]
 
 report_checks -to $data_ends -path_count 20 > $out_dir/timing.rpt
 report_checks -to $data_ends -path_count 5000 -format end > $out_dir/timing_ends.rpt
 
 # Paths inside the block, free of the port budgets
 set inner_starts [concat [all_registers -cells] $macro_cells]
-set inner_ends [concat [all_registers -data_pins] $macro_inputs]
+set inner_ends [concat $register_data_pins $macro_inputs]
 report_checks -from $inner_starts -to $inner_ends -path_count 5 > $out_dir/timing_inner.rpt
 if {[llength $reset_ends] > 0} {
   report_checks -to $reset_ends -path_count 5 > $out_dir/timing_reset.rpt
 }
+
+# Registers with a set or reset pin none of whose such pins a timed path
+# reaches. The second pin of a set and reset cell is tied off and untimed.
+array set reset_timed {}
+foreach pin $reset_ends {
+  set register [file dirname [get_full_name $pin]]
+  if {![info exists reset_timed($register)]} {
+    set reset_timed($register) 0
+  }
+  if {[get_property $pin slack_max] < 1e29} {
+    set reset_timed($register) 1
+  }
+}
+set untimed_channel [open $out_dir/reset_untimed.txt w]
+foreach register [lsort [array names reset_timed]] {
+  if {!$reset_timed($register)} {
+    puts $untimed_channel $register
+  }
+}
+close $untimed_channel
 
 # Worst slack over every timed end, to show that no end kind was missed above
 set slack_channel [open $out_dir/slack_all.txt w]
