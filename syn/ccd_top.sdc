@@ -3,13 +3,14 @@
 # Clock and port constraints of the block and its units
 # =============================================================================
 
-# Times are in ps, the time unit of the ASAP7 Liberty files.
+# Times are in ps, the time unit of the ASAP7 Liberty files. DESIGN_NAME names
+# the module being built, the block (ccd_top) or one of its units.
+set clock_period 3215
+set design_name  $::env(DESIGN_NAME)
 
 # -----------------------------------------------------------------------------
 # Clock
 # -----------------------------------------------------------------------------
-
-set clock_period 3215
 
 create_clock -name clk -period $clock_period [get_ports clk]
 
@@ -32,8 +33,10 @@ set data_inputs [delete_from_list [all_inputs -no_clocks] $reset_port]
 # same ideal latency, so the reference changes nothing there.
 set port_clock_pin [lindex [all_registers -clock_pins] 0]
 
-set_input_delay  -clock clk -reference_pin $port_clock_pin -max $port_delay_max $data_inputs
-set_input_delay  -clock clk -reference_pin $port_clock_pin -min $port_delay_min $data_inputs
+if {[llength $data_inputs] > 0} {
+  set_input_delay -clock clk -reference_pin $port_clock_pin -max $port_delay_max $data_inputs
+  set_input_delay -clock clk -reference_pin $port_clock_pin -min $port_delay_min $data_inputs
+}
 set_output_delay -clock clk -reference_pin $port_clock_pin -max $port_delay_max [all_outputs]
 set_output_delay -clock clk -reference_pin $port_clock_pin -min $port_delay_min [all_outputs]
 
@@ -41,10 +44,16 @@ set_output_delay -clock clk -reference_pin $port_clock_pin -min $port_delay_min 
 # Reset
 # -----------------------------------------------------------------------------
 
-set_input_delay -clock clk -max $port_delay_max $reset_port
-set_input_delay -clock clk -min $port_delay_min $reset_port
-
-# rst_n is asserted asynchronously and released through the reset
-# synchronizer, so no path from the port has a relation to clk. Paths from
-# the synchronizer to the register resets are still timed.
-set_false_path -from $reset_port
+if {$design_name eq "ccd_top" || $design_name eq "ccd_reset_sync"} {
+  # rst_n of the block is asserted asynchronously and reaches nothing but the
+  # reset synchronizer, so no path from the pin has a relation to clk. The
+  # release from the synchronizer to every register reset is timed.
+  set_input_delay -clock clk -max $port_delay_max $reset_port
+  set_input_delay -clock clk -min $port_delay_min $reset_port
+  set_false_path -from $reset_port
+} else {
+  # rst_n of a unit is the output of the synchronizer, released on clk, so
+  # its recovery and removal are timed like data.
+  set_input_delay -clock clk -reference_pin $port_clock_pin -max $port_delay_max $reset_port
+  set_input_delay -clock clk -reference_pin $port_clock_pin -min $port_delay_min $reset_port
+}

@@ -10,7 +10,12 @@ import re
 import sys
 
 CORNERS = ("WC", "BC")
+CHECKS = ("setup", "hold", "recovery", "removal")
 NUMBER = r"-?[0-9]+(?:\.[0-9]+)?"
+
+# The two registers of the reset synchronizer are reset from the asynchronous
+# reset pin alone, so they have no recovery or removal check.
+NO_RESET_CHECKS = {"ccd_reset_sync"}
 
 
 class ReportError(Exception):
@@ -30,11 +35,10 @@ def read_signoff(path, unit):
         "macros": re.compile(r"macros ([0-9]+)"),
         "nets": re.compile(r"nets ([0-9]+)"),
         "unrouted": re.compile(r"unrouted ([0-9]+)"),
-        "corner": re.compile(rf"corner (\S+) setup ({NUMBER}) hold ({NUMBER})"),
-        "path": re.compile(r"path (\S+) (setup|hold) (\S+) (\S+) (\S+)"),
+        "path": re.compile(rf"path (\S+) ({'|'.join(CHECKS)}) ({NUMBER}|none) (\S+) (\S+)"),
         "end": re.compile(r"end"),
     }
-    figures = {"corners": {}, "paths": {}}
+    figures = {"paths": {}}
     for number, line in enumerate(path.read_text().splitlines(), 1):
         for kind, pattern in patterns.items():
             match = pattern.fullmatch(line)
@@ -42,10 +46,9 @@ def read_signoff(path, unit):
                 break
         else:
             raise ReportError(f"{path.name} line {number} is not understood: {line!r}")
-        if kind == "corner":
-            figures["corners"][match[1]] = (float(match[2]), float(match[3]))
-        elif kind == "path":
-            figures["paths"][(match[1], match[2])] = match.group(3, 4, 5)
+        if kind == "path":
+            slack = None if match[3] == "none" else float(match[3])
+            figures["paths"][(match[1], match[2])] = (slack, match[4], match[5])
         elif kind == "unit":
             figures["unit"] = match[1]
         elif kind == "end":
@@ -58,9 +61,7 @@ def read_signoff(path, unit):
     if figures["unit"] != unit:
         raise ReportError(f"{path.name} is for {figures['unit']}, not {unit}")
     for corner in CORNERS:
-        if corner not in figures["corners"]:
-            raise ReportError(f"{path.name} has no figures for corner {corner}")
-        for check in ("setup", "hold"):
+        for check in CHECKS:
             if (corner, check) not in figures["paths"]:
                 raise ReportError(f"{path.name} has no {check} path for corner {corner}")
     return figures
@@ -119,23 +120,27 @@ def main():
         faults.append(f"{figures['unrouted']} unrouted nets")
     if violations:
         faults.append(f"{violations} router violations")
+    worst = {}
     for corner in CORNERS:
-        setup, hold = figures["corners"][corner]
-        print(f"{corner} setup    {setup:.2f} ps")
-        print(f"{corner} hold     {hold:.2f} ps")
-        for check, slack in (("setup", setup), ("hold", hold)):
+        for check in CHECKS:
+            slack, start, end = figures["paths"][(corner, check)]
+            if slack is None:
+                print(f"{corner} {check:9s}none")
+                if check in ("setup", "hold") or arguments.unit not in NO_RESET_CHECKS:
+                    faults.append(f"{corner} {check} has no timed path")
+                continue
+            print(f"{corner} {check:9s}{slack:.2f} ps")
+            worst[check] = min(worst.get(check, slack), slack)
             if slack < 0:
-                _, start, end = figures["paths"][(corner, check)]
                 faults.append(f"{corner} {check} slack {slack:.2f} ps from {start} to {end}")
 
-    setup = min(figures["corners"][corner][0] for corner in CORNERS)
-    hold = min(figures["corners"][corner][1] for corner in CORNERS)
     if faults:
         result_path.write_text("FAIL " + "; ".join(faults) + "\n")
         print(f"LAYOUT FAIL {arguments.unit}: " + "; ".join(faults))
         return 1
-    result_path.write_text(f"PASS setup {setup:.2f} hold {hold:.2f}\n")
-    print(f"LAYOUT PASS {arguments.unit}: setup {setup:.2f} ps, hold {hold:.2f} ps")
+    summary = ", ".join(f"{check} {worst[check]:.2f}" for check in CHECKS if check in worst)
+    result_path.write_text(f"PASS {summary}\n")
+    print(f"LAYOUT PASS {arguments.unit}: {summary} ps")
     return 0
 
 

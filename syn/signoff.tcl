@@ -51,23 +51,32 @@ puts $signoff "unrouted $unrouted_nets"
 # Timing per corner
 # -----------------------------------------------------------------------------
 
-proc worst_path {corner delay} {
-  set ends [find_timing_paths -path_delay $delay -corner $corner -group_path_count 1 -sort_by_slack]
+# Data ends are register data pins, macro inputs and outputs. The set and
+# reset pins, which STA lists among the data pins as well, have recovery and
+# removal checks of their own.
+set reset_ends [all_registers -async_pins]
+set data_ends [concat [delete_from_list [all_registers -data_pins] $reset_ends] [all_outputs]]
+
+proc worst_path {corner delay ends} {
   if {[llength $ends] == 0} {
     return "none none none"
   }
-  set end [lindex $ends 0]
-  set start_pin [get_full_name [get_property $end startpoint]]
-  set end_pin [get_full_name [get_property $end endpoint]]
-  return [format "%.2f %s %s" [get_property $end slack] $start_pin $end_pin]
+  set paths [find_timing_paths -path_delay $delay -corner $corner -to $ends \
+    -group_path_count 1 -sort_by_slack]
+  if {[llength $paths] == 0} {
+    return "none none none"
+  }
+  set path [lindex $paths 0]
+  set start_pin [get_full_name [get_property $path startpoint]]
+  set end_pin [get_full_name [get_property $path endpoint]]
+  return [format "%.2f %s %s" [get_property $path slack] $start_pin $end_pin]
 }
 
 foreach corner $::env(CORNERS) {
-  set setup [worst_slack -max -corner $corner]
-  set hold [worst_slack -min -corner $corner]
-  puts $signoff [format "corner %s setup %.2f hold %.2f" $corner $setup $hold]
-  puts $signoff "path $corner setup [worst_path $corner max]"
-  puts $signoff "path $corner hold [worst_path $corner min]"
+  foreach {check delay ends} [list setup max $data_ends hold min $data_ends \
+                                recovery max $reset_ends removal min $reset_ends] {
+    puts $signoff "path $corner $check [worst_path $corner $delay $ends]"
+  }
   report_checks -path_delay max -corner $corner -format end -group_path_count 5 \
     > $::env(REPORTS_DIR)/6_signoff_${corner}_setup.rpt
   report_checks -path_delay min -corner $corner -format end -group_path_count 5 \
@@ -76,6 +85,10 @@ foreach corner $::env(CORNERS) {
     >> $::env(REPORTS_DIR)/6_signoff_${corner}_setup.rpt
   report_checks -path_delay min -corner $corner -fields {fanout cap slew} \
     >> $::env(REPORTS_DIR)/6_signoff_${corner}_hold.rpt
+  if {[llength $reset_ends] > 0} {
+    report_checks -path_delay min_max -corner $corner -to $reset_ends -fields {fanout cap slew} \
+      > $::env(REPORTS_DIR)/6_signoff_${corner}_reset.rpt
+  }
 }
 
 puts $signoff "end"
