@@ -178,6 +178,7 @@ module ccd_tcont_sched
   phase_end_e   [       PORTS-1:0]                            phase_end_state;
   logic         [       PORTS-1:0][TENANT_W-1:0]              phase_end_tenant;
   logic         [       PORTS-1:0]                            port_idle;
+  logic         [       PORTS-1:0]                            port_held;
   logic         [       PORTS-1:0]                            port_quiet;
   logic         [       PORTS-1:0]                            in_flight;
   logic         [       PORTS-1:0]                            pass_start;
@@ -390,6 +391,7 @@ module ccd_tcont_sched
       .state_tcs_cmd_round      (cmd_round),
       .state_tcs_outstanding    (outstanding),
       .state_tcs_port_idle      (port_idle),
+      .state_tcs_port_held      (port_held),
       .state_tcs_alloc_count    (alloc_count),
       .state_tcs_count_zero     (count_zero),
       .state_tcs_count_add      (count_add),
@@ -401,9 +403,15 @@ module ccd_tcont_sched
   // Exports
   // ==========================================================================
 
+  // With nothing held, no answer and no phase end, stage 0 can take only a
+  // pass update for the port, so the idle export reads the pass handshake
+  // instead of the whole stage-0 choice. It equals port_quiet with the phase
+  // end idle, and keeps the tenant scheduler's port budget off stage 0.
   for (genvar port = 0; port < PORTS; port++) begin : g_export
     assign port_quiet[port]   = port_idle[port] && !answer_valid[port];
-    assign tcs_tns_idle[port] = port_quiet[port] && phase_end_state[port] == PHASE_END_IDLE;
+    assign tcs_tns_idle[port] = !port_held[port] && !answer_valid[port] &&
+                                phase_end_state[port] == PHASE_END_IDLE &&
+                                !(tcs_sla_op_ready && port_s0 == PORT_W'(port));
   end
 
   assign tcs_tns_cmd_ready      = ~cmd_pending;

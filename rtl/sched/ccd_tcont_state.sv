@@ -59,6 +59,7 @@ module ccd_tcont_state
     output round_t        [       PORTS-1:0]                           state_tcs_cmd_round,
     output outstanding_t  [       PORTS-1:0]                           state_tcs_outstanding,
     output logic          [       PORTS-1:0]                           state_tcs_port_idle,
+    output logic          [       PORTS-1:0]                           state_tcs_port_held,
     output alloc_count_t  [       PORTS-1:0][TENANTS-1:0]              state_tcs_alloc_count,
     output logic          [       PORTS-1:0][TENANTS-1:0]              state_tcs_count_zero,
     output logic          [       PORTS-1:0][TENANTS-1:0]              state_tcs_count_add,
@@ -243,10 +244,10 @@ module ccd_tcont_state
     end
 
     // A port is idle when nothing of it is held, in flight or unanswered
-    assign state_tcs_port_idle[port] = !(own_s0 || tcs_state_in_flight[port] ||
-                                         state_tcs_cmd_pending[port] ||
-                                         weight_write_s8 || empty_answer_s8 ||
-                                         state_tcs_outstanding[port] != '0);
+    assign state_tcs_port_held[port] = tcs_state_in_flight[port] || state_tcs_cmd_pending[port] ||
+                                       weight_write_s8 || empty_answer_s8 ||
+                                       state_tcs_outstanding[port] != '0;
+    assign state_tcs_port_idle[port] = !(own_s0 || state_tcs_port_held[port]);
 
     // ========================================================================
     // Per tenant state

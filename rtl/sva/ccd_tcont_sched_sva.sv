@@ -40,6 +40,7 @@ module ccd_tcont_sched_sva
     input decision_t                                decision_s7,
     input tag_t         [   PORTS-1:0][TENANTS-1:0] vtime,
     input logic         [   PORTS-1:0]              tcs_tns_idle,
+    input logic         [   PORTS-1:0]              port_quiet,
     input answer_count_t [  PORTS-1:0]              answer_count,
     input alloc_count_t [   PORTS-1:0][TENANTS-1:0] alloc_count,
     input logic         [   PORTS-1:0][TENANTS-1:0] count_zero,
@@ -180,6 +181,10 @@ module ccd_tcont_sched_sva
     spent_only_on_select_a :
     assert property (@(posedge clk) disable iff (!rst_n)
       tcs_cal_req_valid[port] && tcs_cal_req[port].spent |-> tcs_cal_req[port].op == CAL_SELECT);
+
+    idle_export_exact_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      tcs_tns_idle[port] == (port_quiet[port] && phase_end_state[port] == PHASE_END_IDLE));
 
     idle_port_quiet_a :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -341,6 +346,7 @@ bind ccd_tcont_sched ccd_tcont_sched_sva u_ccd_tcont_sched_sva (
     .decision_s7           (decision_s7),
     .vtime                 (vtime),
     .tcs_tns_idle          (tcs_tns_idle),
+    .port_quiet            (port_quiet),
     .answer_count          (answer_count),
     .alloc_count           (alloc_count),
     .count_zero            (count_zero),
