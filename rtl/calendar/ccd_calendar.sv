@@ -662,19 +662,23 @@ module ccd_calendar
 
   logic          [  PORT_W-1:0] plan_state_port_l1;
   logic          [TENANT_W-1:0] plan_state_tenant_l1;
+  logic          [TENANT_W-1:0] plan_state_held_tenant_l1;
   tenant_state_t                state_plan_tenant_l1;
+  tenant_state_t                state_plan_held_l1;
 
   ccd_calendar_state u_state (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .pipe_state_port_s1  (uop_s1.port),
-      .pipe_state_tenant_s1(uop_s1.tenant),
-      .state_pipe_tenant_s1(state_pipe_tenant_s1),
-      .plan_state_port_l1  (plan_state_port_l1),
-      .plan_state_tenant_l1(plan_state_tenant_l1),
-      .state_plan_tenant_l1(state_plan_tenant_l1),
-      .pipe_state_update_s4(pipe_state_update_s4),
-      .cal_tcs_occupied    (cal_tcs_occupied)
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .pipe_state_port_s1       (uop_s1.port),
+      .pipe_state_tenant_s1     (uop_s1.tenant),
+      .state_pipe_tenant_s1     (state_pipe_tenant_s1),
+      .plan_state_port_l1       (plan_state_port_l1),
+      .plan_state_tenant_l1     (plan_state_tenant_l1),
+      .plan_state_held_tenant_l1(plan_state_held_tenant_l1),
+      .state_plan_tenant_l1     (state_plan_tenant_l1),
+      .state_plan_held_l1       (state_plan_held_l1),
+      .pipe_state_update_s4     (pipe_state_update_s4),
+      .cal_tcs_occupied         (cal_tcs_occupied)
   );
 
   ccd_calendar_plan u_plan (
@@ -695,7 +699,9 @@ module ccd_calendar
       .pipe_plan_select_s3(pipe_plan_select_s3),
       .plan_state_port_l1(plan_state_port_l1),
       .plan_state_tenant_l1(plan_state_tenant_l1),
+      .plan_state_held_tenant_l1(plan_state_held_tenant_l1),
       .state_plan_tenant_l1(state_plan_tenant_l1),
+      .state_plan_held_l1(state_plan_held_l1),
       .plan_list_enable_l3(plan_list_enable_l3),
       .plan_list_port_l3(plan_list_port_l3),
       .plan_list_address_l3(plan_list_address_l3),

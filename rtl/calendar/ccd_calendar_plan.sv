@@ -21,7 +21,9 @@ module ccd_calendar_plan
     input  select_update_t                   pipe_plan_select_s3,
     output logic           [     PORT_W-1:0] plan_state_port_l1,
     output logic           [   TENANT_W-1:0] plan_state_tenant_l1,
+    output logic           [   TENANT_W-1:0] plan_state_held_tenant_l1,
     input  tenant_state_t                    state_plan_tenant_l1,
+    input  tenant_state_t                    state_plan_held_l1,
     output logic                             plan_list_enable_l3,
     output logic           [     PORT_W-1:0] plan_list_port_l3,
     output logic           [LIST_ADDR_W-1:0] plan_list_address_l3,
@@ -183,25 +185,33 @@ module ccd_calendar_plan
   assign early_l1 = !plan_issue_busy[plan_state_port_l1] &&
       issue_plan_held_valid[plan_state_port_l1] && (held_l1.request.op == CAL_SELECT);
 
-  assign plan_state_tenant_l1 = early_l1 ? held_l1.request.tenant :
-      context_tenant[plan_state_port_l1];
+  // Both the port's own tenant and the tenant of its held select are looked
+  // up, and the early start picks one afterwards, so the early decision stays
+  // off the lookup.
+  logic          [TENANT_W-1:0] tenant_l1;
+  tenant_state_t                state_l1;
+
+  assign plan_state_tenant_l1 = context_tenant[plan_state_port_l1];
+  assign plan_state_held_tenant_l1 = held_l1.request.tenant;
+  assign tenant_l1 = early_l1 ? held_l1.request.tenant : context_tenant[plan_state_port_l1];
+  assign state_l1 = early_l1 ? state_plan_held_l1 : state_plan_tenant_l1;
 
   // Bit 0 of the rotated map is the bucket of the base
   for (genvar calendar = 0; calendar < CALENDARS; calendar++) begin : g_view
     logic [2*BUCKETS-1:0] doubled_l1;
     logic [2*BUCKETS-1:0] shifted_l1;
 
-    assign doubled_l1 = {2{state_plan_tenant_l1[calendar].map}};
-    assign shifted_l1 = doubled_l1 >> state_plan_tenant_l1[calendar].base[BUCKET_IDX_W-1:0];
+    assign doubled_l1 = {2{state_l1[calendar].map}};
+    assign shifted_l1 = doubled_l1 >> state_l1[calendar].base[BUCKET_IDX_W-1:0];
 
     logic unused_shifted_l1;
     assign unused_shifted_l1 = ^shifted_l1[2*BUCKETS-1:BUCKETS];
 
     always_comb begin
       view_l1[calendar].rotated  = shifted_l1[BUCKETS-1:0];
-      view_l1[calendar].overflow = state_plan_tenant_l1[calendar].overflow;
-      view_l1[calendar].late     = state_plan_tenant_l1[calendar].late;
-      view_l1[calendar].base     = state_plan_tenant_l1[calendar].base;
+      view_l1[calendar].overflow = state_l1[calendar].overflow;
+      view_l1[calendar].late     = state_l1[calendar].late;
+      view_l1[calendar].base     = state_l1[calendar].base;
     end
   end
 
@@ -209,7 +219,7 @@ module ccd_calendar_plan
     look_valid_l1 = plan_issue_busy[plan_state_port_l1] || early_l1;
     look_l1.early = early_l1;
     look_l1.port = plan_state_port_l1;
-    look_l1.tenant = plan_state_tenant_l1;
+    look_l1.tenant = tenant_l1;
     look_l1.vtime = vtime_l1;
     look_l1.walk_active = context_walk_active[plan_state_port_l1];
     look_l1.walk_calendar = context_walk_calendar[plan_state_port_l1];

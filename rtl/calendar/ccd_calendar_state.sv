@@ -14,7 +14,9 @@ module ccd_calendar_state
     output tenant_state_t                             state_pipe_tenant_s1,
     input  logic          [  PORT_W-1:0]              plan_state_port_l1,
     input  logic          [TENANT_W-1:0]              plan_state_tenant_l1,
+    input  logic          [TENANT_W-1:0]              plan_state_held_tenant_l1,
     output tenant_state_t                             state_plan_tenant_l1,
+    output tenant_state_t                             state_plan_held_l1,
     input  state_update_t                             pipe_state_update_s4,
     output logic          [   PORTS-1:0][TENANTS-1:0] cal_tcs_occupied
 );
@@ -27,6 +29,7 @@ module ccd_calendar_state
 
   assign state_pipe_tenant_s1 = tenant_state[pipe_state_port_s1][pipe_state_tenant_s1];
   assign state_plan_tenant_l1 = tenant_state[plan_state_port_l1][plan_state_tenant_l1];
+  assign state_plan_held_l1   = tenant_state[plan_state_port_l1][plan_state_held_tenant_l1];
 
   // ---------------------------------------------------------------------------
   // Update masks
