@@ -47,6 +47,14 @@ export CORE_ASPECT_RATIO  = 1
 export CORE_MARGIN        = 2
 export PLACE_DENSITY     ?= 0.60
 
+# The reset synchronizer is two registers, whose die at 40% leaves no room
+# for the power straps, so it gets a fixed die on the row and site grid
+ifeq ($(DESIGN_NAME),ccd_reset_sync)
+  export CORE_UTILIZATION =
+  export DIE_AREA         = 0 0 16.2 16.2
+  export CORE_AREA        = 2.16 2.16 14.04 14.04
+endif
+
 # The scheduling units have up to 19,000 port bits, more than every second
 # track of the die edge holds, so pins may take every track.
 export PLACE_PINS_ARGS    = -min_distance 1 -min_distance_in_tracks
