@@ -22,8 +22,8 @@ elab_command = gatesyn lint --rules chip --no-latches --portable $(ELAB_MACROS) 
 # -----------------------------------------------------------------------------
 
 # Slow-corner synthesis of one build into build/synth/NAME. The run fails on a
-# constraint that was not applied, an unreadable report or negative setup
-# slack at a data end.
+# constraint that was not applied, an unreadable report, negative setup slack
+# at a data end, negative recovery slack or an untimed register reset.
 SYNTH_SDC     ?= syn/ccd_top.sdc
 SYNTH_THREADS ?= 2
 
