@@ -29,9 +29,11 @@ set wire_margin   0.10
 set outside_share 0.20
 
 # Share of each signal by its name at the driving unit, the first pattern that
-# matches counting. A signal that a unit passes through from one of its inputs
-# has a share of at least that input's share, the wire margin and the gates
-# between them.
+# matches counting. Most signals leave their unit from a register. The larger
+# shares belong to the pass updates and to the flags, statistics and queries
+# of the two schedulers, which carry logic after their registers. A signal
+# that a unit passes on from one of its inputs has a share of at least that
+# input's share, the wire margin and the gates between them.
 set signal_shares {
   seq_all_phase_start_late  0.40
   seq_reg_cut               0.40
