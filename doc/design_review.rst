@@ -100,7 +100,8 @@ The table lists the faults of the first review.
        against its old ONU's report.
      - The pass compares the active entry with the tenant, ONU and weights
        recorded in the T-CONT's own state.
-     - ``make test``: ``top_reconfig``, ``top_move_report``
+     - ``make test``: ``top_reconfig``, ``top_move_report``,
+       ``top_move_idle``
    * - DR-9
      - major
      - A weight raised from 1 to 64 moved a finish tag behind the current

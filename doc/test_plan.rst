@@ -688,6 +688,61 @@ Latest last record                          13,872       22,016
 The pass ends and last records are in cycles after the sync, and the revision
 before failed the pass check in all 16 passes of the move builds.
 
+The idle move case, ``top_move_idle``, changes the tenant and weights of
+T-CONTs while they have no surplus demand, which the pass does not record
+(Interface Specification, sections 9.4 and 13.4). On port 0, tenant 0 holds
+eight movers and 56 backlogged T-CONTs, and tenant 1 holds 16 backlogged
+T-CONTs at twice the tenant weight. Every T-CONT has weight 1 and a round of
+1,024 words, and the poll budget is zero. Each mover reports 1,024 words once,
+and the first surplus build serves every mover in one round, ahead of the
+backlogged T-CONTs of equal tags, because the movers come first in the
+pass. The commit for the next build, in which the movers have no surplus
+demand, moves six of them to tenant 1 and raises both weights of four of
+them to 2. The commit after it moves four of them back to tenant 0 and two
+on to tenant 2, and every mover reports 64 words for that build. A mover
+back under tenant 0 is then still recorded under tenant 0, so step 4 of
+section 13.4 restarts it from its own finish tag, about 575 words at weight
+1 ahead of the tenant's virtual time, and it waits for that virtual time. A
+pass that recorded the tenant at every visit would restart it at the
+virtual time and grant it in the map of its return.
+
+The case samples the model after every build of port 0. For each mover it
+keeps the tenant and weights of its last build with surplus demand and its
+finish tag after that build, and notes every later build without surplus
+demand whose entry differs from them. When the mover has surplus demand
+again it is counted in one of the rows of the table below. A finish tag is
+ahead when it is after the tenant's virtual time as the build before the
+return left it.
+
+==========================================  ============
+Count                                       Check
+==========================================  ============
+back under the tenant it last ran under     printed
+back, with its finish tag ahead             at least one
+moved on to another tenant                  at least one
+weights changed, tenant kept                at least one
+==========================================  ============
+
+The tag comparison uses only builds in which the rule of the present
+revision and the rule that records at every visit leave the same tags, so
+the count does not depend on the model's rule. Every map is compared with
+the model's, and the case prints ``FIGURE move_idle`` with the counts and
+``FIGURE move_idle_wait`` with the maps from the return of each mover back
+under tenant 0 to its first grant. It runs 12 frames in ``make test``.
+
+The figures of ``make build/test/top_move_idle/result`` on the present
+revision are given in the table below. Every map matched the model's.
+
+================================================  ========================
+Figure                                            Present revision
+================================================  ========================
+movers back under tenant 0, finish tag ahead      4 of 4
+largest lead of a finish tag                      575.3 words at weight 1
+movers moved on to tenant 2                       2
+movers with new weights under tenant 0            2
+maps from the return to the first grant           3 for each mover back
+================================================  ========================
+
 The weight toggle case, ``top_review_weight_toggle``, commits on every port
 in every frame a plan that changes both class weights of every T-CONT of
 tenant 0 between 1 and 2 and leaves the other tenants as they are, so every

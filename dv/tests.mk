@@ -26,6 +26,7 @@ TEST.top_fronthaul            := ccd_tb_top dv/tb/ccd_tb.f +test=fronthaul +seed
 TEST.top_quiet_window         := ccd_tb_top dv/tb/ccd_tb.f +test=quiet_window +seed=1 +frames=6
 TEST.top_calendar_wrap        := ccd_tb_top dv/tb/ccd_tb.f +test=calendar_wrap +seed=1 +frames=10
 TEST.top_move_report          := ccd_tb_top dv/tb/ccd_tb.f +test=move_report +seed=1 +frames=10
+TEST.top_move_idle            := ccd_tb_top dv/tb/ccd_tb.f +test=move_idle +seed=1 +frames=12
 TEST.top_merge_frame_end      := ccd_tb_top dv/tb/ccd_tb.f +test=merge_frame_end +seed=1 +frames=8
 TEST.top_weight_raise         := ccd_tb_top dv/tb/ccd_tb.f +test=weight_raise +seed=1 +frames=6
 TEST.top_budget16             := ccd_tb_top dv/tb/ccd_tb.f +test=budget +seed=1 +frames=4

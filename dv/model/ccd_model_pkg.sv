@@ -646,6 +646,17 @@ package ccd_model_pkg;
       return longint'($signed(port_model[port].st.start_tag[tenant] - port_model[port].st.vtime));
     endfunction
 
+    // T-CONT finish tag f[i] and tenant virtual time v[t]
+    function tag_t tcont_finish(int port, int tcont);
+      if (!port_ok(port) || tcont < 0 || tcont >= TCONTS) return '0;
+      return port_model[port].st.tc[tcont].f;
+    endfunction
+
+    function tag_t tenant_virtual_time(int port, int tenant);
+      if (!port_ok(port) || tenant < 0 || tenant >= TENANTS) return '0;
+      return port_model[port].st.tenant_vtime[tenant];
+    endfunction
+
     // Tenant charge remainder r[t]
     function int tenant_remainder(int port, int tenant);
       if (!port_ok(port) || tenant < 0 || tenant >= TENANTS) return 0;

@@ -2372,6 +2372,7 @@ module ccd_tb_tests;
       "calendar_wrap":        test_calendar_wrap(min_maps);
       "tenant_delete":        test_tenant_delete(min_maps);
       "move_report":          test_move_report(min_maps);
+      "move_idle":            test_move_idle(min_maps);
       "merge_frame_end":      test_merge_frame_end(min_maps);
       "weight_raise":         test_weight_raise(min_maps);
       "small_demand":         test_small_demand(min_maps);
@@ -2391,5 +2392,6 @@ module ccd_tb_tests;
   `include "ccd_tb_coverage_cases.svh"
   `include "ccd_tb_review_cases.svh"
   `include "ccd_tb_cut_cases.svh"
+  `include "ccd_tb_move_cases.svh"
 
 endmodule

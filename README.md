@@ -91,7 +91,7 @@ reference model and checks the map rules, and the others are unit tests.
   `host`).
 - Tag rebasing at a commit. The pass refiles every T-CONT whose weight or
   tenant changed, without resetting virtual time (`top_weight_raise`,
-  `top_reconfig`).
+  `top_reconfig`, `top_move_idle`).
 - Two-level WF2Q+ scheduling. Each port's tenants are chosen by a 16-way
   comparator tree on eligible head tags with the port's virtual time. Inside
   each tenant, T-CONTs have start-time eligibility and finish-time order,
