@@ -67,6 +67,12 @@ ingest, the placer and the tenant scheduler read the active tables in their
 boundary work, so the sequencer gives them a late boundary start
 (``seq_all_phase_start_late[p]``) in the cycle of the bank's boundary done.
 
+The packer gives its done in the cycle in which the map writer takes the
+last record of the map. A sync in that cycle therefore finds the map
+finished, as the Interface Specification, sections 4.4 and 16, requires. The
+other done signals are registered and come one cycle after the last write of
+their work (section 2.4).
+
 A sync that finds the port in another phase is an overrun. The sequencer
 pulses ``seq_all_abort[p]``, and every unit brings its per-port work to a
 consistent stop before it gives its boundary done for the new build. The
@@ -468,11 +474,14 @@ Count           Kept in              Moves
 ==============  ===================  ==========================================
 
 The tenant counts are cleared in the first boundary turn of a build and at
-the start of a surplus phase. The sequencer sends zero for a count of a
-phase that the cut build did not reach, so a cut in the boundary phase
-never shows the counts of the build before it. A phase whose last done
-comes in the sync cycle is taken as ended, and the phase after it is sent.
-``DECIDED`` is set for every phase after the boundary, and for a boundary
+the start of a surplus phase. A phase whose last done comes in the sync
+cycle is taken as ended, and the phase after it is sent. So is a phase whose
+last owed done is a registered one that comes in the abort cycle, because
+the work it reports ended in the sync cycle. The sequencer records at the
+sync which member units still owe their done for that reason. It sends zero
+for a count of a phase that the cut build did not start, also when the cut
+is sent in the phase after the one it met, so a cut in the boundary phase
+never shows the counts of the build before it. ``DECIDED`` is set for every phase after the boundary, and for a boundary
 cut when the configuration bank's done for the cut build came up to the
 sync cycle or in the four cycles after it. A decision made up to the
 sync cycle gives its done by then, and the bank's next decision comes no

@@ -89,6 +89,10 @@ module ccd_frame_seq
     phase_e                phase_next;
     logic   [CutDelay-1:0] cut_delay;
     phase_e                cut_phase;
+    phase_e                cut_reached;
+    phase_e                cut_phase_next;
+    logic   [   UNITS-1:0] cut_owed;
+    logic                  cut_owed_done;
     logic                  cut_decided;
 
     for (genvar unit = 0; unit < UNITS; unit++) begin : g_unit
@@ -198,28 +202,53 @@ module ccd_frame_seq
 
     assign seq_reg_cut_write[port] = cut_delay[CutDelay-1];
 
+    always_comb begin
+      unique case (cut_phase)
+        PHASE_BOUNDARY: cut_phase_next = PHASE_PASS;
+        PHASE_PASS:     cut_phase_next = PHASE_CAPACITY;
+        PHASE_CAPACITY: cut_phase_next = PHASE_SURPLUS;
+        default:        cut_phase_next = PHASE_PACKING;
+      endcase
+    end
+
+    // A phase whose work ends in the sync cycle is finished. A registered
+    // done of that work comes in the abort cycle, and when it is the last one
+    // owed, the cut is reported in the phase after it.
+    assign cut_owed_done = cut_delay[0] && (cut_phase == cut_reached)
+        && (cut_phase != PHASE_PACKING) && ((done_now & cut_owed) == cut_owed);
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         cut_phase   <= PHASE_IDLE;
+        cut_reached <= PHASE_IDLE;
+        cut_owed    <= '0;
         cut_decided <= 1'b0;
       end else if (overrun[port]) begin
-        // A phase whose last done comes with the sync is finished
         cut_phase <= phase_complete ? phase_next : seq_all_phase[port];
+        cut_reached <= seq_all_phase[port];
+        cut_owed <= members & ~done_all;
         cut_decided <= (seq_all_phase[port] != PHASE_BOUNDARY) ||
             done_seen[FLIP_UNIT] || done_now[FLIP_UNIT];
-      end else if ((cut_delay != '0) && done_now[FLIP_UNIT]) begin
-        cut_decided <= 1'b1;
+      end else begin
+        if (cut_owed_done) begin
+          cut_phase <= cut_phase_next;
+        end
+        if ((cut_delay != '0) && done_now[FLIP_UNIT]) begin
+          cut_decided <= 1'b1;
+        end
       end
     end
 
+    // Counts of a phase that the cut build did not start are zero, also when
+    // the cut is reported in the phase after the one it met
     always_comb begin
       seq_reg_cut[port]         = '0;
       seq_reg_cut[port].phase   = cut_phase;
       seq_reg_cut[port].decided = cut_decided;
-      if (cut_phase != PHASE_BOUNDARY) begin
+      if (cut_reached != PHASE_BOUNDARY) begin
         seq_reg_cut[port].visits = sla_seq_visits[port];
       end
-      if (cut_phase inside {PHASE_SURPLUS, PHASE_PACKING}) begin
+      if (cut_reached inside {PHASE_SURPLUS, PHASE_PACKING}) begin
         seq_reg_cut[port].takes      = tns_seq_cut[port].takes;
         seq_reg_cut[port].dispatches = tns_seq_cut[port].dispatches;
       end

@@ -685,15 +685,12 @@ module ccd_packer
   assign pck_map_rec_valid = output_valid;
   assign pck_map_rec = output_record;
 
-  // Done when the last record of a map is taken
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pck_seq_done <= '0;
-    end else begin
-      for (int port = 0; port < PORTS; port++) begin
-        pck_seq_done[port] <= output_transfer && output_record.last
-            && (output_record.rec.port == PORT_W'(port)) && !seq_all_abort[port];
-      end
+  // Done in the cycle in which the map writer takes the last record. A sync
+  // in that cycle must find the map finished, because the record is queued.
+  always_comb begin
+    for (int port = 0; port < PORTS; port++) begin
+      pck_seq_done[port] = output_transfer && output_record.last
+          && (output_record.rec.port == PORT_W'(port)) && !seq_all_abort[port];
     end
   end
 

@@ -113,6 +113,41 @@ module ccd_frame_seq_sva
     assert property (@(posedge clk) disable iff (!rst_n)
       seq_reg_cut_write[port] |-> seq_reg_cut[port].phase != PHASE_IDLE);
 
+    // A count of a phase that the cut build did not start is zero
+    logic pass_started;
+    logic surplus_started;
+    logic cut_pass_started;
+    logic cut_surplus_started;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        pass_started        <= 1'b0;
+        surplus_started     <= 1'b0;
+        cut_pass_started    <= 1'b0;
+        cut_surplus_started <= 1'b0;
+      end else begin
+        if (seq_all_abort[port]) begin
+          cut_pass_started    <= pass_started;
+          cut_surplus_started <= surplus_started;
+        end
+        if (seq_all_phase_start[port] && (seq_all_phase[port] == PHASE_BOUNDARY)) begin
+          pass_started    <= 1'b0;
+          surplus_started <= 1'b0;
+        end else if (seq_all_phase_start[port] && (seq_all_phase[port] == PHASE_PASS)) begin
+          pass_started <= 1'b1;
+        end else if (seq_all_phase_start[port] && (seq_all_phase[port] == PHASE_SURPLUS)) begin
+          surplus_started <= 1'b1;
+        end
+      end
+    end
+
+    cut_counts_of_started_phases_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      seq_reg_cut_write[port]
+      |-> (cut_pass_started || (seq_reg_cut[port].visits == '0))
+          && (cut_surplus_started
+              || ((seq_reg_cut[port].takes == '0) && (seq_reg_cut[port].dispatches == '0))));
+
     build_stable_a :
     assert property (@(posedge clk) disable iff (!rst_n) ##1 !$past(
         frame_sync[port]

@@ -23,6 +23,7 @@ module ccd_map_writer_sva
     input logic                   fifo_push,
     input logic     [  PORTS-1:0] abort_pending,
     input logic     [       63:0] fifo_in_record,
+    input logic     [FRAME_W-1:0] fifo_in_frame,
     input logic                   fifo_in_last
 );
 
@@ -113,6 +114,25 @@ module ccd_map_writer_sva
   assert property (@(posedge clk) disable iff (!rst_n)
     fifo_push && (pushed_record.kind == GRANT_ABORT) |-> fifo_in_last);
 
+  // One close per map: no record of a map is queued after its TLAST record
+  logic [PORTS-1:0]              map_closed;
+  logic [PORTS-1:0][FRAME_W-1:0] closed_frame;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      map_closed   <= '0;
+      closed_frame <= '0;
+    end else if (fifo_push && fifo_in_last) begin
+      map_closed[pushed_record.port]   <= 1'b1;
+      closed_frame[pushed_record.port] <= fifo_in_frame;
+    end
+  end
+
+  one_close_per_map_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fifo_push && map_closed[pushed_record.port]
+    |-> (fifo_in_frame != closed_frame[pushed_record.port]));
+
 endmodule
 
 bind ccd_map_writer ccd_map_writer_sva u_ccd_map_writer_sva (
@@ -133,5 +153,6 @@ bind ccd_map_writer ccd_map_writer_sva u_ccd_map_writer_sva (
     .fifo_push          (fifo_push),
     .abort_pending      (abort_pending),
     .fifo_in_record     (fifo_in.rec),
+    .fifo_in_frame      (fifo_in.frame),
     .fifo_in_last       (fifo_in.last)
 );

@@ -107,11 +107,17 @@ module ccd_packer_sva
   assert property (@(posedge clk) disable iff (!rst_n)
     pck_map_rec_valid |-> (record.kind != GRANT_ABORT));
 
+  // The done comes with the transfer of the last record, so that a sync in
+  // that cycle is no overrun
   for (genvar port = 0; port < PORTS; port++) begin : g_done
-    done_after_last_a :
-    assert property (@(posedge clk) disable iff (!rst_n) pck_seq_done[port] |-> $past(
-        transfer && pck_map_rec.last && (record.port == PORT_W'(port))
-    ));
+    done_with_last_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      pck_seq_done[port] |-> transfer && pck_map_rec.last && (record.port == PORT_W'(port)));
+
+    last_gives_done_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      transfer && pck_map_rec.last && (record.port == PORT_W'(port)) && !seq_all_abort[port]
+      |-> pck_seq_done[port]);
   end
 
   // ---------------------------------------------------------------------------

@@ -98,14 +98,17 @@ module ccd_placer_sva
   // ---------------------------------------------------------------------------
 
   for (genvar port = 0; port < PORTS; port++) begin : g_port
+    // A done in the abort cycle reports work that ended in the sync cycle,
+    // which the sequencer counts for the cut build
     done_in_own_phases_a :
     assert property (@(posedge clk) disable iff (!rst_n)
-      plc_seq_done[port]
-      |-> (seq_all_phase[port] inside {PHASE_BOUNDARY, PHASE_CAPACITY}) && !seq_all_abort[port]);
+      plc_seq_done[port] |-> (seq_all_phase[port] inside {PHASE_BOUNDARY, PHASE_CAPACITY}));
 
     capacity_in_capacity_phase_a :
     assert property (@(posedge clk) disable iff (!rst_n)
-      plc_tns_cap_valid[port] |-> (seq_all_phase[port] == PHASE_CAPACITY) && plc_seq_done[port]);
+      plc_tns_cap_valid[port]
+      |-> plc_seq_done[port]
+          && ((seq_all_phase[port] == PHASE_CAPACITY) || seq_all_abort[port]));
 
     region_count_in_range_a :
     assert property (@(posedge clk) disable iff (!rst_n)

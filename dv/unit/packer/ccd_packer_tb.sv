@@ -138,6 +138,7 @@ module ccd_packer_tb;
     int        abort_after;
     bit        cut_in_surplus;
     bit        after_cut;
+    bit        sync_at_last;
 
     function new(string plan_name, int plan_port);
       name = plan_name;
@@ -145,6 +146,7 @@ module ccd_packer_tb;
       abort_after = -1;
       cut_in_surplus = 0;
       after_cut = 0;
+      sync_at_last = 0;
       for (int profile = 0; profile < PROFILES; profile++) begin
         overhead[profile] = 8;
       end
@@ -598,7 +600,7 @@ module ccd_packer_tb;
   bit       model_onu_has    [PORTS] [  ONUS];
   map_rec_t received         [PORTS] [     $];
   bit       done_seen        [PORTS];
-  bit       last_taken       [PORTS];
+  bit       sync_armed       [PORTS];
   int       ready_percent;
   int       build_number     [PORTS];
 
@@ -610,6 +612,7 @@ module ccd_packer_tb;
   int       directed_checked;
   int       aborts_checked;
   int       cuts_checked;
+  int       syncs_at_last;
   int       stalled_cycles;
   bit       random_running;
 
@@ -750,14 +753,28 @@ module ccd_packer_tb;
   always @(posedge clk) begin
     if (rst_n) begin
       if (pck_map_rec_valid && !pck_map_rec_ready) stalled_cycles++;
+      // The done comes in the cycle that the last record is taken, because
+      // the sequencer must find the map finished on a sync in that cycle
       for (int port = 0; port < PORTS; port++) begin
-        if (pck_seq_done[port]) begin
-          if (!last_taken[port]) begin
-            error($sformatf("port %0d done without a last record in the cycle before", port));
-          end
-          done_seen[port] = 1;
+        bit last_now;
+        last_now = pck_map_rec_valid && pck_map_rec_ready && pck_map_rec.last
+            && (int'(pck_map_rec.rec.port) == port);
+        if (pck_seq_done[port] && !last_now) begin
+          error($sformatf("port %0d done without its last record taken in the cycle", port));
         end
-        last_taken[port] = 0;
+        if (last_now && !pck_seq_done[port]) begin
+          error($sformatf("port %0d last record taken without a done in the cycle", port));
+        end
+        if (last_now && sync_armed[port]) begin
+          syncs_at_last++;
+          sync_armed[port] = 0;
+          if (!pck_seq_done[port]) begin
+            error($sformatf(
+                  "port %0d: a sync with the last record finds the map unfinished, so its TLAST record would be followed by an abort record",
+                  port));
+          end
+        end
+        if (pck_seq_done[port]) done_seen[port] = 1;
       end
       if (pck_map_rec_valid && pck_map_rec_ready) begin
         int port;
@@ -766,7 +783,6 @@ module ccd_packer_tb;
           error($sformatf("record of port %0d outside its packing phase", port));
         end
         received[port].push_back(pck_map_rec);
-        last_taken[port] = pck_map_rec.last;
         if (int'(pck_map_rec.rec.start) + int'(pck_map_rec.rec.size) > FrameWords) begin
           error($sformatf("port %0d record past the frame: %s", port, describe(pck_map_rec)));
         end
@@ -943,6 +959,7 @@ module ccd_packer_tb;
 
     received[port].delete();
     done_seen[port] = 0;
+    sync_armed[port] = plan.sync_at_last;
     start_phase(port, PHASE_PACKING);
     waited = 0;
     while (!done_seen[port]) begin
@@ -991,6 +1008,18 @@ module ccd_packer_tb;
         error($sformatf("%s port %0d: whole map sent before the abort", plan.name, port));
       end
       aborts_checked++;
+    end else if (plan.sync_at_last) begin
+      // The sync came in the cycle of the last record, so the next build
+      // starts in this cycle without an abort
+      seq_all_phase[port] = PHASE_BOUNDARY;
+      seq_all_phase_start[port] = 1'b1;
+      @(negedge clk);
+      seq_all_phase_start[port] = 1'b0;
+      if (sync_armed[port]) error($sformatf("%s port %0d: no last record taken", plan.name, port));
+      sync_armed[port] = 0;
+      compare_map(plan, expected);
+      build_number[port]++;
+      return;
     end else begin
       compare_map(plan, expected);
     end
@@ -1236,6 +1265,22 @@ module ccd_packer_tb;
       directed(plan_split_reserve(2));
     end
 
+    // Sync in the cycle of the last record under backpressure, then the
+    // next build of the port from the boundary phase that the sync started
+    for (int repeat_index = 0; repeat_index < 4; repeat_index++) begin
+      BuildPlan plan;
+      map_rec_t expected[$];
+      plan = plan_full_regions(5);
+      plan.name = "sync at the last record";
+      plan.sync_at_last = 1;
+      ready_percent = 30;
+      run_build(plan, expected);
+      ready_percent = 100;
+      plan = plan_split_reserve(5);
+      plan.after_cut = 1;
+      directed(plan);
+    end
+
     // Overrun in the surplus phase, then the next build of the port from the
     // boundary phase that the abort started
     begin
@@ -1292,15 +1337,15 @@ module ccd_packer_tb;
 
 
     $display(
-        "maps %0d, records %0d, queries %0d, sums %0d, directed %0d, aborts %0d, cuts %0d, stalls %0d",
+        "maps %0d, records %0d, queries %0d, sums %0d, directed %0d, aborts %0d, cuts %0d, syncs at the last record %0d, stalls %0d",
         maps_checked, records_checked, queries_checked, sums_checked, directed_checked,
-        aborts_checked, cuts_checked, stalled_cycles);
+        aborts_checked, cuts_checked, syncs_at_last, stalled_cycles);
     $display(
         "T-CONT flags: %0d aborts held for %0d cycles, %0d late surplus requests set a flag, %0d pass starts cleared, %0d of them set",
         flag_hold_aborts, flag_holds_checked, flag_late_sets, flag_clears_checked, flag_clears_nonzero);
     if (errors == 0 && maps_checked >= 6 * PORTS && records_checked > 1000
-        && queries_checked > 1000 && directed_checked == 10 && aborts_checked == 1
-        && cuts_checked == 1 && stalled_cycles > 1000 && flag_hold_aborts == 2
+        && queries_checked > 1000 && directed_checked == 14 && aborts_checked == 1
+        && cuts_checked == 1 && syncs_at_last == 4 && stalled_cycles > 1000 && flag_hold_aborts == 2
         && flag_holds_checked > 100 && flag_clears_nonzero > PORTS) begin
       $display("TEST PASSED");
     end else begin
