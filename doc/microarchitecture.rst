@@ -83,9 +83,38 @@ that is still open, the take of a round end sent without one included
 (section 2.2), and then hands the close to the T-CONT scheduler, which ends
 the open rounds and puts the rest back. The packer stops queuing records,
 and the map writer queues the abort record. A surplus phase cut before the
-tenant scheduler's first turn in it is not started, and the scheduler drops
-the done pulse of a close or statistics step that an abort has cut, so that
-the pulse cannot count for the new boundary phase.
+tenant scheduler's first turn in it is not started.
+
+A registered done in the abort cycle reports work of the cut build that
+ended in the sync cycle (section 2.4). After the abort cycle only the
+configuration bank can still give a done for work of the cut build. Work
+that an abort meets either stops or runs to its end without a done, as
+listed below.
+
+======================  ======================================================
+Unit                    Work of the cut build after the abort
+======================  ======================================================
+``ccd_cfg_bank``        a decision made in the sync cycle or the one before it
+                        gives its done up to two cycles after the abort
+``ccd_report_ingest``   the open fence closes
+``ccd_sla_engine``      the pass drains its pipeline and stops
+``ccd_tenant_sched``    boundary steps run to their end, the surplus phase
+                        closes and sends its statistics, without a done
+``ccd_placer``          a boundary job runs to its end without a done, the
+                        placement fetch and the capacity step stop
+``ccd_packer``          packing stops, an offered record is withdrawn
+======================  ======================================================
+
+The sequencer counts no done for the new build in the abort cycle and the
+two cycles after it, so that the bank's done of the cut decision neither ends the new boundary
+phase nor gives its late start. No unit can end a phase of the new build that
+early, because the bank's next decision comes at least ten cycles after the
+abort. Tenant steps count as the build's own only when the build's late
+start came before they began and no abort came since. A boundary request of
+a cut build that the tenant scheduler has not yet served is served together
+with the new build's request when that comes first. Otherwise its steps run
+as the cut build's, and the new build's steps follow them. The placer
+opens no placement fetch for a late start that came before the abort.
 
 The abort comes in the first cycle of the new boundary phase, and the grant
 table clears the port's allocations in that cycle, and keeps the

@@ -344,6 +344,7 @@ module ccd_top
       .seq_all_frame            (seq_all_frame),
       .seq_all_phase            (seq_all_phase),
       .seq_all_phase_start      (seq_all_phase_start_late),
+      .seq_all_abort            (seq_all_abort),
       .ing_seq_init_done        (ing_seq_init_done),
       .ing_seq_done             (ing_seq_done),
       .map_ing_hist_valid       (map_ing_hist_valid),

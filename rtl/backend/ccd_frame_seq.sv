@@ -49,6 +49,9 @@ module ccd_frame_seq
   // The counts of a cut build settle three cycles after the abort
   localparam int CutDelay = 4;
 
+  // Dones up to two cycles after an abort report work of the cut build
+  localparam int CutDoneCycles = 3;
+
   // ---------------------------------------------------------------------------
   // Wheel and initialization
   // ---------------------------------------------------------------------------
@@ -81,6 +84,7 @@ module ccd_frame_seq
   for (genvar port = 0; port < PORTS; port++) begin : g_port
     logic   [   UNITS-1:0] members;
     logic   [   UNITS-1:0] done_now;
+    logic   [   UNITS-1:0] done_build;
     logic   [   UNITS-1:0] done_seen;
     logic   [   UNITS-1:0] done_all;
     logic                  active;
@@ -99,8 +103,10 @@ module ccd_frame_seq
       assign done_now[unit] = unit_seq_done[unit][port];
     end
 
-    // A done in the cycle of an abort can still belong to the cut build, so
-    // it is not counted for the new boundary phase.
+    // The configuration bank gives the done of a decision made in the sync
+    // cycle or the one before it up to two cycles after the abort. No unit
+    // ends a phase of the new build that early, so no done counts then.
+    assign done_build = (cut_delay[CutDoneCycles-1:0] != '0) ? '0 : done_now;
     assign active = (seq_all_phase[port] != PHASE_IDLE);
     always_comb begin
       unique case (seq_all_phase[port])
@@ -112,7 +118,7 @@ module ccd_frame_seq
         default:        members = '0;
       endcase
     end
-    assign done_all = done_seen | (seq_all_abort[port] ? '0 : done_now);
+    assign done_all = done_seen | done_build;
     assign phase_complete = active && ((done_all & members) == members);
     assign map_complete = phase_complete && (seq_all_phase[port] == PHASE_PACKING);
 
@@ -133,7 +139,7 @@ module ccd_frame_seq
     // Units that read the active tables in their boundary work start it
     // only when the configuration bank has decided the flip.
     assign seq_all_phase_start_late[port] = (seq_all_phase[port] == PHASE_BOUNDARY) ?
-        unit_seq_done[FLIP_UNIT][port] : seq_all_phase_start[port];
+        done_build[FLIP_UNIT] : seq_all_phase_start[port];
 
     // Frame count
     always_ff @(posedge clk or negedge rst_n) begin

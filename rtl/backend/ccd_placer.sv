@@ -170,6 +170,7 @@ module ccd_placer
   logic       [          PORTS-1:0]                 boundary_armed_s2;
   logic       [          PORTS-1:0][PLACEMENTS-1:0] fetch_pending;
   logic       [          PORTS-1:0]                 fetch_open;
+  logic       [          PORTS-1:0]                 boundary_own;
   fetched_t   [          PORTS-1:0][PLACEMENTS-1:0] fetched;
   logic       [         PORT_W-1:0]                 select_port;
   logic       [     PLACEMENTS-1:0]                 select_pending;
@@ -269,6 +270,9 @@ module ccd_placer
     assign selected = select_valid && (select_port == PORT_W'(port));
     assign loaded   = boundary_load && (seq_wheel_port == PORT_W'(port));
 
+    // A fetch armed by a late start before the abort belongs to the cut
+    // build and is dropped. A late start in the abort cycle is the new
+    // build's.
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         boundary_armed_s1[port] <= 1'b0;
@@ -276,7 +280,7 @@ module ccd_placer
       end else begin
         boundary_armed_s1[port] <= seq_all_phase_start[port]
             && (seq_all_phase[port] == PHASE_BOUNDARY);
-        boundary_armed_s2[port] <= boundary_armed_s1[port];
+        boundary_armed_s2[port] <= boundary_armed_s1[port] && !seq_all_abort[port];
       end
     end
 
@@ -284,14 +288,14 @@ module ccd_placer
       if (!rst_n) begin
         fetch_open[port]    <= 1'b0;
         fetch_pending[port] <= '0;
+      end else if (seq_all_abort[port]) begin
+        fetch_open[port]    <= 1'b0;
+        fetch_pending[port] <= '0;
       end else if (boundary_armed_s2[port]) begin
         fetch_open[port] <= 1'b1;
         for (int place = 0; place < PLACEMENTS; place++) begin
           fetch_pending[port][place] <= cfg_all_placement[port][place].enable;
         end
-      end else if (seq_all_abort[port]) begin
-        fetch_open[port]    <= 1'b0;
-        fetch_pending[port] <= '0;
       end else begin
         if (selected) begin
           fetch_pending[port][select_place] <= 1'b0;
@@ -675,13 +679,28 @@ module ccd_placer
   );
 
   // Done of the boundary and capacity phases
+  // A boundary job that an abort meets runs to its end without a done, so
+  // that the done cannot count for the new build.
+  for (genvar port = 0; port < PORTS; port++) begin : g_boundary_own
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        boundary_own[port] <= 1'b0;
+      end else if (seq_all_abort[port]) begin
+        boundary_own[port] <= 1'b0;
+      end else if (boundary_load && (seq_wheel_port == PORT_W'(port))) begin
+        boundary_own[port] <= 1'b1;
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       plc_seq_done <= '0;
     end else begin
       for (int port = 0; port < PORTS; port++) begin
         plc_seq_done[port] <= (boundary_step[BoundaryStages]
-            && (boundary_port[BoundaryStages] == PORT_W'(port)) && !seq_all_abort[port])
+            && (boundary_port[BoundaryStages] == PORT_W'(port)) && boundary_own[port]
+            && !seq_all_abort[port])
             || (capacity_builder_done && (capacity_builder_port == PORT_W'(port)));
       end
     end

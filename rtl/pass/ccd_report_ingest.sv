@@ -29,6 +29,7 @@ module ccd_report_ingest
     input  logic                  [  PORTS-1:0][FRAME_W-1:0] seq_all_frame,
     input  ccd_pkg::phase_e       [  PORTS-1:0]              seq_all_phase,
     input  logic                  [  PORTS-1:0]              seq_all_phase_start,
+    input  logic                  [  PORTS-1:0]              seq_all_abort,
     output logic                                             ing_seq_init_done,
     output logic                  [  PORTS-1:0]              ing_seq_done,
     // Grant history
@@ -585,11 +586,15 @@ module ccd_report_ingest
     assign fence_release[port] = fence_open[port] && !fence_distance[FenceWidth-1] &&
         !hist_fifo_valid[port] && !hist_arriving[port] && !lane_busy[port];
 
+    // The fence of a cut build closes without a done. The next build's fence
+    // covers every record that it covered.
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         fence_open[port] <= 1'b0;
       end else if (fence_start[port]) begin
         fence_open[port] <= 1'b1;
+      end else if (seq_all_abort[port]) begin
+        fence_open[port] <= 1'b0;
       end else if (fence_release[port]) begin
         fence_open[port] <= 1'b0;
       end
@@ -608,7 +613,7 @@ module ccd_report_ingest
     if (!rst_n) begin
       ing_seq_done <= '0;
     end else begin
-      ing_seq_done <= fence_release & ~fence_start;
+      ing_seq_done <= fence_release & ~fence_start & ~seq_all_abort;
     end
   end
 

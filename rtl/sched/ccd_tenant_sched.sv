@@ -83,6 +83,8 @@ module ccd_tenant_sched
   logic       [   PORTS-1:0]                               close_running;
   logic       [TENANT_W-1:0]                               take_tenant       [PORTS];
   logic       [   PORTS-1:0]                               boundary_request;
+  logic       [   PORTS-1:0]                               boundary_request_own;
+  logic       [   PORTS-1:0]                               boundary_steps_own;
   logic       [   PORTS-1:0]                               surplus_request;
   logic       [   PORTS-1:0]                               abort_request;
   logic       [   PORTS-1:0]                               aborted;
@@ -589,12 +591,19 @@ module ccd_tenant_sched
     assign surplus_first[port] = own_s3 && state[port] == TNS_SURPLUS_START;
 
     // Phase requests
+    // A late start in the abort cycle belongs to the new build
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        boundary_request[port] <= 1'b0;
-        surplus_request[port]  <= 1'b0;
-        abort_request[port]    <= 1'b0;
+        boundary_request[port]     <= 1'b0;
+        boundary_request_own[port] <= 1'b0;
+        surplus_request[port]      <= 1'b0;
+        abort_request[port]        <= 1'b0;
       end else begin
+        if (seq_all_phase_start[port] && seq_all_phase[port] == PHASE_BOUNDARY) begin
+          boundary_request_own[port] <= 1'b1;
+        end else if (seq_all_abort[port]) begin
+          boundary_request_own[port] <= 1'b0;
+        end
         if (seq_all_phase_start[port] && seq_all_phase[port] == PHASE_BOUNDARY) begin
           boundary_request[port] <= 1'b1;
         end else if (own_s3 && (state[port] == TNS_IDLE || state[port] == TNS_WAIT) &&
@@ -621,9 +630,10 @@ module ccd_tenant_sched
     // Port sequence
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        state[port]             <= TNS_IDLE;
-        step_index[port]        <= '0;
-        aborted[port]           <= 1'b0;
+        state[port]              <= TNS_IDLE;
+        step_index[port]         <= '0;
+        boundary_steps_own[port] <= 1'b0;
+        aborted[port]            <= 1'b0;
         close_running[port]     <= 1'b0;
         take_pending[port]      <= 1'b0;
         held_by_round_end[port] <= 1'b0;
@@ -640,8 +650,9 @@ module ccd_tenant_sched
               // boundary also waits for the pass updates of its visits.
               if (boundary_request[port] && !close_running[port] &&
                   !sla_tns_pass_busy[port] && tcs_tns_idle[port]) begin
-                state[port]      <= TNS_BOUNDARY;
-                step_index[port] <= '0;
+                state[port]              <= TNS_BOUNDARY;
+                step_index[port]         <= '0;
+                boundary_steps_own[port] <= boundary_request_own[port];
               end else if (state[port] == TNS_WAIT && surplus_request[port] &&
                            tcs_tns_idle[port]) begin
                 // The first take must read allocation counts to which every
@@ -692,9 +703,16 @@ module ccd_tenant_sched
           endcase
         end
 
-        // An abort in the close or statistics step keeps their done pulse
-        // from counting for the new boundary phase.
-        if (seq_all_abort[port]) aborted[port] <= 1'b1;
+        // An abort in the boundary steps, the close or the statistics step
+        // keeps their done pulse from counting for the new boundary phase.
+        // Boundary steps are the build's own only when its late start came
+        // before they began and no abort came since. Steps of a cut build run
+        // to their end without a done, and the new build runs its own after
+        // them.
+        if (seq_all_abort[port]) begin
+          aborted[port]            <= 1'b1;
+          boundary_steps_own[port] <= 1'b0;
+        end
 
         // Take outcome, known two cycles after the decision
         if (own_s5) begin
@@ -772,7 +790,8 @@ module ccd_tenant_sched
       if (!rst_n) begin
         tns_seq_done[port] <= 1'b0;
       end else begin
-        tns_seq_done[port] <= boundary_done_s7[port] ||
+        tns_seq_done[port] <= (boundary_done_s7[port] && boundary_steps_own[port] &&
+                               !seq_all_abort[port]) ||
                               (own_s5 && charge_s5.turn == TURN_STATS &&
                                charge_s5.tenant == TENANT_W'(TENANTS - 1) && !aborted[port] &&
                                !seq_all_abort[port]);

@@ -7,6 +7,7 @@ module ccd_frame_seq_sva
   import ccd_pkg::*;
 #(
     parameter  int UNITS      = 12,
+    parameter  int FLIP_UNIT  = 0,
     localparam int FirstPhase = int'(PHASE_BOUNDARY),
     localparam int LastPhase  = int'(PHASE_PACKING)
 ) (
@@ -14,6 +15,7 @@ module ccd_frame_seq_sva
     input logic                                            rst_n,
     input logic        [           PORTS-1:0]              frame_sync,
     input logic        [LastPhase:FirstPhase][  UNITS-1:0] top_seq_phase_members,
+    input logic        [               UNITS-1:0][PORTS-1:0] unit_seq_done,
     input logic        [          PORT_W-1:0]              seq_wheel_port,
     input logic                                            seq_all_init_done,
     input logic        [           PORTS-1:0][FRAME_W-1:0] seq_all_frame,
@@ -148,6 +150,21 @@ module ccd_frame_seq_sva
           && (cut_surplus_started
               || ((seq_reg_cut[port].takes == '0) && (seq_reg_cut[port].dispatches == '0))));
 
+    // Work of a cut build ends at the latest in the abort cycle, except the
+    // configuration bank's decision, whose done comes up to two cycles later
+    logic [UNITS-1:0] done_port;
+    logic [UNITS-1:0] done_not_bank;
+
+    for (genvar unit = 0; unit < UNITS; unit++) begin : g_unit
+      assign done_port[unit] = unit_seq_done[unit][port];
+    end
+
+    assign done_not_bank = done_port & ~(UNITS'(1) << FLIP_UNIT);
+
+    no_cut_done_after_abort_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      $past(seq_all_abort[port]) || $past(seq_all_abort[port], 2) |-> done_not_bank == '0);
+
     build_stable_a :
     assert property (@(posedge clk) disable iff (!rst_n) ##1 !$past(
         frame_sync[port]
@@ -159,12 +176,14 @@ module ccd_frame_seq_sva
 endmodule
 
 bind ccd_frame_seq ccd_frame_seq_sva #(
-    .UNITS(UNITS)
+    .UNITS    (UNITS),
+    .FLIP_UNIT(FLIP_UNIT)
 ) u_ccd_frame_seq_sva (
     .clk                  (clk),
     .rst_n                (rst_n),
     .frame_sync           (frame_sync),
     .top_seq_phase_members(top_seq_phase_members),
+    .unit_seq_done        (unit_seq_done),
     .seq_wheel_port       (seq_wheel_port),
     .seq_all_init_done    (seq_all_init_done),
     .seq_all_frame        (seq_all_frame),

@@ -14,6 +14,7 @@ module ccd_placer_sva
     input logic    [PORT_W-1:0]                       seq_wheel_port,
     input logic                                       seq_all_init_done,
     input phase_e  [ PORTS-1:0]                       seq_all_phase,
+    input logic    [ PORTS-1:0]                       seq_all_phase_start,
     input logic    [ PORTS-1:0]                       seq_all_abort,
     input logic    [ PORTS-1:0]                       plc_seq_done,
     input logic                                       plc_cfg_tcont_req_valid,
@@ -21,6 +22,7 @@ module ccd_placer_sva
     input logic                                       cfg_plc_tcont_rsp_valid,
     input logic                                       fetch_due,
     input logic    [       3:1]                       boundary_step,
+    input logic                                       boundary_load,
     input logic                                       s_axis_hint_tvalid,
     input logic                                       s_axis_hint_tready,
     input logic    [      63:0]                       s_axis_hint_tdata,
@@ -110,6 +112,34 @@ module ccd_placer_sva
       |-> plc_seq_done[port]
           && ((seq_all_phase[port] == PHASE_CAPACITY) || seq_all_abort[port]));
 
+    // A boundary done reports a job loaded after the build's late start with
+    // no abort since
+    logic late_seen;
+    logic job_own;
+
+    // A late start in the abort cycle belongs to the new build
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        late_seen <= 1'b0;
+        job_own   <= 1'b0;
+      end else begin
+        if (seq_all_phase_start[port] && (seq_all_phase[port] == PHASE_BOUNDARY)) begin
+          late_seen <= 1'b1;
+        end else if (seq_all_abort[port]) begin
+          late_seen <= 1'b0;
+        end
+        if (seq_all_abort[port]) begin
+          job_own <= 1'b0;
+        end else if (boundary_load && (seq_wheel_port == PORT_W'(port))) begin
+          job_own <= late_seen;
+        end
+      end
+    end
+
+    boundary_done_own_job_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      plc_seq_done[port] && (seq_all_phase[port] == PHASE_BOUNDARY) |-> job_own);
+
     region_count_in_range_a :
     assert property (@(posedge clk) disable iff (!rst_n)
       int'(plc_all_region_count[port]) <= RegionSlots);
@@ -142,6 +172,7 @@ bind ccd_placer ccd_placer_sva u_ccd_placer_sva (
     .seq_wheel_port         (seq_wheel_port),
     .seq_all_init_done      (seq_all_init_done),
     .seq_all_phase          (seq_all_phase),
+    .seq_all_phase_start    (seq_all_phase_start),
     .seq_all_abort          (seq_all_abort),
     .plc_seq_done           (plc_seq_done),
     .plc_cfg_tcont_req_valid(plc_cfg_tcont_req_valid),
@@ -149,6 +180,7 @@ bind ccd_placer ccd_placer_sva u_ccd_placer_sva (
     .cfg_plc_tcont_rsp_valid(cfg_plc_tcont_rsp_valid),
     .fetch_due              (fetch_valid[3]),
     .boundary_step          (boundary_step[3:1]),
+    .boundary_load          (boundary_load),
     .s_axis_hint_tvalid     (s_axis_hint_tvalid),
     .s_axis_hint_tready     (s_axis_hint_tready),
     .s_axis_hint_tdata      (s_axis_hint_tdata),

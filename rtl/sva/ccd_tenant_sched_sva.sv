@@ -19,6 +19,8 @@ module ccd_tenant_sched_sva
     input logic         [ PORTS-1:0]                   tns_seq_done,
     input tenant_cut_t  [ PORTS-1:0]                   tns_seq_cut,
     input logic         [ PORTS-1:0]                   seq_all_abort,
+    input phase_e       [ PORTS-1:0]                   seq_all_phase,
+    input logic         [ PORTS-1:0]                   seq_all_phase_start,
     input logic         [ PORTS-1:0]                   boundary_first,
     input turn_t                                       turn_s3,
     input logic                                        take_start_s3,
@@ -250,6 +252,34 @@ module ccd_tenant_sched_sva
     assert property (@(posedge clk) disable iff (!rst_n)
       tns_seq_cut[port].takes <= CUT_TAKES_W'(TENANTS));
 
+    // A boundary done reports tenant steps that began after the build's late
+    // start with no abort since, so steps of a cut build give none
+    logic late_seen;
+    logic steps_own;
+
+    // A late start in the abort cycle belongs to the new build
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        late_seen <= 1'b0;
+        steps_own <= 1'b0;
+      end else begin
+        if (seq_all_phase_start[port] && (seq_all_phase[port] == PHASE_BOUNDARY)) begin
+          late_seen <= 1'b1;
+        end else if (seq_all_abort[port]) begin
+          late_seen <= 1'b0;
+        end
+        if (seq_all_abort[port]) begin
+          steps_own <= 1'b0;
+        end else if (boundary_first[port]) begin
+          steps_own <= late_seen;
+        end
+      end
+    end
+
+    boundary_done_own_steps_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      tns_seq_done[port] && (seq_all_phase[port] == PHASE_BOUNDARY) |-> steps_own);
+
 `endif
 
     // Reserve. A reservation of an unmarked tenant leaves an allocation for
@@ -435,6 +465,8 @@ bind ccd_tenant_sched ccd_tenant_sched_sva u_ccd_tenant_sched_sva (
     .tns_seq_done          (tns_seq_done),
     .tns_seq_cut           (tns_seq_cut),
     .seq_all_abort         (seq_all_abort),
+    .seq_all_phase         (seq_all_phase),
+    .seq_all_phase_start   (seq_all_phase_start),
     .boundary_first        (boundary_first),
     .turn_s3               (turn_s3),
     .take_start_s3         (take_start_s3),

@@ -540,14 +540,16 @@ module ccd_tenant_sched_tb;
   endtask
 
   // Boundary, pass and capacity of one frame. The frame after a cut skips
-  // the boundary start, because the abort that cut the frame started it.
-  task automatic frame_to_surplus(int port, int capacity, int budget, bit after_cut = 0);
+  // the boundary start, because the abort that cut the frame started it, and
+  // a frame whose boundary the scenario ran itself skips the boundary.
+  task automatic frame_to_surplus(int port, int capacity, int budget, bit after_cut = 0,
+                                  bit boundary_made = 0);
     int previous;
 
     // Boundary
     if (verbose) $display("%0d: port %0d boundary", cycle, port);
-    model[port].boundary();
-    if (!after_cut) begin
+    if (!boundary_made) model[port].boundary();
+    if (!after_cut && !boundary_made) begin
       previous = done_count[port];
       phase_start(port, PHASE_BOUNDARY);
       wait_done(port, previous);
@@ -586,11 +588,12 @@ module ccd_tenant_sched_tb;
   // and its abort starts the boundary of the next frame. The frame after a
   // cut has no model to compare against, because the cut leaves which
   // T-CONTs were visited unspecified.
-  task automatic run_frame(int port, int capacity, int budget, bit cut = 0, bit after_cut = 0);
+  task automatic run_frame(int port, int capacity, int budget, bit cut = 0, bit after_cut = 0,
+                           bit boundary_made = 0);
     int previous;
     int expected_count;
 
-    frame_to_surplus(port, capacity, budget, after_cut);
+    frame_to_surplus(port, capacity, budget, after_cut, boundary_made);
 
     // Surplus
     if (verbose) $display("%0d: port %0d surplus", cycle, port);
@@ -1342,6 +1345,69 @@ module ccd_tenant_sched_tb;
     end
   endtask
 
+  // A sync that cuts the boundary phase, from just after the late start to
+  // the last tenant steps. The steps of the cut build run to their end without
+  // a done, so the one done after the abort comes from the new build's own 16
+  // steps, which begin after its late start. The frame then runs on and is
+  // compared with the model, which makes the cut build's steps and then the
+  // new build's.
+  int reach_boundary_cut_steps;
+  int reach_boundary_cut_waiting;
+
+  task automatic scenario_boundary_cut();
+    int delays[] = '{0, 2, 5, 9, 20, 47, 60, 77, 100, 118, 125};
+    reset_all();
+    configure_port(0, 8, 64, 256);
+    plan_random(0, 8);
+    run_frame(0, 20000, 200);
+    foreach (delays[n]) begin
+      int previous;
+      int late_cycle;
+      int done_cycle;
+      int waited;
+      plan_random(0, 8);
+      model[0].boundary();
+      previous = done_count[0];
+      phase_start(0, PHASE_BOUNDARY);
+      repeat (delays[n]) @(negedge clk);
+      if (u_tns.state[0] == ccd_tenant_pkg::TNS_BOUNDARY) reach_boundary_cut_steps++;
+      else reach_boundary_cut_waiting++;
+
+      // Abort in the first cycle of the new boundary phase, late start after
+      // the flip decision
+      seq_all_phase[0] = PHASE_BOUNDARY;
+      seq_all_abort[0] = 1'b1;
+      @(negedge clk);
+      seq_all_abort[0] = 1'b0;
+      repeat (12) @(negedge clk);
+      model[0].boundary();
+      late_cycle = cycle;
+      phase_start(0, PHASE_BOUNDARY);
+      waited = 0;
+      while (done_count[0] == previous && waited < 4000) begin
+        @(negedge clk);
+        waited++;
+      end
+      done_cycle = cycle;
+      repeat (400) @(negedge clk);
+      checks++;
+      if (done_count[0] != previous + 1) begin
+        $display("ERROR: boundary cut after %0d cycles: %0d done pulses after the abort, one expected",
+                 delays[n], done_count[0] - previous);
+        errors++;
+      end
+      checks++;
+      if (done_cycle - late_cycle < TENANTS * PORTS) begin
+        $display("ERROR: boundary cut after %0d cycles: done %0d cycles after the late start, before the 16 tenant steps of the new build",
+                 delays[n], done_cycle - late_cycle);
+        errors++;
+      end
+      if (verbose) $display("%0d: boundary cut after %0d cycles, done after %0d", cycle, delays[n],
+                            done_cycle - late_cycle);
+      run_frame(0, 20000, 200, 0, 0, 1);
+    end
+  endtask
+
   // Many T-CONTs without an allocation and rounds of one 16-word dispatch,
   // so that most dispatches end a round and reserve, the last one included
   function automatic void plan_reserve(int port, bit some_guaranteed);
@@ -1902,6 +1968,7 @@ module ccd_tenant_sched_tb;
       scenario_rate(64);
     end
     if (scenario == "all" || scenario == "abort") scenario_abort();
+    if (scenario == "all" || scenario == "boundary_cut") scenario_boundary_cut();
     if (scenario == "all" || scenario == "reserve_end") scenario_reserve_end(10);
     if (scenario == "all" || scenario == "zero_count") scenario_zero_count(3);
     if (scenario == "all" || scenario == "unsure_select") scenario_unsure_select(3);
@@ -1938,6 +2005,8 @@ module ccd_tenant_sched_tb;
              reach_end_open[EndAbort]);
     $display("reach: capacity gone with a reservation open, %0d cycles", reach_capacity_held);
     $display("reach: abort with a reservation open %0d", reach_abort_open);
+    $display("reach: boundary cuts in the tenant steps %0d, before them %0d",
+             reach_boundary_cut_steps, reach_boundary_cut_waiting);
     $display("reach: set-aside answers of spent selects %0d", aside_answers);
     $display("reach: surplus done with the close still running %0d", reach_background_close);
     $display("reach: zero-count sit-outs %0d, next kept %0d, after set-asides %0d",
@@ -1965,6 +2034,9 @@ module ccd_tenant_sched_tb;
     if (scenario == "all" || scenario == "abort") begin
       require(reach_abort_before_turn > 0, "an abort before the first surplus turn");
       require(reach_abort_after_dispatch > 0, "an abort after surplus dispatches");
+    end
+    if (scenario == "all" || scenario == "boundary_cut") begin
+      require(reach_boundary_cut_steps > 0, "a boundary cut in the tenant steps");
     end
     if (scenario == "all" || scenario == "reserve_end") begin
       require(reach_capacity_held > 0, "capacity gone with a reservation open");
