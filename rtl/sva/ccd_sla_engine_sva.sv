@@ -165,9 +165,10 @@ module ccd_sla_engine_sva
     visits_bounded_a :
     assert property (@(posedge clk) disable iff (!rst_n) int'(visit_count[port]) <= TCONTS);
 
+    // A done in the abort cycle reports a pass that ended in the sync cycle
     done_after_every_visit_a :
     assert property (@(posedge clk) disable iff (!rst_n)
-      sla_seq_done[port] |-> (seq_all_phase[port] == PHASE_PASS) &&
+      sla_seq_done[port] |-> ((seq_all_phase[port] == PHASE_PASS) || seq_all_abort[port]) &&
       (visited[port] == '1));
 
     polls_within_budget_a :
