@@ -902,6 +902,23 @@ Changchun-DBA Interface Specification leaves open (section 15), and the
 test notes such a cut. None is planned, because every surplus cut comes
 well after the phase starts.
 
+``top_sync_last_record`` meets the end of a build with a sync. Port 0 alone
+runs 13 to 15 T-CONTs of one tenant with 100 to 120 fixed words each, one
+record each, with syncs 34,007 cycles apart. The grant stream stops 100
+cycles after every sync and starts again a lead of 60 cycles before the next
+one, the lead falling by one a frame. The period is one less than a multiple
+of the eight cycles of the port wheel, so the release keeps its place on the
+wheel and the sync comes one cycle closer to it each frame. The last record
+of the map is then queued in the sync cycle in exactly one frame, and that
+map is finished (Interface Specification, sections 4.4 and 16). In every
+frame the map must close once, and an abort record, a rise of the overrun
+counter, the ``OVERRUN`` cause and ``PORT_FLAGS.OVERRUN`` must come together
+or not at all. ``PORT_CUT`` must then read a packing cut, and must keep its
+value in a frame without an abort record. The sweep stops two cut maps after
+the last finished one and fails unless it saw both.
+The map checker itself fails any record of a frame whose map has already
+closed.
+
 6. Results
 ==========
 

@@ -35,6 +35,7 @@ TEST.top_stats_snapshot_stall := ccd_tb_top dv/tb/ccd_tb.f +test=stats_snapshot 
 TEST.top_early_sync_pass      := ccd_tb_top dv/tb/ccd_tb.f +test=early_sync +cut=pass +seed=1 +frames=8
 TEST.top_early_sync_surplus   := ccd_tb_top dv/tb/ccd_tb.f +test=early_sync +cut=surplus +seed=1 +frames=8
 TEST.top_early_sync_packing   := ccd_tb_top dv/tb/ccd_tb.f +test=early_sync +cut=packing +seed=1 +frames=8
+TEST.top_sync_last_record     := ccd_tb_top dv/tb/ccd_tb.f +test=sync_last_record +seed=1 +frames=2
 TEST.top_review_select_wait   := ccd_tb_top dv/tb/ccd_tb.f +test=review_select_wait +seed=1 +frames=12
 TEST.top_review_select_order  := ccd_tb_top dv/tb/ccd_tb.f +test=review_select_order +seed=1 +frames=12
 TEST.top_review_close_take    := ccd_tb_top dv/tb/ccd_tb.f +test=review_close_take +seed=1 +frames=16

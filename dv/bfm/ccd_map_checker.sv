@@ -326,6 +326,13 @@ module ccd_map_checker
   function automatic void take(int p, grant_rec_t rec, int frame, bit last);
     ccd_expect e;
     int        idx;
+    if (!open[p] && last_done_frame[p] >= 0 && frame_diff(frame, last_done_frame[p]) <= 0)
+      fail($sformatf(
+           "map checker: port %0d %s record for frame %0d after its map was closed by TLAST",
+           p,
+           rec.kind.name(),
+           frame
+           ));
     if (!open[p]) start_map(p, frame);
     else if (frame != cur_frame[p])
       fail($sformatf(

@@ -2380,6 +2380,7 @@ module ccd_tb_tests;
       "budget":               test_budget(min_maps);
       "stats_snapshot":       test_stats_snapshot(min_maps);
       "early_sync":           test_early_sync(min_maps);
+      "sync_last_record":     test_sync_last_record(min_maps);
       "review_select_wait", "review_select_order", "review_close_take", "review_chain_budget",
           "review_late_drain", "review_late_owed", "review_spent_hold", "review_move_all",
           "review_weight_toggle", "review_overflow_walk":
@@ -2391,5 +2392,6 @@ module ccd_tb_tests;
   `include "ccd_tb_coverage_cases.svh"
   `include "ccd_tb_review_cases.svh"
   `include "ccd_tb_cut_cases.svh"
+  `include "ccd_tb_sync_cases.svh"
 
 endmodule
