@@ -895,12 +895,38 @@ test. The surplus test runs at short rounds so that most turns end a round
 and a take is often queued when the abort comes. It counts the closes that
 an abort started while a take was queued (``cover_abort_take_queued``),
 prints them as ``FIGURE early_sync_take_queued`` and fails when there are
-none. A cut in the boundary phase is not made by any test, and the model's
-replay of one is therefore not checked. The model counts the surplus
-statistics of a surplus phase cut before its first take, which the
-Changchun-DBA Interface Specification leaves open (section 15), and the
-test notes such a cut. None is planned, because every surplus cut comes
+none. The model counts the surplus statistics of a surplus phase cut
+before its first take, which the Changchun-DBA Interface Specification
+leaves open (section 15), and the test notes such a cut. None is planned, because every surplus cut comes
 well after the phase starts.
+
+The early-sync sweeps below cut the builds of port 0 once a frame, with the
+other ports never syncing, so that the port's phases take the time they take
+when it runs alone. Each draws from its seed a plan of 60 to 400 enabled
+T-CONTs in 1 to 8 tenants with random service, within admission, and random
+queues. The syncs are ``DEADLINE`` apart, and each early sync cuts the build
+that the sync before it started. The cut replay of section 2.5 is on, so the
+map of the build after every cut, and of the frames after the sweep, is
+compared with the model. No commit is pending at any cut, because the
+Changchun-DBA Interface Specification (section 4.4) leaves open the state
+after a boundary cut when a commit is decided at the next sync. The early
+syncs of each sweep are given in the table below. The ``_every`` run is part
+of ``make test-long``.
+
+=================================  =============================================
+Test                               Early sync
+=================================  =============================================
+``top_early_sync_boundary``        48, 50, ..., 76 cycles after the sync
+``top_early_sync_boundary_every``  48 to 77 cycles after the sync
+``top_early_sync_capacity``        -2 to 12 cycles from the start of the
+                                   capacity phase of the build before
+=================================  =============================================
+
+Each sweep fails when an early sync cuts no build, when no cut of the sweep
+is in the phase that it names, or when the aborted maps, the cuts read, the
+model's replays and the overrun counter differ from the number of early
+syncs. The capacity sweep takes the start of the capacity phase from the
+sequencer's phase inside the block, so it does not run on a netlist.
 
 ``top_sync_last_record`` meets the end of a build with a sync. Port 0 alone
 runs 13 to 15 T-CONTs of one tenant with 100 to 120 fixed words each, one

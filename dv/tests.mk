@@ -35,6 +35,8 @@ TEST.top_stats_snapshot_stall := ccd_tb_top dv/tb/ccd_tb.f +test=stats_snapshot 
 TEST.top_early_sync_pass      := ccd_tb_top dv/tb/ccd_tb.f +test=early_sync +cut=pass +seed=1 +frames=8
 TEST.top_early_sync_surplus   := ccd_tb_top dv/tb/ccd_tb.f +test=early_sync +cut=surplus +seed=1 +frames=8
 TEST.top_early_sync_packing   := ccd_tb_top dv/tb/ccd_tb.f +test=early_sync +cut=packing +seed=1 +frames=8
+TEST.top_early_sync_boundary  := ccd_tb_top dv/tb/ccd_tb.f +test=early_sync +cut=boundary +offset_step=2 +seed=1 +frames=2
+TEST.top_early_sync_capacity  := ccd_tb_top dv/tb/ccd_tb.f +test=early_sync +cut=capacity +seed=1 +frames=2
 TEST.top_sync_last_record     := ccd_tb_top dv/tb/ccd_tb.f +test=sync_last_record +seed=1 +frames=2
 TEST.top_review_select_wait   := ccd_tb_top dv/tb/ccd_tb.f +test=review_select_wait +seed=1 +frames=12
 TEST.top_review_select_order  := ccd_tb_top dv/tb/ccd_tb.f +test=review_select_order +seed=1 +frames=12
@@ -87,6 +89,7 @@ LONG_TEST.top_early_sync_pass_shift5      := ccd_tb_top dv/tb/ccd_tb.f +test=ear
 LONG_TEST.top_early_sync_surplus_shift3   := ccd_tb_top dv/tb/ccd_tb.f +test=early_sync +cut=surplus +shift=3 +seed=1 +frames=8
 LONG_TEST.top_early_sync_surplus_shift401 := ccd_tb_top dv/tb/ccd_tb.f +test=early_sync +cut=surplus +shift=401 +seed=1 +frames=8
 LONG_TEST.top_early_sync_packing_shift3   := ccd_tb_top dv/tb/ccd_tb.f +test=early_sync +cut=packing +shift=3 +seed=1 +frames=8
+LONG_TEST.top_early_sync_boundary_every  := ccd_tb_top dv/tb/ccd_tb.f +test=early_sync +cut=boundary +seed=2 +frames=4
 LONG_TEST.top_reconfig_long             := ccd_tb_top dv/tb/ccd_tb.f +test=reconfig +seed=1 +frames=200
 LONG_TEST.top_reconfig_ready_long       := ccd_tb_top dv/tb/ccd_tb.f +test=reconfig +seed=3 +ready=60 +frames=40
 LONG_TEST.top_fronthaul_long            := ccd_tb_top dv/tb/ccd_tb.f +test=fronthaul +seed=1 +frames=40

@@ -118,11 +118,20 @@
 
     if (!$value$plusargs("cut=%s", target)) target = "pass";
     case (target)
+      "boundary": begin
+        test_early_sync_sweep(CUT_BOUNDARY, min_maps);
+        return;
+      end
+      "capacity": begin
+        test_early_sync_sweep(CUT_CAPACITY, min_maps);
+        return;
+      end
       "pass":    want = CUT_PASS;
       "surplus": want = CUT_SURPLUS;
       "packing": want = CUT_PACKING;
       default: begin
-        fail($sformatf("+cut=%s names no phase, give pass, surplus or packing", target));
+        fail($sformatf("+cut=%s names no phase, give boundary, pass, capacity, surplus or packing",
+                       target));
         want = CUT_PASS;
       end
     endcase

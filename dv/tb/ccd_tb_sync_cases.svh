@@ -231,3 +231,199 @@
     foreach (close_log[p][m]) if (close_log[p][m].frame == frame) return 1'b1;
     return 1'b0;
   endfunction
+
+  // ==========================================================================
+  // early_sync with +cut=boundary or +cut=capacity
+  // ==========================================================================
+
+`ifndef CCD_NETLIST
+  longint capacity_from  [PORTS];
+  longint capacity_length[PORTS];
+  int     capacity_builds[PORTS];
+
+  // Start and length of the capacity phase in the last build of port p that
+  // went on to its surplus phase, from the sequencer's phase. Only the
+  // placing of the capacity cuts uses it.
+  task automatic capacity_watch(input int p);
+    longint began;
+    phase_e was;
+    began = 0;
+    was   = PHASE_IDLE;
+    forever begin
+      phase_e now;
+      @(negedge ccd_tb_top.clk);
+      #0.1;
+      now = phase_e'(ccd_tb_top.u_dut.seq_all_phase[p]);
+      if (now == PHASE_CAPACITY && was != PHASE_CAPACITY) began = cycle_now;
+      if (now == PHASE_SURPLUS && was == PHASE_CAPACITY) begin
+        capacity_from[p]   = began - ccd_tb_top.u_checker.sync_cycle[p];
+        capacity_length[p] = cycle_now - began;
+        capacity_builds[p]++;
+      end
+      was = now;
+    end
+  endtask
+`endif
+
+  // 60 to 400 T-CONTs in 1 to 8 tenants with random service, within admission
+  function automatic ccd_port_cfg random_plan();
+    ccd_port_cfg c;
+    do begin
+      int tconts;
+      int tenants;
+      c       = ccd_plan::common();
+      tconts  = $urandom_range(400, 60);
+      tenants = $urandom_range(8, 1);
+      foreach (c.tenant[t]) begin
+        c.tenant[t].weight   = 6'($urandom_range(63, 0));
+        c.tenant[t].max_rate = ($urandom_range(3, 0) == 0) ? 16'($urandom_range(20000, 2000)) : 16'hFFFF;
+      end
+      for (int m = 0; m < tconts; m++) begin
+        int i;
+        do i = $urandom_range(TCONTS - 1, 0); while (c.tcont[i].enable);
+        c.tcont[i].enable     = 1'b1;
+        c.tcont[i].reporting  = $urandom_range(3, 0) != 0;
+        c.tcont[i].tenant     = 4'($urandom_range(tenants - 1, 0));
+        c.tcont[i].onu        = 8'($urandom_range(ONUS - 1, 0));
+        c.tcont[i].fixed      = ($urandom_range(9, 0) == 0) ? 16'($urandom_range(64, 16)) : 16'd0;
+        c.tcont[i].assured    = ($urandom_range(4, 0) == 0) ? 16'($urandom_range(160, 8)) : 16'd0;
+        c.tcont[i].nonassured = 16'($urandom_range(3000, 0));
+        c.tcont[i].besteffort = 16'($urandom_range(3000, 0));
+        c.tcont[i].weight_na  = 6'($urandom_range(63, 0));
+        c.tcont[i].weight_be  = 6'($urandom_range(63, 0));
+      end
+    end while (!c.admits());
+    return c;
+  endfunction
+
+  // One port, the others without syncs, and one early sync a frame, each
+  // cutting the build that its port's sync started. Boundary cuts come
+  // +offset_first to +offset_last cycles after that sync, +offset_step apart.
+  // Capacity cuts come that many cycles after the start of the capacity phase
+  // of the build before. The syncs are otherwise DEADLINE apart. The model
+  // replays each cut from PORT_CUT, and the map of every build after a cut
+  // and of the frames after the sweep must equal its prediction.
+  //
+  // No commit is pending at any cut, because the state that a boundary cut
+  // leaves is not specified when a commit is decided at the next sync.
+  task automatic test_early_sync_sweep(input cut_phase_e want, output int min_maps);
+    localparam int Port = 0;
+    ccd_port_cfg c;
+    int          first;
+    int          last;
+    int          step;
+    int          n;
+    int          offsets;
+    int          cuts;
+    int          reached;
+    int          enabled;
+    int          phases   [CUT_PACKING + 1];
+    string       tally;
+
+`ifdef CCD_NETLIST
+    if (want == CUT_CAPACITY) begin
+      fail("capacity cuts are placed from the sequencer's phase, which a netlist does not keep");
+      min_maps = 0;
+      return;
+    end
+`endif
+    if (!$value$plusargs("offset_first=%d", first)) first = (want == CUT_BOUNDARY) ? 48 : -2;
+    if (!$value$plusargs("offset_last=%d", last)) last = (want == CUT_BOUNDARY) ? 77 : 12;
+    if (!$value$plusargs("offset_step=%d", step)) step = 1;
+    if (step < 1 || last < first) fail($sformatf("offsets %0d to %0d by %0d", first, last, step));
+    offsets = (step < 1 || last < first) ? 0 : (last - first) / step + 1;
+    n = frames(3, 2);
+    watchdog(longint'(offsets + n + 10) * FRAME_CYCLES);
+    for (int p = 0; p < PORTS; p++) if (p != Port) ccd_tb_top.sync_phase[p] = QUIET_PHASE;
+    ccd_tb_top.sync_period[Port] = DEADLINE;
+    foreach (phases[ph]) phases[ph] = 0;
+    bring_up();
+
+    c = random_plan();
+    ccd_plan::populate(Port, c, 1'b0);
+    for (int i = 0; i < TCONTS; i++) begin
+      if (!c.tcont[i].enable) continue;
+      population.mode[Port][i]  = ($urandom_range(2, 0) == 0) ? QUEUE_BACKLOG : QUEUE_FILL;
+      population.rate[Port][i]  = $urandom_range(4000, 0);
+      population.queue[Port][i] = (population.mode[Port][i] == QUEUE_BACKLOG) ? BACKLOG_WORDS : 0;
+    end
+    configure(Port, c);
+    enabled = 0;
+    foreach (c.tcont[i]) if (c.tcont[i].enable) enabled++;
+    note($sformatf("port %0d: %0d T-CONTs enabled, cuts in phase %s at offsets %0d to %0d by %0d",
+                   Port, enabled, want.name(), first, last, step));
+
+    ccd_tb_top.u_checker.cut_replay = 1'b1;
+    fork
+      cut_watch();
+`ifndef CCD_NETLIST
+      capacity_watch(Port);
+`endif
+    join_none
+    start_alone(Port);
+    wait_frames(Port, 2);
+
+    // One cut a frame
+    cuts    = 0;
+    reached = 0;
+    for (int offset = first; offset <= last && offsets > 0; offset += step) begin
+      int     early;
+      int     seen;
+      longint limit;
+
+      early = offset;
+`ifndef CCD_NETLIST
+      if (want == CUT_CAPACITY) begin
+        int builds;
+        builds = capacity_builds[Port];
+        limit  = cycle_now + FRAME_CYCLES;
+        while (capacity_builds[Port] == builds && cycle_now < limit) @(posedge ccd_tb_top.clk);
+        if (capacity_builds[Port] == builds) begin
+          fail("no capacity phase seen in a frame");
+          break;
+        end
+        early = int'(capacity_from[Port]) + offset;
+        note($sformatf("capacity phase %0d cycles long from %0d cycles after the sync, early sync at %0d",
+                       capacity_length[Port], capacity_from[Port], early));
+      end
+`endif
+      seen = cut_seen[Port].size();
+      ccd_tb_top.sync_early[Port] = early;
+      limit = cycle_now + 2 * FRAME_CYCLES;
+      while (cut_seen[Port].size() == seen && cycle_now < limit) @(posedge ccd_tb_top.clk);
+      if (cut_seen[Port].size() == seen) begin
+        fail($sformatf("early sync %0d cycles after the sync cut no build", early));
+        break;
+      end
+      cuts++;
+      phases[int'(cut_seen[Port][$].phase)]++;
+      if (cut_seen[Port][$].phase == want) reached++;
+    end
+
+    // Frames after the sweep, every map against the model
+    wait_frames(Port, n + 1);
+    quiesce();
+    tally = "";
+    foreach (phases[ph]) begin
+      cut_phase_e phase;
+      phase = cut_phase_e'(ph);
+      if (phases[ph] > 0) tally = {tally, $sformatf(" %0d in %s", phases[ph], phase.name())};
+    end
+    $display("FIGURE early_sync_%s: %0d cuts,%s", want.name(), cuts, tally);
+    if (reached == 0) fail($sformatf("no early sync of the sweep cut phase %s", want.name()));
+    begin
+      logic [31:0] row[4];
+      host.stats_row(Port, 1'b0, TENANTS, row);
+      if (ccd_tb_top.u_checker.aborts[Port] != cuts || ccd_tb_top.u_checker.cuts_early[Port] != cuts ||
+          cut_seen[Port].size() != cuts || model.replays(Port) != cuts)
+        fail($sformatf(
+             "port %0d: %0d maps aborted, %0d after an early sync, %0d cut states read, %0d replayed, %0d early syncs",
+             Port, ccd_tb_top.u_checker.aborts[Port], ccd_tb_top.u_checker.cuts_early[Port],
+             cut_seen[Port].size(), model.replays(Port), cuts));
+      if (fget(row[1], "STATS_PORT_D1_OVERRUNS") != cuts)
+        fail($sformatf("port %0d counts %0d overruns after %0d early syncs", Port,
+                       fget(row[1], "STATS_PORT_D1_OVERRUNS"), cuts));
+    end
+    final_checks();
+    min_maps = cuts + n;
+  endtask
