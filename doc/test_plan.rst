@@ -945,6 +945,15 @@ the last finished one and fails unless it saw both.
 The map checker itself fails any record of a frame whose map has already
 closed.
 
+``top_reset_short`` asserts ``rst_n`` five times, for 1 to 5 cycles in turn,
+each 2,000 to 5,000 cycles after a sync of a random port while all eight
+ports run 64 T-CONTs with a random ``TREADY``. Each reset is asserted just
+after an edge at which the pass asked for a demand, a signal inside the
+block, and on a netlist at the random point alone. After each the
+testbench waits for ``INIT_DONE``, writes the tables, starts traffic and
+runs three frames, and then compares the registers, flags, statistics and
+interrupt causes of every port with the model, as well as every map.
+
 6. Results
 ==========
 

@@ -38,6 +38,7 @@ TEST.top_early_sync_packing   := ccd_tb_top dv/tb/ccd_tb.f +test=early_sync +cut
 TEST.top_early_sync_boundary  := ccd_tb_top dv/tb/ccd_tb.f +test=early_sync +cut=boundary +offset_step=2 +seed=1 +frames=2
 TEST.top_early_sync_capacity  := ccd_tb_top dv/tb/ccd_tb.f +test=early_sync +cut=capacity +seed=1 +frames=2
 TEST.top_sync_last_record     := ccd_tb_top dv/tb/ccd_tb.f +test=sync_last_record +seed=1 +frames=2
+TEST.top_reset_short          := ccd_tb_top dv/tb/ccd_tb.f +test=reset_traffic +short +seed=1 +frames=3
 TEST.top_review_select_wait   := ccd_tb_top dv/tb/ccd_tb.f +test=review_select_wait +seed=1 +frames=12
 TEST.top_review_select_order  := ccd_tb_top dv/tb/ccd_tb.f +test=review_select_order +seed=1 +frames=12
 TEST.top_review_close_take    := ccd_tb_top dv/tb/ccd_tb.f +test=review_close_take +seed=1 +frames=16

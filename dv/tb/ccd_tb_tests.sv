@@ -504,6 +504,10 @@ module ccd_tb_tests;
     int            n;
     int            framer_gap;
     int            hint_gap;
+    if ($test$plusargs("short")) begin
+      test_reset_short(min_maps);
+      return;
+    end
     n = frames(10, 6);
     watchdog(longint'(2 * n + 60) * FRAME_CYCLES);
     bring_up();
@@ -612,6 +616,111 @@ module ccd_tb_tests;
     quiesce();
     final_checks();
     min_maps = PORTS * (n - 4);
+  endtask
+
+  // Fixed and assured service of 64 T-CONTs in four tenants, written over
+  // the reset values, so that a port is programmed in about 130 writes
+  function automatic ccd_port_cfg reset_short_plan();
+    ccd_port_cfg c;
+    c = new();
+    foreach (c.profile[j]) c.profile[j].overhead = 8'(24 + 8 * j);
+    for (int t = 0; t < 4; t++) begin
+      c.tenant[t].enable   = 1'b1;
+      c.tenant[t].weight   = 6'(2 * t);
+      c.tenant[t].max_rate = 16'hFFFF;
+    end
+    for (int m = 0; m < 64; m++) begin
+      int i;
+      i                     = 16 * m;
+      c.onu[m].profile      = 2'(m % PROFILES);
+      c.tcont[i].enable     = 1'b1;
+      c.tcont[i].reporting  = m % 2 == 0;
+      c.tcont[i].alloc_id   = 14'(1024 + i);
+      c.tcont[i].onu        = 8'(m);
+      c.tcont[i].tenant     = 4'(m % 4);
+      c.tcont[i].fixed      = (m % 3 == 0) ? 16'(32 + 16 * (m % 4)) : 16'd0;
+      c.tcont[i].assured    = 16'(32 + 16 * (m % 6));
+      c.tcont[i].nonassured = 16'(100 * (m % 5));
+      c.tcont[i].weight_na  = 6'(m % 8);
+    end
+    return c;
+  endfunction
+
+  // Every port from empty tables, with a slow stream
+  task automatic reset_short_service();
+    for (int p = 0; p < PORTS; p++) begin
+      ccd_port_cfg c;
+      c = reset_short_plan();
+      ccd_plan::populate(p, c, 1'b0);
+      configure(p, c);
+    end
+    ccd_tb_top.ready_mode = ccd_tb_top.READY_RANDOM;
+    start('1, 1'b1);
+  endtask
+
+  // Resets of one to five cycles in turn, each 2,000 to 5,000 cycles after a
+  // sync of one port while every port runs. After each the tables are
+  // written and traffic starts again as after power-up, the frames asked for
+  // are run, and every map, register and counter is compared with the model.
+  //
+  // Each reset is asserted just after an edge at which the pass asked for a
+  // demand, so that a checker of that request's answer finds its request
+  // sampled before the reset.
+  task automatic test_reset_short(output int min_maps);
+    localparam int DemandWait = 2000;
+    int n;
+    int resets;
+    n = frames(3, 3);
+    if (!$value$plusargs("resets=%d", resets)) resets = 5;
+    watchdog(longint'(resets * (n + 3) + 10) * FRAME_CYCLES);
+    bring_up();
+    reset_short_service();
+    check_guaranteed = 1'b1;
+
+    for (int r = 0; r < resets; r++) begin
+      int     p;
+      int     delay;
+      int     hold;
+      longint sync_at;
+      longint quiet_until;
+
+      p     = $urandom_range(PORTS - 1, 0);
+      delay = $urandom_range(5000, 2000);
+      hold  = 1 + r % 5;
+      next_sync(p, sync_at);
+      until_cycle(sync_at + delay);
+`ifndef CCD_NETLIST
+      begin
+        longint limit;
+        limit = cycle_now + DemandWait;
+        do @(posedge ccd_tb_top.clk);
+        while (!ccd_tb_top.u_dut.sla_ing_dem_req_valid && cycle_now < limit);
+        if (cycle_now >= limit) fail($sformatf("no demand asked for in %0d cycles", DemandWait));
+        #0.7;
+      end
+`endif
+      note($sformatf("reset of %0d cycles, %0d cycles after the sync of port %0d at frame %0d",
+                     hold, cycle_now - sync_at, p, count(p)));
+      reset_now();
+      cycles(hold);
+      release_reset();
+      wait_init();
+      reset_short_service();
+      wait_all_frames(n, '1);
+      quiesce();
+      final_checks();
+      if (r == resets - 1) break;
+
+      // Traffic again, no sync closer than DEADLINE to the one before
+      quiet_until = 0;
+      for (int q = 0; q < PORTS; q++)
+      if (ccd_tb_top.u_checker.sync_cycle[q] + DEADLINE > quiet_until)
+        quiet_until = ccd_tb_top.u_checker.sync_cycle[q] + DEADLINE;
+      until_cycle(quiet_until);
+      ccd_tb_top.sync_run = 1'b1;
+      wait_frames(0, 1);
+    end
+    min_maps = resets * PORTS * (n - 1);
   endtask
 
   // ==========================================================================
