@@ -895,12 +895,64 @@ test. The surplus test runs at short rounds so that most turns end a round
 and a take is often queued when the abort comes. It counts the closes that
 an abort started while a take was queued (``cover_abort_take_queued``),
 prints them as ``FIGURE early_sync_take_queued`` and fails when there are
-none. A cut in the boundary phase is not made by any test, and the model's
-replay of one is therefore not checked. The model counts the surplus
-statistics of a surplus phase cut before its first take, which the
-Changchun-DBA Interface Specification leaves open (section 15), and the
-test notes such a cut. None is planned, because every surplus cut comes
+none. The model counts the surplus statistics of a surplus phase cut
+before its first take, which the Changchun-DBA Interface Specification
+leaves open (section 15), and the test notes such a cut. None is planned, because every surplus cut comes
 well after the phase starts.
+
+The early-sync sweeps below cut the builds of port 0 once a frame, with the
+other ports never syncing, so that the port's phases take the time they take
+when it runs alone. Each draws from its seed a plan of 60 to 400 enabled
+T-CONTs in 1 to 8 tenants with random service, within admission, and random
+queues. The syncs are ``DEADLINE`` apart, and each early sync cuts the build
+that the sync before it started. The cut replay of section 2.5 is on, so the
+map of the build after every cut, and of the frames after the sweep, is
+compared with the model. No commit is pending at any cut, because the
+Changchun-DBA Interface Specification (section 4.4) leaves open the state
+after a boundary cut when a commit is decided at the next sync. The early
+syncs of each sweep are given in the table below. The ``_every`` run is part
+of ``make test-long``.
+
+=================================  =============================================
+Test                               Early sync
+=================================  =============================================
+``top_early_sync_boundary``        48, 50, ..., 76 cycles after the sync
+``top_early_sync_boundary_every``  48 to 77 cycles after the sync
+``top_early_sync_capacity``        -2 to 12 cycles from the start of the
+                                   capacity phase of the build before
+=================================  =============================================
+
+Each sweep fails when an early sync cuts no build, when no cut of the sweep
+is in the phase that it names, or when the aborted maps, the cuts read, the
+model's replays and the overrun counter differ from the number of early
+syncs. The capacity sweep takes the start of the capacity phase from the
+sequencer's phase inside the block, so it does not run on a netlist.
+
+``top_sync_last_record`` meets the end of a build with a sync. Port 0 alone
+runs 13 to 15 T-CONTs of one tenant with 100 to 120 fixed words each, one
+record each, with syncs 34,007 cycles apart. The grant stream stops 100
+cycles after every sync and starts again a lead of 60 cycles before the next
+one, the lead falling by one a frame. The period is one less than a multiple
+of the eight cycles of the port wheel, so the release keeps its place on the
+wheel and the sync comes one cycle closer to it each frame. The last record
+of the map is then queued in the sync cycle in exactly one frame, and that
+map is finished (Interface Specification, sections 4.4 and 16). In every
+frame the map must close once, and an abort record, a rise of the overrun
+counter, the ``OVERRUN`` cause and ``PORT_FLAGS.OVERRUN`` must come together
+or not at all. ``PORT_CUT`` must then read a packing cut, and must keep its
+value in a frame without an abort record. The sweep stops two cut maps after
+the last finished one and fails unless it saw both.
+The map checker itself fails any record of a frame whose map has already
+closed.
+
+``top_reset_short`` asserts ``rst_n`` five times, for 1 to 5 cycles in turn,
+each 2,000 to 5,000 cycles after a sync of a random port while all eight
+ports run 64 T-CONTs with a random ``TREADY``. Each reset is asserted just
+after an edge at which the pass asked for a demand, a signal inside the
+block, and on a netlist at the random point alone. After each the
+testbench waits for ``INIT_DONE``, writes the tables, starts traffic and
+runs three frames, and then compares the registers, flags, statistics and
+interrupt causes of every port with the model, as well as every map.
 
 6. Results
 ==========
