@@ -67,6 +67,12 @@ ingest, the placer and the tenant scheduler read the active tables in their
 boundary work, so the sequencer gives them a late boundary start
 (``seq_all_phase_start_late[p]``) in the cycle of the bank's boundary done.
 
+The packer gives its done in the cycle in which the map writer takes the
+last record of the map. A sync in that cycle therefore finds the map
+finished, as the Interface Specification, sections 4.4 and 16, requires. The
+other done signals are registered and come one cycle after the last write of
+their work (section 2.4).
+
 A sync that finds the port in another phase is an overrun. The sequencer
 pulses ``seq_all_abort[p]``, and every unit brings its per-port work to a
 consistent stop before it gives its boundary done for the new build. The
@@ -77,9 +83,38 @@ that is still open, the take of a round end sent without one included
 (section 2.2), and then hands the close to the T-CONT scheduler, which ends
 the open rounds and puts the rest back. The packer stops queuing records,
 and the map writer queues the abort record. A surplus phase cut before the
-tenant scheduler's first turn in it is not started, and the scheduler drops
-the done pulse of a close or statistics step that an abort has cut, so that
-the pulse cannot count for the new boundary phase.
+tenant scheduler's first turn in it is not started.
+
+A registered done in the abort cycle reports work of the cut build that
+ended in the sync cycle (section 2.4). After the abort cycle only the
+configuration bank can still give a done for work of the cut build. Work
+that an abort meets either stops or runs to its end without a done, as
+listed below.
+
+======================  ======================================================
+Unit                    Work of the cut build after the abort
+======================  ======================================================
+``ccd_cfg_bank``        a decision made in the sync cycle or the one before it
+                        gives its done up to two cycles after the abort
+``ccd_report_ingest``   the open fence closes
+``ccd_sla_engine``      the pass drains its pipeline and stops
+``ccd_tenant_sched``    boundary steps run to their end, the surplus phase
+                        closes and sends its statistics, without a done
+``ccd_placer``          a boundary job runs to its end without a done, the
+                        placement fetch and the capacity step stop
+``ccd_packer``          packing stops, an offered record is withdrawn
+======================  ======================================================
+
+The sequencer counts no done for the new build in the abort cycle and the
+two cycles after it, so that the bank's done of the cut decision neither ends the new boundary
+phase nor gives its late start. No unit can end a phase of the new build that
+early, because the bank's next decision comes at least ten cycles after the
+abort. Tenant steps count as the build's own only when the build's late
+start came before they began and no abort came since. A boundary request of
+a cut build that the tenant scheduler has not yet served is served together
+with the new build's request when that comes first. Otherwise its steps run
+as the cut build's, and the new build's steps follow them. The placer
+opens no placement fetch for a late start that came before the abort.
 
 The abort comes in the first cycle of the new boundary phase, and the grant
 table clears the port's allocations in that cycle, and keeps the
@@ -468,11 +503,14 @@ Count           Kept in               Moves
 ==============  ====================  ==========================================
 
 The tenant counts are cleared in the first boundary turn of a build and at
-the start of a surplus phase. The sequencer sends zero for a count of a
-phase that the cut build did not reach, so a cut in the boundary phase
-never shows the counts of the build before it. A phase whose last done
-comes in the sync cycle is taken as ended, and the phase after it is sent.
-``DECIDED`` is set for every phase after the boundary, and for a boundary
+the start of a surplus phase. A phase whose last done comes in the sync
+cycle is taken as ended, and the phase after it is sent. So is a phase whose
+last owed done is a registered one that comes in the abort cycle, because
+the work it reports ended in the sync cycle. The sequencer records at the
+sync which member units still owe their done for that reason. It sends zero
+for a count of a phase that the cut build did not start, also when the cut
+is sent in the phase after the one it met, so a cut in the boundary phase
+never shows the counts of the build before it. ``DECIDED`` is set for every phase after the boundary, and for a boundary
 cut when the configuration bank's done for the cut build came up to the
 sync cycle or in the four cycles after it. A decision made up to the
 sync cycle gives its done by then, and the bank's next decision comes no

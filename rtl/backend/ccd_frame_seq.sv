@@ -49,6 +49,9 @@ module ccd_frame_seq
   // The counts of a cut build settle three cycles after the abort
   localparam int CutDelay = 4;
 
+  // Dones up to two cycles after an abort report work of the cut build
+  localparam int CutDoneCycles = 3;
+
   // ---------------------------------------------------------------------------
   // Wheel and initialization
   // ---------------------------------------------------------------------------
@@ -81,6 +84,7 @@ module ccd_frame_seq
   for (genvar port = 0; port < PORTS; port++) begin : g_port
     logic   [   UNITS-1:0] members;
     logic   [   UNITS-1:0] done_now;
+    logic   [   UNITS-1:0] done_build;
     logic   [   UNITS-1:0] done_seen;
     logic   [   UNITS-1:0] done_all;
     logic                  active;
@@ -89,14 +93,20 @@ module ccd_frame_seq
     phase_e                phase_next;
     logic   [CutDelay-1:0] cut_delay;
     phase_e                cut_phase;
+    phase_e                cut_reached;
+    phase_e                cut_phase_next;
+    logic   [   UNITS-1:0] cut_owed;
+    logic                  cut_owed_done;
     logic                  cut_decided;
 
     for (genvar unit = 0; unit < UNITS; unit++) begin : g_unit
       assign done_now[unit] = unit_seq_done[unit][port];
     end
 
-    // A done in the cycle of an abort can still belong to the cut build, so
-    // it is not counted for the new boundary phase.
+    // The configuration bank gives the done of a decision made in the sync
+    // cycle or the one before it up to two cycles after the abort. No unit
+    // ends a phase of the new build that early, so no done counts then.
+    assign done_build = (cut_delay[CutDoneCycles-1:0] != '0) ? '0 : done_now;
     assign active = (seq_all_phase[port] != PHASE_IDLE);
     always_comb begin
       unique case (seq_all_phase[port])
@@ -108,7 +118,7 @@ module ccd_frame_seq
         default:        members = '0;
       endcase
     end
-    assign done_all = done_seen | (seq_all_abort[port] ? '0 : done_now);
+    assign done_all = done_seen | done_build;
     assign phase_complete = active && ((done_all & members) == members);
     assign map_complete = phase_complete && (seq_all_phase[port] == PHASE_PACKING);
 
@@ -129,7 +139,7 @@ module ccd_frame_seq
     // Units that read the active tables in their boundary work start it
     // only when the configuration bank has decided the flip.
     assign seq_all_phase_start_late[port] = (seq_all_phase[port] == PHASE_BOUNDARY) ?
-        unit_seq_done[FLIP_UNIT][port] : seq_all_phase_start[port];
+        done_build[FLIP_UNIT] : seq_all_phase_start[port];
 
     // Frame count
     always_ff @(posedge clk or negedge rst_n) begin
@@ -198,28 +208,53 @@ module ccd_frame_seq
 
     assign seq_reg_cut_write[port] = cut_delay[CutDelay-1];
 
+    always_comb begin
+      unique case (cut_phase)
+        PHASE_BOUNDARY: cut_phase_next = PHASE_PASS;
+        PHASE_PASS:     cut_phase_next = PHASE_CAPACITY;
+        PHASE_CAPACITY: cut_phase_next = PHASE_SURPLUS;
+        default:        cut_phase_next = PHASE_PACKING;
+      endcase
+    end
+
+    // A phase whose work ends in the sync cycle is finished. A registered
+    // done of that work comes in the abort cycle, and when it is the last one
+    // owed, the cut is reported in the phase after it.
+    assign cut_owed_done = cut_delay[0] && (cut_phase == cut_reached)
+        && (cut_phase != PHASE_PACKING) && ((done_now & cut_owed) == cut_owed);
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         cut_phase   <= PHASE_IDLE;
+        cut_reached <= PHASE_IDLE;
+        cut_owed    <= '0;
         cut_decided <= 1'b0;
       end else if (overrun[port]) begin
-        // A phase whose last done comes with the sync is finished
         cut_phase <= phase_complete ? phase_next : seq_all_phase[port];
+        cut_reached <= seq_all_phase[port];
+        cut_owed <= members & ~done_all;
         cut_decided <= (seq_all_phase[port] != PHASE_BOUNDARY) ||
             done_seen[FLIP_UNIT] || done_now[FLIP_UNIT];
-      end else if ((cut_delay != '0) && done_now[FLIP_UNIT]) begin
-        cut_decided <= 1'b1;
+      end else begin
+        if (cut_owed_done) begin
+          cut_phase <= cut_phase_next;
+        end
+        if ((cut_delay != '0) && done_now[FLIP_UNIT]) begin
+          cut_decided <= 1'b1;
+        end
       end
     end
 
+    // Counts of a phase that the cut build did not start are zero, also when
+    // the cut is reported in the phase after the one it met
     always_comb begin
       seq_reg_cut[port]         = '0;
       seq_reg_cut[port].phase   = cut_phase;
       seq_reg_cut[port].decided = cut_decided;
-      if (cut_phase != PHASE_BOUNDARY) begin
+      if (cut_reached != PHASE_BOUNDARY) begin
         seq_reg_cut[port].visits = sla_seq_visits[port];
       end
-      if (cut_phase inside {PHASE_SURPLUS, PHASE_PACKING}) begin
+      if (cut_reached inside {PHASE_SURPLUS, PHASE_PACKING}) begin
         seq_reg_cut[port].takes      = tns_seq_cut[port].takes;
         seq_reg_cut[port].dispatches = tns_seq_cut[port].dispatches;
       end

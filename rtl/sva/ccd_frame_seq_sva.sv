@@ -7,6 +7,7 @@ module ccd_frame_seq_sva
   import ccd_pkg::*;
 #(
     parameter  int UNITS      = 12,
+    parameter  int FLIP_UNIT  = 0,
     localparam int FirstPhase = int'(PHASE_BOUNDARY),
     localparam int LastPhase  = int'(PHASE_PACKING)
 ) (
@@ -14,6 +15,7 @@ module ccd_frame_seq_sva
     input logic                                            rst_n,
     input logic        [           PORTS-1:0]              frame_sync,
     input logic        [LastPhase:FirstPhase][  UNITS-1:0] top_seq_phase_members,
+    input logic        [               UNITS-1:0][PORTS-1:0] unit_seq_done,
     input logic        [          PORT_W-1:0]              seq_wheel_port,
     input logic                                            seq_all_init_done,
     input logic        [           PORTS-1:0][FRAME_W-1:0] seq_all_frame,
@@ -113,6 +115,56 @@ module ccd_frame_seq_sva
     assert property (@(posedge clk) disable iff (!rst_n)
       seq_reg_cut_write[port] |-> seq_reg_cut[port].phase != PHASE_IDLE);
 
+    // A count of a phase that the cut build did not start is zero
+    logic pass_started;
+    logic surplus_started;
+    logic cut_pass_started;
+    logic cut_surplus_started;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        pass_started        <= 1'b0;
+        surplus_started     <= 1'b0;
+        cut_pass_started    <= 1'b0;
+        cut_surplus_started <= 1'b0;
+      end else begin
+        if (seq_all_abort[port]) begin
+          cut_pass_started    <= pass_started;
+          cut_surplus_started <= surplus_started;
+        end
+        if (seq_all_phase_start[port] && (seq_all_phase[port] == PHASE_BOUNDARY)) begin
+          pass_started    <= 1'b0;
+          surplus_started <= 1'b0;
+        end else if (seq_all_phase_start[port] && (seq_all_phase[port] == PHASE_PASS)) begin
+          pass_started <= 1'b1;
+        end else if (seq_all_phase_start[port] && (seq_all_phase[port] == PHASE_SURPLUS)) begin
+          surplus_started <= 1'b1;
+        end
+      end
+    end
+
+    cut_counts_of_started_phases_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      seq_reg_cut_write[port]
+      |-> (cut_pass_started || (seq_reg_cut[port].visits == '0))
+          && (cut_surplus_started
+              || ((seq_reg_cut[port].takes == '0) && (seq_reg_cut[port].dispatches == '0))));
+
+    // Work of a cut build ends at the latest in the abort cycle, except the
+    // configuration bank's decision, whose done comes up to two cycles later
+    logic [UNITS-1:0] done_port;
+    logic [UNITS-1:0] done_not_bank;
+
+    for (genvar unit = 0; unit < UNITS; unit++) begin : g_unit
+      assign done_port[unit] = unit_seq_done[unit][port];
+    end
+
+    assign done_not_bank = done_port & ~(UNITS'(1) << FLIP_UNIT);
+
+    no_cut_done_after_abort_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      $past(seq_all_abort[port]) || $past(seq_all_abort[port], 2) |-> done_not_bank == '0);
+
     build_stable_a :
     assert property (@(posedge clk) disable iff (!rst_n) ##1 !$past(
         frame_sync[port]
@@ -124,12 +176,14 @@ module ccd_frame_seq_sva
 endmodule
 
 bind ccd_frame_seq ccd_frame_seq_sva #(
-    .UNITS(UNITS)
+    .UNITS    (UNITS),
+    .FLIP_UNIT(FLIP_UNIT)
 ) u_ccd_frame_seq_sva (
     .clk                  (clk),
     .rst_n                (rst_n),
     .frame_sync           (frame_sync),
     .top_seq_phase_members(top_seq_phase_members),
+    .unit_seq_done        (unit_seq_done),
     .seq_wheel_port       (seq_wheel_port),
     .seq_all_init_done    (seq_all_init_done),
     .seq_all_frame        (seq_all_frame),
