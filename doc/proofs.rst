@@ -66,9 +66,10 @@ all and the second simulator run of section 7 took 38 s.
      - proved
      - 5 s
    * - ``ccd_axis_slice``
-     - At most two beats are held, ready is up while there is room, valid
-       is up exactly when a beat is held and the output holds while stalled.
-       A watched beat leaves unchanged after exactly the beats ahead of it.
+     - At most two beats are held, ready is low in reset and up while
+       there is room from the first edge after release, valid is up exactly
+       when a beat is held and the output holds while stalled. A watched
+       beat leaves unchanged after exactly the beats ahead of it.
      - unbounded
      - width 4
      - proved
@@ -106,19 +107,20 @@ A watched entry is chosen freely by the prover among all pushes, so the
 property covers every entry. An entry that is lost, duplicated or
 reordered puts a different value at the head when the watched one is due.
 
-Four faults were applied by hand to copies of the FIFO and the slice, and
+Five faults were applied by hand to copies of the FIFO and the slice, and
 both the proof and the unit tests were run on each copy. They are
 deliberate test bugs, and no make target repeats these runs. The table
 gives the result of each.
 
-=====  ==============================================  ==========================  ======================================
-Fault  Change                                          Proof                       Unit tests
-=====  ==============================================  ==========================  ======================================
-F1     FIFO storage written on valid, not on push      ``watch_in_order_a`` fails  ``fifo`` and ``fifo_single`` fail
-F2     FIFO read pointer never wraps                   ``watch_in_order_a`` fails  ``fifo`` and ``fifo_even`` fail
-S1     slice output takes its two sources swapped      ``watch_in_order_a`` fails  ``axis_slice`` fails
-S2     slice output valid drops a held skid beat       ``watch_in_order_a`` fails  ``axis_slice`` fails
-=====  ==============================================  ==========================  ======================================
+=====  ==============================================  ==============================  ======================================
+Fault  Change                                          Proof                           Unit tests
+=====  ==============================================  ==============================  ======================================
+F1     FIFO storage written on valid, not on push      ``watch_in_order_a`` fails      ``fifo`` and ``fifo_single`` fail
+F2     FIFO read pointer never wraps                   ``watch_in_order_a`` fails      ``fifo`` and ``fifo_even`` fail
+S1     slice output takes its two sources swapped      ``watch_in_order_a`` fails      ``axis_slice`` fails
+S2     slice output valid drops a held skid beat       ``watch_in_order_a`` fails      ``axis_slice`` fails
+S3     ready and take from skid valid, high in reset   ``ready_low_in_reset_a`` fails  ``axis_slice`` fails
+=====  ==============================================  ==============================  ======================================
 
 3. Calendar lists
 =================

@@ -21,22 +21,33 @@ module ccd_axis_slice #(
   logic             upstream_accept;
   logic             output_free;
 
-  // Ready comes from a flop, so no combinational path crosses the slice
-  assign slice_upstream_tready = !skid_valid;
-  assign upstream_accept = upstream_slice_tvalid && !skid_valid;
+  assign upstream_accept = upstream_slice_tvalid && slice_upstream_tready;
   assign output_free = !slice_downstream_tvalid || downstream_slice_tready;
+
+  // Ready register
+  // The reset clears ready, so no beat is taken in reset, and the first edge
+  // after release raises it.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slice_upstream_tready <= 1'b0;
+    end else if (output_free) begin
+      slice_upstream_tready <= 1'b1;
+    end else begin
+      slice_upstream_tready <= !skid_valid && !upstream_accept;
+    end
+  end
 
   // Output register
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slice_downstream_tvalid <= 1'b0;
     end else if (output_free) begin
-      slice_downstream_tvalid <= skid_valid || upstream_slice_tvalid;
+      slice_downstream_tvalid <= skid_valid || upstream_accept;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (output_free && (skid_valid || upstream_slice_tvalid)) begin
+    if (output_free && (skid_valid || upstream_accept)) begin
       slice_downstream_tdata <= skid_valid ? skid_data : upstream_slice_tdata;
     end
   end

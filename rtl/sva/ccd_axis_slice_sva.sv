@@ -38,14 +38,28 @@ module ccd_axis_slice_sva #(
   // Occupancy
   // ===========================================================================
 
-  // At most two beats are held, ready is up whenever one or none is, and the
-  // output is valid whenever one is held
+  // Ready is low in reset and rises by the first edge after release
+  logic released;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      released <= 1'b0;
+    end else begin
+      released <= 1'b1;
+    end
+  end
+
+  // At most two beats are held, ready is up out of reset whenever one or
+  // none is, and the output is valid whenever one is held
   occupancy_a :
   assert property (@(posedge clk) disable iff (!rst_n) held <= HeldWidth'(2));
 
+  ready_low_in_reset_a :
+  assert property (@(posedge clk) rst_n || !slice_upstream_tready);
+
   ready_when_room_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (held == HeldWidth'(2)) || slice_upstream_tready);
+    !released || (held == HeldWidth'(2)) || slice_upstream_tready);
 
   valid_when_held_a :
   assert property (@(posedge clk) disable iff (!rst_n) slice_downstream_tvalid == (held != '0));

@@ -54,9 +54,12 @@ module ccd_axis_slice_tb #(
   // ---------------------------------------------------------------------------
 
   // The slice holds up to two beats, and a beat reaches the output one cycle
-  // after it is taken.
+  // after it is taken. Ready stays low in reset and in the first cycle after
+  // release.
   logic [WIDTH-1:0] model          [$];
+  bit               ready_up;
   int               errors;
+  int               resets;
   int               beats_checked;
   int               stalled_cycles;
   int               skid_cycles;
@@ -71,7 +74,7 @@ module ccd_axis_slice_tb #(
 
   task automatic check_outputs();
     check(slice_downstream_tvalid == (model.size() != 0), "TVALID differs from the model");
-    check(slice_upstream_tready == (model.size() < 2), "TREADY differs from the model");
+    check(slice_upstream_tready == (ready_up && model.size() < 2), "TREADY differs from the model");
     if (slice_downstream_tvalid && model.size() != 0) begin
       check(slice_downstream_tdata === model[0], "TDATA differs from the model");
     end
@@ -84,7 +87,7 @@ module ccd_axis_slice_tb #(
     upstream_slice_tvalid = valid;
     upstream_slice_tdata = data;
     downstream_slice_tready = ready;
-    take = valid && model.size() < 2;
+    take = valid && ready_up && model.size() < 2;
     give = ready && model.size() != 0;
     stalled_cycles += int'(model.size() != 0 && !ready);
     skid_cycles += int'(model.size() == 2);
@@ -96,6 +99,41 @@ module ccd_axis_slice_tb #(
       model.push_back(data);
     end
     @(negedge clk);
+    ready_up = 1'b1;
+  endtask
+
+  // Reset with a beat offered from a negedge, held for a number of clock
+  // edges, zero for a pulse that falls between two edges
+  task automatic reset_with_beat(int edges, logic [WIDTH-1:0] data, bit ready);
+    upstream_slice_tvalid = 1'b1;
+    upstream_slice_tdata = data;
+    downstream_slice_tready = ready;
+    #0.4;
+    rst_n = 1'b0;
+    model.delete();
+    ready_up = 1'b0;
+    resets++;
+    #0.1;
+    check(!slice_upstream_tready, "TREADY in reset without an edge");
+    check(!slice_downstream_tvalid, "TVALID in reset without an edge");
+
+    // TREADY only changes at an edge or a reset, so the values seen between
+    // edges are those that the next edge samples
+    for (int edge_count = 0; edge_count < edges; edge_count++) begin
+      @(negedge clk);
+      check(!slice_upstream_tready, "TREADY in reset at a clock edge");
+      check(!slice_downstream_tvalid, "TVALID in reset at a clock edge");
+    end
+    if (edges == 0) begin
+      #0.5;
+    end
+    rst_n = 1'b1;
+
+    // The beat stays offered, and the first edge after release takes nothing
+    #0.1;
+    check(!slice_upstream_tready, "TREADY in the first cycle after release");
+    @(negedge clk);
+    ready_up = 1'b1;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -120,27 +158,32 @@ module ccd_axis_slice_tb #(
     upstream_slice_tvalid = 1'b0;
     upstream_slice_tdata = '0;
     downstream_slice_tready = 1'b0;
-    rst_n = 1'b0;
-    repeat (4) @(negedge clk);
+    ready_up = 1'b0;
     rst_n = 1'b1;
+    #0.3;
+    rst_n = 1'b0;
+    @(negedge clk);
+
+    // A beat offered in reset is taken only in the second cycle after release
+    valid = 1'b1;
+    data  = WIDTH'($urandom());
+    taken = 1'b0;
+    reset_with_beat(4, data, 1'b1);
 
     // Random traffic. A beat offered and not taken is held unchanged.
-    valid = 1'b0;
-    data  = '0;
-    taken = 1'b0;
     for (int cycle = 0; cycle < OPERATIONS; cycle++) begin
       if (cycle % PhaseCycles == 0) begin
         valid_percent = $urandom_range(100, 10);
         ready_percent = $urandom_range(100, 10);
       end
-      if (cycle == OPERATIONS / 2) begin
-        upstream_slice_tvalid = 1'b0;
-        rst_n = 1'b0;
-        @(negedge clk);
-        check(!slice_downstream_tvalid, "TVALID in reset");
-        rst_n = 1'b1;
-        model.delete();
-        valid = 1'b0;
+      // Resets in mid-traffic with a beat offered, with and without edges
+      if (cycle % (OPERATIONS / 8) == OPERATIONS / 16) begin
+        if (!valid || taken) begin
+          data = WIDTH'($urandom());
+        end
+        valid = 1'b1;
+        taken = 1'b0;
+        reset_with_beat(cycle / (OPERATIONS / 8) % 4, data, $urandom_range(1, 0) == 1);
       end
       if (!valid || taken) begin
         valid = $urandom_range(99, 0) < valid_percent;
@@ -158,13 +201,15 @@ module ccd_axis_slice_tb #(
     check(stream_beats >= StreamCycles - 2, "throughput below one beat per cycle");
     check_outputs();
 
-    if (errors == 0 && beats_checked > OPERATIONS / 10 && stalled_cycles > 0 && skid_cycles > 0)
-    begin
-      $display("TEST PASSED: %0d beats, %0d stalled cycles, %0d with the skid full, %0d of %0d",
-               beats_checked, stalled_cycles, skid_cycles, stream_beats, StreamCycles);
+    if (errors == 0 && beats_checked > OPERATIONS / 10 && stalled_cycles > 0 && skid_cycles > 0 &&
+        resets == 9) begin
+      $display("TEST PASSED: %0d beats, %0d stalled cycles, %0d with the skid full, %0d of %0d,",
+               beats_checked, stalled_cycles, skid_cycles, stream_beats, StreamCycles,
+               " %0d resets", resets);
     end else begin
-      $display("ERROR: %0d mismatches, %0d beats, %0d stalled, %0d skid full, %0d streamed",
-               errors, beats_checked, stalled_cycles, skid_cycles, stream_beats);
+      $display("ERROR: %0d mismatches, %0d beats, %0d stalled, %0d skid full, %0d streamed,",
+               errors, beats_checked, stalled_cycles, skid_cycles, stream_beats, " %0d resets",
+               resets);
       $fatal(1);
     end
     $finish;

@@ -297,8 +297,8 @@ folder with GNU time (`/usr/bin/time -v bash .ci/run`).
 
 The slack of each unit synthesized on its own is given below, each from
 `make synth SYNTH_BUILD=name`. The tenant scheduler, the frame sequencer,
-the register block, the pass engine and the packer, which this revision
-changed, were synthesized on it, the calendar and the T-CONT scheduler on
+the register block, the pass engine, the packer and the stream slice, which
+this revision changed, were synthesized on it, the calendar and the T-CONT scheduler on
 the revision before it, which changed them last, and the other units, which
 did not change, on release 1.0. Layout figures of each unit are in Tools, section 6, from
 release 1.0.
@@ -306,6 +306,7 @@ release 1.0.
 | Unit | Build | Worst setup slack (ps) |
 | --- | --- | --- |
 | `ccd_calendar` | `calendar` | +232.9 |
+| `ccd_axis_slice` | `axis_slice` | +2,019.3 |
 | `ccd_cfg_bank` | `host_cfg_bank` | +252.4 |
 | `ccd_frame_seq` | `frame_seq` | +1,891.4 |
 | `ccd_map_writer` | `map_writer` | +600.8 |
