@@ -541,5 +541,15 @@ current reset while ``$past`` returns the value under reset, so without
 the hold-off the assertion fails in the second simulator. The top-level
 tests of both simulators bind every unit checker.
 
+In both simulators ``disable iff`` covers only the cycles of an attempt,
+so a ``$past`` of a property judged in a single cycle can reach past a
+short reset to a value sampled before it. Every checker property with such
+a look-back of ``n`` cycles compares with the sampled value only once ``n``
+cycles have passed since reset was released. Before that the history is
+taken as idle, so a response that has no request after the release still
+fails. A look-back to the first cycle of a longer attempt, as in
+``a |=> $stable(b)``, needs no such guard, because a reset during the
+attempt disables it.
+
 ``make test-sim2`` passes, with 64 maps equal to the model and no violation
 of a ``unique case``.

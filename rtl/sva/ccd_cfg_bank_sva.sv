@@ -48,6 +48,19 @@ module ccd_cfg_bank_sva
   localparam int AdmissionLimit = 64;
   localparam int PassLatency = 3;
 
+  // Cycles since reset release, saturating. A look-back of n cycles reads
+  // only cycles after the release once this count reaches n, and before
+  // that the property takes the history as idle.
+  logic [1:0] released_cycles;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      released_cycles <= '0;
+    end else if (released_cycles != '1) begin
+      released_cycles <= released_cycles + 1'b1;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Pass reads
   // ---------------------------------------------------------------------------
@@ -77,9 +90,9 @@ module ccd_cfg_bank_sva
     sla_cfg_tcont_req_valid |-> ##PassLatency cfg_sla_tcont_rsp_valid);
 
   pass_response_requested_a :
-  assert property (@(posedge clk) disable iff (!rst_n) cfg_sla_tcont_rsp_valid |-> $past(
-      sla_cfg_tcont_req_valid, PassLatency
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cfg_sla_tcont_rsp_valid |->
+      (released_cycles >= 2'(PassLatency)) && $past(sla_cfg_tcont_req_valid, PassLatency));
 
   // ---------------------------------------------------------------------------
   // Boundary and generations
@@ -96,27 +109,21 @@ module ccd_cfg_bank_sva
     !(cfg_evt_commit_done && cfg_evt_commit_rejected));
 
   flip_needs_pending_commit_a :
-  assert property (@(posedge clk) disable iff (!rst_n) (flip_q & ~$past(
-      cfg_reg_commit_pending
-  )) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (flip_q & ~({PORTS{released_cycles != '0}} & $past(cfg_reg_commit_pending))) == '0);
 
   pending_and_copy_exclusive_a :
   assert property (@(posedge clk) disable iff (!rst_n)
     (cfg_reg_commit_pending & cfg_reg_copy_busy) == '0);
 
   discard_only_when_open_a :
-  assert property (@(posedge clk) disable iff (!rst_n) (discard_q & ($past(
-      cfg_reg_commit_pending
-  ) | $past(
-      cfg_reg_copy_busy
-  ))) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (released_cycles == '0) ||
+    ((discard_q & ($past(cfg_reg_commit_pending) | $past(cfg_reg_copy_busy))) == '0));
 
   copy_follows_flip_a :
-  assert property (@(posedge clk) disable iff (!rst_n) (($past(
-      flip_q
-  ) | $past(
-      discard_q
-  )) & ~cfg_reg_copy_busy) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (released_cycles == '0) || ((($past(flip_q) | $past(discard_q)) & ~cfg_reg_copy_busy) == '0));
 
   // ---------------------------------------------------------------------------
   // Host requests
@@ -177,11 +184,9 @@ module ccd_cfg_bank_sva
   assert property (@(posedge clk) disable iff (!rst_n) admission_waited_q <= AdmissionLimit);
 
   command_answered_a :
-  assert property (@(posedge clk) disable iff (!rst_n) cfg_reg_cmd_done |-> $past(
-      reg_cfg_cmd_valid
-  ) || $past(
-      adm_bank_done
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cfg_reg_cmd_done |->
+      (released_cycles != '0) && ($past(reg_cfg_cmd_valid) || $past(adm_bank_done)));
 
 endmodule
 

@@ -16,6 +16,21 @@ module ccd_cfg_read_share_sva
     input logic read_due
 );
 
+  localparam int ReadLatency = 3;
+
+  // Cycles since reset release, saturating. A look-back of n cycles reads
+  // only cycles after the release once this count reaches n, and before
+  // that the property takes the history as idle.
+  logic [1:0] released_cycles;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      released_cycles <= '0;
+    end else if (released_cycles != '1) begin
+      released_cycles <= released_cycles + 1'b1;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Requests
   // ---------------------------------------------------------------------------
@@ -32,14 +47,14 @@ module ccd_cfg_read_share_sva
   assert property (@(posedge clk) disable iff (!rst_n) cfg_share_tcont_rsp_valid |-> read_due);
 
   pass_answer_after_pass_request_a :
-  assert property (@(posedge clk) disable iff (!rst_n) cfg_sla_tcont_rsp_valid |-> $past(
-      sla_cfg_tcont_req_valid, 3
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cfg_sla_tcont_rsp_valid |->
+      (released_cycles >= 2'(ReadLatency)) && $past(sla_cfg_tcont_req_valid, ReadLatency));
 
   placer_answer_after_placer_request_a :
-  assert property (@(posedge clk) disable iff (!rst_n) cfg_plc_tcont_rsp_valid |-> $past(
-      plc_cfg_tcont_req_valid, 3
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cfg_plc_tcont_rsp_valid |->
+      (released_cycles >= 2'(ReadLatency)) && $past(plc_cfg_tcont_req_valid, ReadLatency));
 
   one_answer_a :
   assert property (@(posedge clk) disable iff (!rst_n)

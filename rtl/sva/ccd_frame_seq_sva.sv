@@ -28,6 +28,21 @@ module ccd_frame_seq_sva
     input cut_status_t [           PORTS-1:0]              seq_reg_cut
 );
 
+  localparam int CutWriteDelay = 3;
+
+  // Cycles since reset release, saturating. A look-back of n cycles reads
+  // only cycles after the release once this count reaches n, and before
+  // that the property takes the history as idle.
+  logic [1:0] released_cycles;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      released_cycles <= '0;
+    end else if (released_cycles != '1) begin
+      released_cycles <= released_cycles + 1'b1;
+    end
+  end
+
   wheel_steps_a :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
       rst_n
@@ -72,9 +87,8 @@ module ccd_frame_seq_sva
     build_after_init_a :
     assert property (@(posedge clk) disable iff (!rst_n)
       seq_all_phase_start[port] && (seq_all_phase[port] == PHASE_BOUNDARY)
-      |-> $past(
-        seq_all_init_done
-    ) && (seq_all_build[port] == seq_all_frame[port]));
+      |-> (released_cycles != '0) && $past(seq_all_init_done) &&
+          (seq_all_build[port] == seq_all_frame[port]));
 
     boundary_follows_sync_a :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -93,11 +107,9 @@ module ccd_frame_seq_sva
 
     phase_order_a :
     assert property (@(posedge clk) disable iff (!rst_n)
-      seq_all_phase_start[port] && !seq_all_abort[port] && !$past(
-        frame_sync[port]
-    ) |-> (seq_all_phase[port] == phase_e'($past(
-        seq_all_phase[port]
-    ) + 1'b1)));
+      (released_cycles != '0) && seq_all_phase_start[port] && !seq_all_abort[port] &&
+      !$past(frame_sync[port]) |->
+        (seq_all_phase[port] == phase_e'($past(seq_all_phase[port]) + 1'b1)));
 
     // The cut status is written four cycles after the abort of its overrun
     cut_write_after_abort_a :
@@ -105,9 +117,9 @@ module ccd_frame_seq_sva
       seq_all_abort[port] |-> ##3 seq_reg_cut_write[port]);
 
     cut_write_has_abort_a :
-    assert property (@(posedge clk) disable iff (!rst_n) seq_reg_cut_write[port] |-> $past(
-        seq_all_abort[port], 3
-    ));
+    assert property (@(posedge clk) disable iff (!rst_n)
+      seq_reg_cut_write[port] |->
+        (released_cycles >= 2'(CutWriteDelay)) && $past(seq_all_abort[port], CutWriteDelay));
 
     cut_phase_known_a :
     assert property (@(posedge clk) disable iff (!rst_n)

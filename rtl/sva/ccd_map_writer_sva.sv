@@ -26,6 +26,19 @@ module ccd_map_writer_sva
     input logic                   fifo_in_last
 );
 
+  // Set by the first edge after reset release. A look-back of one cycle
+  // reads a cycle after the release only from then on, and before that the
+  // property takes the history as idle.
+  logic released;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      released <= 1'b0;
+    end else begin
+      released <= 1'b1;
+    end
+  end
+
   grant_rec_t stream_record;
   grant_rec_t packer_record;
 
@@ -81,9 +94,9 @@ module ccd_map_writer_sva
     |=> map_ing_hist_valid && map_sts_grant_valid);
 
   feeds_only_for_grants_a :
-  assert property (@(posedge clk) disable iff (!rst_n) map_ing_hist_valid |-> $past(
-      pck_map_rec_valid && pck_map_rec_ready && (packer_record.kind == GRANT_ALLOC)
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    map_ing_hist_valid |-> released &&
+      $past(pck_map_rec_valid && pck_map_rec_ready && (packer_record.kind == GRANT_ALLOC)));
 
   // After an abort the next record queued for the port is the abort record
   grant_rec_t             pushed_record;

@@ -54,6 +54,19 @@ module ccd_packer_sva
 
   localparam int RecordCountWidth = $clog2(MAX_RECORDS + 2);
 
+  // Set by the first edge after reset release. A look-back of one cycle
+  // reads a cycle after the release only from then on, and before that the
+  // property takes the history as idle.
+  logic released;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      released <= 1'b0;
+    end else begin
+      released <= 1'b1;
+    end
+  end
+
   logic       transfer;
   grant_rec_t record;
 
@@ -109,9 +122,9 @@ module ccd_packer_sva
 
   for (genvar port = 0; port < PORTS; port++) begin : g_done
     done_after_last_a :
-    assert property (@(posedge clk) disable iff (!rst_n) pck_seq_done[port] |-> $past(
-        transfer && pck_map_rec.last && (record.port == PORT_W'(port))
-    ));
+    assert property (@(posedge clk) disable iff (!rst_n)
+      pck_seq_done[port] |-> released &&
+        $past(transfer && pck_map_rec.last && (record.port == PORT_W'(port))));
   end
 
   // ---------------------------------------------------------------------------

@@ -45,6 +45,20 @@ module ccd_report_ingest_sva
 
   localparam logic [PORT_W-1:0] LaneAOffset = PORT_W'(4);
   localparam int unsigned InFlightMax = 5;
+  localparam int unsigned DemandLatency = 4;
+
+  // Cycles since reset release, saturating. A look-back of n cycles reads
+  // only cycles after the release once this count reaches n, and before
+  // that the property takes the history as idle.
+  logic [2:0] released_cycles;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      released_cycles <= '0;
+    end else if (released_cycles != '1) begin
+      released_cycles <= released_cycles + 1'b1;
+    end
+  end
 
   // ===========================================================================
   // Report stream
@@ -86,9 +100,9 @@ module ccd_report_ingest_sva
     sla_ing_dem_req_valid |-> (sla_ing_dem_req_port == PORT_W'(seq_wheel_port - LaneAOffset)));
 
   demand_response_latency_a :
-  assert property (@(posedge clk) disable iff (!rst_n) ing_sla_dem_rsp_valid == $past(
-      sla_ing_dem_req_valid, 4
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ing_sla_dem_rsp_valid == ((released_cycles >= 3'(DemandLatency)) &&
+                              $past(sla_ing_dem_req_valid, DemandLatency)));
 
   demand_response_known_a :
   assert property (@(posedge clk) disable iff (!rst_n) ing_sla_dem_rsp_valid |-> !$isunknown(

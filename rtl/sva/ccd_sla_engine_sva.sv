@@ -48,6 +48,20 @@ module ccd_sla_engine_sva
 
   localparam int unsigned DemandStage = 8;
   localparam int unsigned DecisionStage = 14;
+  localparam int unsigned ConfigLatency = 3;
+
+  // Cycles since reset release, saturating. A look-back of n cycles reads
+  // only cycles after the release once this count reaches n, and before
+  // that the property takes the history as idle.
+  logic [1:0] released_cycles;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      released_cycles <= '0;
+    end else if (released_cycles != '1) begin
+      released_cycles <= released_cycles + 1'b1;
+    end
+  end
 
   // ===========================================================================
   // Reads
@@ -58,9 +72,9 @@ module ccd_sla_engine_sva
     sla_cfg_tcont_req_valid |-> (sla_cfg_tcont_req_port == seq_wheel_port));
 
   config_response_latency_a :
-  assert property (@(posedge clk) disable iff (!rst_n) cfg_sla_tcont_rsp_valid == $past(
-      sla_cfg_tcont_req_valid, 3
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cfg_sla_tcont_rsp_valid == ((released_cycles >= 2'(ConfigLatency)) &&
+                                $past(sla_cfg_tcont_req_valid, ConfigLatency)));
 
   demand_response_aligned_a :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -60,6 +60,21 @@ module ccd_tenant_sched_sva
   localparam logic [PORT_W-1:0] QueryOffset = PORT_W'(3);
   localparam logic [PORT_W-1:0] CommandOffset = PORT_W'(5);
 
+`ifndef FORMAL
+  // Set by the first edge after reset release. A look-back of one cycle
+  // reads a cycle after the release only from then on, and before that the
+  // property takes the history as idle.
+  logic released;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      released <= 1'b0;
+    end else begin
+      released <= 1'b1;
+    end
+  end
+`endif
+
   // Surplus turns in a row without a dispatch while the T-CONT scheduler
   // holds no work of the port: each tenant sitting out once, and one take
   // or the turn that closes the phase
@@ -280,7 +295,7 @@ module ccd_tenant_sched_sva
 
     marks_set_at_start_a :
     assert property (@(posedge clk) disable iff (!rst_n)
-      !$past(surplus_first[port]) |-> (needy[port] & ~$past(needy[port])) == '0);
+      released && !$past(surplus_first[port]) |-> (needy[port] & ~$past(needy[port])) == '0);
 `else
     reserve_leaves_marks_f :
     assert property (@(posedge clk)
