@@ -248,8 +248,8 @@ CAPACITY    The whole pass. A pending quiet-window request is neither placed
             nor deferred and stays pending. There is no surplus phase.
 SURPLUS     The whole pass and capacity step, and the surplus phase up to the
             cut point, which the end of the phase follows. A phase cut before
-            its first iteration has ``DISPATCHES`` and ``TAKES`` zero and
-            puts nothing back.
+            its first iteration has ``DISPATCHES`` and ``TAKES`` zero, puts
+            nothing back and makes no counts of section 15.
 PACKING     The scheduler state of the whole build, as if the map had been
             sent whole. ``G(k)`` counts the records queued (section 6.4).
 ==========  ==================================================================

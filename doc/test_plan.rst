@@ -960,10 +960,9 @@ test. The surplus test runs at short rounds so that most turns end a round
 and a take is often queued when the abort comes. It counts the closes that
 an abort started while a take was queued (``cover_abort_take_queued``),
 prints them as ``FIGURE early_sync_take_queued`` and fails when there are
-none. The model counts the surplus statistics of a surplus phase cut
-before its first take, which the Changchun-DBA Interface Specification
-leaves open (section 15), and the test notes such a cut. None is planned, because every surplus cut comes
-well after the phase starts.
+none. A surplus phase cut before its first take makes no counts
+(Changchun-DBA Interface Specification, section 4.4), and the capacity
+sweep below cuts some surplus phases there.
 
 The early-sync sweeps below cut the builds of port 0 once a frame, with the
 other ports never syncing, so that the port's phases take the time they take

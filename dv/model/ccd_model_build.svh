@@ -399,13 +399,14 @@
     if (surplus_skipped()) surplus_close();
     else surplus_phase(hmax);
 
-    // A build cut before its surplus phase counts as started, and counts no
-    // unmet demand
+    // A build cut before its surplus phase, or before the first iteration of
+    // it, counts as started, and counts no unmet demand
     st.frames++;
     st.last_dispatches = cut_dispatches;
     st.last_takes      = cut_takes;
     foreach (tn[t]) begin
-      if (surplus_skipped()) break;
+      if (surplus_skipped() || cut_plan.phase == CUT_SURPLUS && cut_plan.takes == 0 &&
+          cut_plan.dispatches == 0) break;
       st.surplus_total[t] += st.last_surplus[t];
       st.unmet[t]         += max2(0, demand_tenant[t] - st.last_surplus[t]);
       if (demand_tenant[t] > 0 && st.last_surplus[t] == 0) st.starved[t]++;

@@ -43,9 +43,6 @@
     if (cut.phase != CUT_BOUNDARY && !cut.decided)
       fail($sformatf("PORT_CUT reads 0x%08h, DECIDED clear after the boundary phase", value));
 
-    // Whether such a build counts its surplus statistics is not specified
-    if (cut.phase == CUT_SURPLUS && cut.takes == 0 && cut.dispatches == 0)
-      note("surplus cut before its first take, so the statistics compare may not hold");
     return cut;
   endfunction
 

@@ -690,8 +690,10 @@ module ccd_tenant_sched
             end
             // The close runs in the T-CONT scheduler and the calendar while
             // the statistics beats go out and the packer works
+            // A phase cut before its first take makes no counts
             TNS_CLOSE: begin
-              state[port]         <= TNS_STATS;
+              state[port]         <= (aborted[port] && tns_seq_cut[port].takes == '0) ?
+                  TNS_IDLE : TNS_STATS;
               step_index[port]    <= '0;
               close_running[port] <= 1'b1;
             end

@@ -406,7 +406,7 @@ reported as a known failure without failing CI only when it ends there.
 | T-CONT lag with heavy and light T-CONTs at a 32-word round (`model_lag_soak_r32_g32_mix`) | The allocation budget is spent in every frame and T-CONTs are set aside, which is outside the conditions of the Test Plan's T-CONT bound. The model alone exceeds that bound from frame 112 and reaches 4,482.5 words against 2,331.8 for T-CONT 393 (`make test-long`). Its tenant lag stays at 41.1 words against 80. |
 | Lag with a small surplus budget (`model_lag_soak_budget16`, `model_lag_soak_budget6`) | With assured words on 240 or 250 T-CONTs of tenants 0 to 7, the surplus phase has 16 or 6 allocations. The budget reserve for needy tenants (Interface Specification, section 13.3) keeps the tenant lag of the 16-allocation run within 80 words (43.3 in the model over 200 frames, 34.2 at the top level over 18 frames in `top_budget16_long`), with `BUDGET_SHORT` clear. Its T-CONT lag still reaches 19,428.0 words against 2,068.4 in the model, because T-CONTs are set aside in every frame, which is outside the conditions of the Test Plan's T-CONT bound. With 6 allocations for 8 needy tenants no rule can give each tenant an allocation, `BUDGET_SHORT` is set in every build, and the model's tenant lag reaches 3,572.2 words against 80. The admission check does not refuse such a configuration. |
 | Tenant lag whenever a build sets `BUDGET_SHORT` (`model_lag_budget56`, `model_lag_soak_budget56`) | The tenant lag bound of the requirements does not hold in a build that sets `BUDGET_SHORT`, and the Interface Specification derives none there (sections 13.3 and 20). The budget reserve marks a needy tenant once in a phase. A tenant whose T-CONTs carry less than its share of a phase uses its one reserved allocation, is not marked again, and sits out once the budget is spent, while the other tenants take its share through allocations they already hold. This happens at budgets well above the number of needy tenants too, and the admission check does not refuse such a configuration. With assured words on 200 T-CONTs of tenants 0 to 7, which leaves 56 allocations, and 300 T-CONTs of 16 to 80 words a frame at random weights in tenants 8 to 11, every build sets `BUDGET_SHORT`. The model alone exceeds the bound of 1,048 words from the first measured map, and tenant 10 lags by 5,239.6 words after four maps (`model_lag_budget56`, `make test`). Over 200 frames the lag grows with the run to 477,788.2 words (tenant 11), and the T-CONT lag reaches 18,870.5 words against 5,555.3 (`model_lag_soak_budget56`, `make test-long`). |
-| Cuts of the boundary and capacity phases at the top level | Early syncs cut builds in their pass, surplus and packing phases, and the model replays each cut build from `PORT_CUT` (Interface Specification, section 4.4), with every later map equal to the model's (`top_early_sync_pass`, `top_early_sync_surplus`, `top_early_sync_packing`). No top-level test cuts the boundary phase, which ends about 200 cycles after the sync, or the capacity phase, and the model's replay of a boundary cut is not checked. Whether a surplus phase cut before its first take counts its surplus statistics is not specified (section 15). The state that a build cut in its boundary phase leaves is not specified when a further commit is decided at the next sync, or when the close of the cut build is still running as the next build decides (Design Review, DR-75). |
+| Cuts of the boundary and capacity phases at the top level | Early syncs cut builds in their pass, surplus and packing phases, and the model replays each cut build from `PORT_CUT` (Interface Specification, section 4.4), with every later map equal to the model's (`top_early_sync_pass`, `top_early_sync_surplus`, `top_early_sync_packing`). No top-level test cuts the boundary phase, which ends about 200 cycles after the sync, or the capacity phase, and the model's replay of a boundary cut is not checked. The state that a build cut in its boundary phase leaves is not specified when a further commit is decided at the next sync, or when the close of the cut build is still running as the next build decides (Design Review, DR-75). |
 | Token debits of a cut build | A T-CONT that the pass visited in a build cut by an overrun keeps the debits of its buckets, although no map is sent, as the Interface Specification allows (section 4.4). A T-CONT with 16 or more assured words per frame is refilled in full the next frame. One with fewer, which saves across frames to reach a grant, can lose what it saved. |
 | Mutants M07 and M25 are waived | M07 exchanges the flop and macro builds of one memory, which no test can tell apart by function. M25 changes only the cost that ranks macro tilings, so the behaviour is unchanged. |
 | Checks are bounded | The calendar lists and the packer record order have no failure within depth 30, and the allocation budget and dispatch size none within depth 46. `make formal-deep` checks the calendar to depth 33, within which a hand run of the M24 copy failed, and M27 was not found within depth 34. The tenant scheduler check never reaches a second build. That a port's build ends within its bound is checked only in simulation (`build_within_deadline_a`). See the Proofs document, sections 3 to 6. |
