@@ -902,9 +902,8 @@ well after the phase starts.
 
 The early-sync sweeps below cut the builds of port 0 once a frame, with the
 other ports never syncing, so that the port's phases take the time they take
-when it runs alone. Each draws from its seed a plan of 60 to 400 enabled
-T-CONTs in 1 to 8 tenants with random service, within admission, and random
-queues. The syncs are ``DEADLINE`` apart, and each early sync cuts the build
+when it runs alone. Each draws a plan of 60 to 400 enabled T-CONTs in 1 to
+8 tenants with random service, within admission, and random queues. The syncs are ``DEADLINE`` apart, and each early sync cuts the build
 that the sync before it started. The cut replay of section 2.5 is on, so the
 map of the build after every cut, and of the frames after the sweep, is
 compared with the model. No commit is pending at any cut, because the
@@ -929,21 +928,25 @@ syncs. The capacity sweep takes the start of the capacity phase from the
 sequencer's phase inside the block, so it does not run on a netlist.
 
 ``top_sync_last_record`` meets the end of a build with a sync. Port 0 alone
-runs 13 to 15 T-CONTs of one tenant with 100 to 120 fixed words each, one
+runs 12 to 20 T-CONTs of one tenant with 100 to 120 fixed words each, one
 record each, with syncs 34,007 cycles apart. The grant stream stops 100
-cycles after every sync and starts again a lead of 60 cycles before the next
-one, the lead falling by one a frame. The period is one less than a multiple
-of the eight cycles of the port wheel, so the release keeps its place on the
-wheel and the sync comes one cycle closer to it each frame. The last record
-of the map is then queued in the sync cycle in exactly one frame, and that
-map is finished (Interface Specification, sections 4.4 and 16). In every
-frame the map must close once, and an abort record, a rise of the overrun
-counter, the ``OVERRUN`` cause and ``PORT_FLAGS.OVERRUN`` must come together
-or not at all. ``PORT_CUT`` must then read a packing cut, and must keep its
-value in a frame without an abort record. The sweep stops two cut maps after
-the last finished one and fails unless it saw both.
-The map checker itself fails any record of a frame whose map has already
-closed.
+cycles after every sync and starts again a lead of some cycles before the
+next one. The period is one less than a multiple of the eight cycles of the
+port wheel, so a lead one less than in the frame before keeps the release
+in its place on the wheel and moves the sync one cycle closer to it. The
+last record of the map is then queued one cycle later against the sync in
+each frame, and stepping the lead down one a frame from a finished map to a
+cut one passes the frame in which it is queued in the sync cycle. That map
+is finished (Interface Specification, sections 4.4 and 16). The sweep starts
+at a lead of 60 and moves by steps of 1 plus a multiple of 8, which keep the
+wheel phase, to two frames before the lead at which the first finished map
+puts its last record at the sync. In every frame the map must close once,
+and an abort record, a rise of the overrun counter, the ``OVERRUN`` cause
+and ``PORT_FLAGS.OVERRUN`` must come together or not at all. ``PORT_CUT``
+must then read a packing cut, and must keep its value in a frame without an
+abort record. The sweep stops two cut maps after the last finished one and
+fails unless it saw both. The map checker itself fails any record of a
+frame whose map has already closed.
 
 ``top_reset_short`` asserts ``rst_n`` five times, for 1 to 5 cycles in turn,
 each 2,000 to 5,000 cycles after a sync of a random port while all eight

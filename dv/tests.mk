@@ -90,7 +90,7 @@ LONG_TEST.top_early_sync_pass_shift5      := ccd_tb_top dv/tb/ccd_tb.f +test=ear
 LONG_TEST.top_early_sync_surplus_shift3   := ccd_tb_top dv/tb/ccd_tb.f +test=early_sync +cut=surplus +shift=3 +seed=1 +frames=8
 LONG_TEST.top_early_sync_surplus_shift401 := ccd_tb_top dv/tb/ccd_tb.f +test=early_sync +cut=surplus +shift=401 +seed=1 +frames=8
 LONG_TEST.top_early_sync_packing_shift3   := ccd_tb_top dv/tb/ccd_tb.f +test=early_sync +cut=packing +shift=3 +seed=1 +frames=8
-LONG_TEST.top_early_sync_boundary_every  := ccd_tb_top dv/tb/ccd_tb.f +test=early_sync +cut=boundary +seed=2 +frames=4
+LONG_TEST.top_early_sync_boundary_every  := ccd_tb_top dv/tb/ccd_tb.f +test=early_sync +cut=boundary +seed=1 +frames=4
 LONG_TEST.top_reconfig_long             := ccd_tb_top dv/tb/ccd_tb.f +test=reconfig +seed=1 +frames=200
 LONG_TEST.top_reconfig_ready_long       := ccd_tb_top dv/tb/ccd_tb.f +test=reconfig +seed=3 +ready=60 +frames=40
 LONG_TEST.top_fronthaul_long            := ccd_tb_top dv/tb/ccd_tb.f +test=fronthaul +seed=1 +frames=40

@@ -60,36 +60,43 @@
   // sync_last_record
   // ==========================================================================
 
-  // One port with 13 to 15 fixed T-CONTs of one tenant. The grant stream
+  // One port with 12 to 20 fixed T-CONTs of one tenant. The grant stream
   // stops 100 cycles after each sync and starts again lead cycles before the
-  // next one, lead falling by one a frame from 60. Every map must close once,
-  // and an abort record, an overrun count, the OVERRUN cause,
-  // PORT_FLAGS.OVERRUN and a PORT_CUT write must come together or not at
-  // all. The sweep ends two overruns after the last finished map, and fails
-  // unless it saw both.
+  // next one. Every map must close once, and an abort record, an overrun
+  // count, the OVERRUN cause, PORT_FLAGS.OVERRUN and a PORT_CUT write must
+  // come together or not at all.
   //
   // The syncs are 34,007 cycles apart, one less than a multiple of the eight
-  // cycles of the port wheel, so the release keeps its place on the wheel
-  // while the sync comes one cycle closer to it each frame. The last record
-  // of the map is then queued at the same cycle after the release in every
-  // frame, and in the sync cycle itself in exactly one frame of the sweep.
-  // That map is finished and its sync is no overrun.
+  // cycles of the port wheel. A lead one less than the frame before keeps
+  // the release in its place on the wheel and brings the sync one cycle
+  // closer to it, so the last record is queued at the same cycle after the
+  // release and one cycle later against the sync. Stepping the lead down by
+  // one a frame from a finished map to a cut one therefore passes the frame
+  // in which the last record is queued in the sync cycle. That map is
+  // finished and its sync is no overrun. The sweep starts at a lead of 60,
+  // and reaches the cut maps by steps of 1 plus a multiple of 8 (up by 15
+  // while every map is cut, down to two frames before the last record
+  // meets the sync once a map is finished), which keep the wheel phase. It
+  // ends two cut maps after the last finished one and fails unless it saw
+  // both.
   task automatic test_sync_last_record(output int min_maps);
     localparam int Port = 0;
     localparam int StallFrom = 100;
     localparam int LeadFirst = 60;
-    localparam int LeadLast = 40;
+    localparam int LeadMost = 2000;
+    localparam int SweepLimit = 40;
     localparam int CloseLimit = 2000;
     localparam int Period = 34_007;
     ccd_port_cfg        c;
     int                 records;
     int                 n;
+    int                 lead;
     int                 swept;
     int                 finished;
     int                 overran;
     int                 overran_run;
     int                 overruns_before;
-    int                 first_abort_lead;
+    int                 last_finished_lead;
     longint             s0;
     longint             s1;
     logic        [31:0] cut_before;
@@ -98,14 +105,14 @@
     logic        [31:0] row        [4];
 
     n = frames(4, 2);
-    watchdog(longint'(LeadFirst - LeadLast + n + 12) * FRAME_CYCLES);
+    watchdog(longint'(SweepLimit + n + 12) * FRAME_CYCLES);
     for (int p = 0; p < PORTS; p++) if (p != Port) ccd_tb_top.sync_phase[p] = QUIET_PHASE;
     ccd_tb_top.sync_period[Port] = Period;
     bring_up();
 
     // Each T-CONT on its own ONU, so that every record starts a burst
     c = ccd_plan::common();
-    records = $urandom_range(15, 13);
+    records = $urandom_range(20, 12);
     for (int m = 0; m < records; m++) begin
       int i;
       i                    = 20 * m;
@@ -133,9 +140,10 @@
     finished = 0;
     overran = 0;
     overran_run = 0;
-    first_abort_lead = -1;
+    last_finished_lead = -1;
+    lead = LeadFirst;
     next_sync(Port, s0);
-    for (int lead = LeadFirst; lead >= LeadLast && overran_run < 2; lead--) begin
+    while (swept < SweepLimit && overran_run < 2 && lead > 0 && lead <= LeadMost) begin
       int     frame;
       int     closes;
       bit     aborted;
@@ -144,6 +152,7 @@
       bit     flag;
       string  seen;
       cut_t   cut;
+      longint closed_at;
 
       frame = count(Port) + 1;
       s1 = s0 + Period;
@@ -164,6 +173,7 @@
       foreach (close_log[Port][m]) begin
         if (close_log[Port][m].frame != frame) continue;
         closes++;
+        closed_at = close_log[Port][m].cycle - s1;
         if (close_log[Port][m].kind == GRANT_ABORT) aborted = 1'b1;
         seen = {seen, $sformatf(" %s at %0d cycles from the sync", close_log[Port][m].kind.name(),
                                 close_log[Port][m].cycle - s1)};
@@ -201,25 +211,35 @@
       end
       cut_before = data;
 
+      // Next lead
       swept++;
       if (aborted) begin
         overran++;
-        overran_run++;
-        if (first_abort_lead < 0) first_abort_lead = lead;
+        if (finished > 0) overran_run++;
+        lead = (finished > 0) ? lead - 1 : lead + 15;
       end else begin
         finished++;
         overran_run = 0;
+        last_finished_lead = lead;
+
+        // The last record meets the sync at about lead + closed_at - 1
+        if (finished == 1) begin
+          int meets;
+          meets = lead + int'(closed_at) - 1;
+          lead--;
+          while (lead - 8 >= meets + 2) lead -= 8;
+        end else lead--;
       end
       s0 = s1;
     end
     ccd_tb_top.ready_mode = ccd_tb_top.READY_ALWAYS;
 
     // The sweep must cross the sync
-    $display("FIGURE sync_last_record: %0d leads, %0d maps finished, %0d cut, first cut at lead %0d",
-             swept, finished, overran, first_abort_lead);
-    if (finished == 0 || overran == 0)
-      fail($sformatf("leads %0d to %0d never crossed the sync: %0d maps finished, %0d cut",
-                     LeadFirst, LeadLast, finished, overran));
+    $display("FIGURE sync_last_record: %0d frames, %0d maps finished, %0d cut, last finished at lead %0d",
+             swept, finished, overran, last_finished_lead);
+    if (finished == 0 || overran_run == 0)
+      fail($sformatf("the sweep never went from a finished map to a cut one: %0d maps finished, %0d cut",
+                     finished, overran));
 
     wait_frames(Port, n);
     quiesce();
