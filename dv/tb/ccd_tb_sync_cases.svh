@@ -6,7 +6,7 @@
   // Common tasks
   // ==========================================================================
 
-  // A sync period that no run reaches, for ports that stay out of a case
+  // A delay to the first sync that no run reaches, for ports left out of a case
   localparam int QUIET_PHASE = 32'h3FFF_FFFF;
 
   typedef struct {
