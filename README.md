@@ -25,7 +25,12 @@ place. A tenant's start tag is charged exactly, with the remainder of the
 division by its weight carried. A tenant's dispatch is limited to about half of
 `max_alloc` plus the largest overhead, and once the budget is spent the
 allocations left are held back for tenants that hold none. A build cut by an
-overrun leaves a state that the model replays from the counts in `PORT_CUT`. Section 6 states what release 1.0 covers
+overrun leaves a state that the model replays from the counts in `PORT_CUT`.
+A map whose last record is queued in the cycle of a sync is finished, and
+no unit's work for a cut build ends a phase of the next build. Every module
+that `ccd_top` instantiates is synthesized and laid out with the parameters
+of its instance, under port budgets that add up to one period between
+units, and the release of reset is timed. Section 6 states what release 1.0 covers
 and which of its figures were measured again.
 
 ## 1. Block diagram
@@ -69,12 +74,17 @@ reference model and checks the map rules, and the others are unit tests.
 - Eight ports on one port wheel, each with its own build phases and overrun
   handling, in which no allocation of a cut build reaches the next map and
   no take of a cut surplus phase reaches the next build
-  (`top_backpressure_overrun`, `packer`, `tenant_sched`). A build cut in its
-  pass, surplus or packing phase leaves the state that the model replays from
-  the counts in `PORT_CUT` (`top_early_sync_pass`, `top_early_sync_surplus`,
-  `top_early_sync_packing`). Reset in
+  (`top_backpressure_overrun`, `packer`, `tenant_sched`). A map whose last
+  record is queued in the cycle of the next sync is closed once and is no
+  overrun (`top_sync_last_record`, `packer`). A build cut in any phase leaves
+  the state that the model replays from the counts in `PORT_CUT`
+  (`top_early_sync_boundary`, `top_early_sync_pass`,
+  `top_early_sync_capacity`, `top_early_sync_surplus`,
+  `top_early_sync_packing`, `tenant_sched`). Reset in
   mid-traffic on every interface, and accesses in the first cycles after it
-  (`top_reset_traffic`, `top_cover_reset_phases`).
+  (`top_reset_traffic`, `top_reset_short`, `top_cover_reset_phases`). The
+  checkers judge a look-back only over cycles after the reset release, and
+  the stream slice keeps its ready low in reset (`axis_slice`).
 - Report ingest with the occupancy table, the four-frame grant history and
   the accumulator of grants since a report, stale and moved reports, the
   utilization estimate of non-reporting T-CONTs and polls (`top_guaranteed`,
@@ -90,7 +100,8 @@ reference model and checks the map rules, and the others are unit tests.
   exactly the second frame after it (`top_reconfig`, `top_tenant_delete_long`,
   `host`).
 - Tag rebasing at a commit. The pass refiles every T-CONT whose weight or
-  tenant changed, without resetting virtual time (`top_weight_raise`,
+  tenant changed at a visit that leaves surplus demand, without resetting
+  virtual time (`top_weight_raise`,
   `top_reconfig`, `top_move_idle`).
 - Two-level WF2Q+ scheduling. Each port's tenants are chosen by a 16-way
   comparator tree on eligible head tags with the port's virtual time. Inside
@@ -183,7 +194,7 @@ slang, Verible and SymbiYosys. The make targets are listed below.
 | `make formal-deep` | the calendar list check at a greater depth, outside CI |
 | `make test-long` | full-length top-level runs, outside CI because of their simulation time |
 | `make synth SYNTH_BUILD=name` | slow-corner synthesis and timing of one build at 3.215 ns |
-| `make pnr`, `make pnr.name` | layout of every unit, or of one, from `syn/config.mk` and `syn/ccd_top.sdc`, then equivalence of the routed netlist |
+| `make pnr`, `make pnr.name` | layout of every module that `ccd_top` instantiates, or of one, from `syn/config.mk` and `syn/ccd_top.sdc`, then equivalence of the routed netlist |
 | `make gate-sim`, `make gate-reset` | `top_merge_frame_end` over six frames on the synthesized block netlist in the second simulator, and reset from an unknown state |
 
 The block is far past the size that the layout flow takes in one piece, so it
