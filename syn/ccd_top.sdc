@@ -57,8 +57,9 @@ set signal_shares {
   tns_pck_query_tcont       0.45
   tns_pck_query_onu         0.45
   tns_tcs_cmd*              0.30
-  pck_tns_query_*           0.15
+  pck_tns_query_*           0.13
   pck_map_rec_ready         0.35
+  pck_seq_done              0.55
   sync_rst_n                0.20
   *                         0.25
 }
@@ -78,6 +79,14 @@ set port_signals {
   ccd_sla_engine    sla_tcs_op_ready          tcs_sla_op_ready
 }
 
+# Bits of a unit port that carry signals of different shares, as the design,
+# the port, the first and last bit, and the signal. The packer's done passes
+# on the map writer's ready, so its bits of the sequencer's done input take
+# that share.
+set bit_signals {
+  ccd_frame_seq     unit_seq_done             56 63     pck_seq_done
+}
+
 # Ports of the block, which face logic outside it
 set block_ports {frame_sync s_axis_* m_axis_* s_axil_* irq}
 
@@ -88,6 +97,16 @@ proc signal_of {design_name port_name} {
   }
   foreach {design port signal} $port_signals {
     if {$design eq $design_name && $port eq $port_name} {
+      return $signal
+    }
+  }
+  return $port_name
+}
+
+proc bit_signal_of {design_name port_name bit} {
+  global bit_signals
+  foreach {design port first last signal} $bit_signals {
+    if {$design eq $design_name && $port eq $port_name && $bit >= $first && $bit <= $last} {
       return $signal
     }
   }
@@ -148,7 +167,11 @@ set port_clock_pin [lindex [all_registers -clock_pins] 0]
 # Ports grouped by delay, one command a group
 array set ports_by_delay {}
 foreach port $data_inputs {
-  set name [regsub {\[[0-9]+\]$} [get_full_name $port] {}]
+  set full_name [get_full_name $port]
+  set name [regsub {\[[0-9]+\]$} $full_name {}]
+  if {[regexp {\[([0-9]+)\]$} $full_name -> bit]} {
+    set name [bit_signal_of $design_name $name $bit]
+  }
   lappend ports_by_delay(input,[port_delays $design_name $name input]) $port
 }
 foreach port [all_outputs] {
