@@ -204,26 +204,22 @@ units is not laid out.
 ## 5. Measured results
 
 Each figure below names the make target that measured it. Figures of
-`make test`, `make coverage`, `make mutants`, `make formal`, the unit
-synthesis and CI were measured on this revision. The full-length sweep and
-the other `make test-long` figures marked as of the revision before were
-measured on the revision before the allocation count and the one-request
-tenant move, and were not repeated. At every setting that `make test` also
-runs, the revision before this one gave the same last records. This
-revision adds the tenant dispatch limit, the budget reserve and the
-`BUDGET_SHORT` port flag (Interface Specification, sections 13.2, 13.3 and
-16). On it the unit tests `tenant_sched`, `tcont_sched` and `host`, the
-proof `tenant_sched` and the top-level tests `top_full_load`,
-`top_sweep_r32_g32`, `top_sweep_r80_g64`, `top_sweep_r128_g4096`,
-`top_sweep_r1024_g32`, `top_sweep_r1024_g64_mix`, `top_sweep_r38880_g4096`,
-`top_review_spent_hold`, `top_review_chain_budget`, `top_all_granted`,
-`top_budget16`, `top_cover_set_aside` and `top_backpressure_overrun` were
-run and passed. The rest of `make test`,
-`make coverage`, `make mutants` and the other proofs were not repeated on
-it. The figures of `make synth`
-of the whole block, of `make pnr` and of the netlist runs are those of
-release 1.0 and are marked so, because later revisions changed the
-scheduling path that they exercise and they were not repeated. The tests print their
+`make test`, `make coverage`, `make mutants`, `make formal`, `make synth`
+and CI were measured on this revision. Figures marked (revision before)
+were measured on the revision before the tenant dispatch limit, and those
+marked (release 1.0) on that release, and were not repeated. This revision
+changes the build sequencing (a sync in the cycle of a map's last record,
+and the work of a build cut by an overrun), the counts of a surplus phase
+cut before its first take, the stream slice, the look-back of the checkers
+after a reset, the T-CONT scheduler's idle flag and the calendar's select
+plan for timing, the unit builds and port budgets, and the reference
+model's pass update of a T-CONT without surplus demand. The six sweep
+settings, `top_full_load`, `top_worst_case` and `top_review_chain_budget`
+of `make test` gave the same figures as on the revision before this one.
+No `make test-long` run was repeated. Of `make pnr`, only the frame
+sequencer, the read port share and the reset synchronizer were laid out on
+this revision, and the netlist runs were not repeated, so their figures are
+those of release 1.0. The tests print their
 figures on lines that start with `FIGURE`. The first table gives the
 figures of the use cases of the requirements.
 
@@ -296,8 +292,8 @@ The second table gives the checks of the whole design.
 | Mutants (deliberate test bugs) killed | every one, at most two waived | 28 of 30 in the CI run, M07 and M25 waived | `make mutants` |
 | Proof jobs | every job passes | 6 of 6. FIFO, stream slice and tenant selection are proved unbounded. The calendar lists with their late lists, its per-port queue and progress bound, and the packer record order have no failure within depth 30, and the allocation budget and dispatch size none within depth 46. | `make formal` |
 | Second simulator, `top_guaranteed` with every checker | pass | passed in the CI run | `make formal` (runs `make test-sim2`) |
-| Worst setup slack of the whole block, 3.215 ns, slow corner | 0 ps or more | +143.9 ps (1,104,590 cells, 242,000 registers) on release 1.0, not repeated on this revision | `make synth SYNTH_BUILD=top` |
-| Layout of the units | every unit | 12 of 12 passed on release 1.0, each with every net routed, no router violation, no negative setup or hold slack at the slow and the fast corner, and its routed netlist proved equal to its RTL. The calendar, the two schedulers, the packer, the pass engine, the frame sequencer and the register block changed since and were not laid out again | `make pnr.<build>` |
+| Worst setup slack of the whole block, 3.215 ns, slow corner | 0 ps or more | +157.4 ps (1,158,892 cells, 249,487 registers), worst recovery slack +2,777.3 ps, layout estimate met with 11 ps | `make synth SYNTH_BUILD=top` |
+| Layout of the units | every module that `ccd_top` instantiates | 3 of 14 on this revision under the present constraints: the frame sequencer, the read port share and the reset synchronizer, each with every net routed, no router violation, no negative setup, hold, recovery or removal slack at the slow and the fast corner, and its routed netlist proved equal to its RTL. The other 11 passed on release 1.0 under the port budgets of that release, with no recovery or removal check, and were not laid out again (section 7) | `make pnr.<build>` |
 | Netlist from an unknown state leaves reset with every control output known | pass | passed, 20,014 cycles, on the release 1.0 netlist | `make gate-reset` |
 | Top-level test on the synthesized block netlist | pass | passed on the release 1.0 netlist, `top_merge_frame_end` on port 0 over six frames, 41 maps equal to the model | `make gate-sim` |
 | CI, `bash .ci/run` on eight cores | about 30 minutes | 29 min 13 s and 191 CPU-minutes, exit 0, on an otherwise idle machine | `.ci/run` |
@@ -307,36 +303,39 @@ The eight-core CI time was measured in a clean clone with an empty home
 folder with GNU time (`/usr/bin/time -v bash .ci/run`).
 
 The slack of each unit synthesized on its own is given below, each from
-`make synth SYNTH_BUILD=name`. The tenant scheduler, the frame sequencer,
-the register block, the pass engine, the packer and the stream slice, which
-this revision changed, were synthesized on it, the calendar and the T-CONT scheduler on
-the revision before it, which changed them last, and the other units, which
-did not change, on release 1.0. Layout figures of each unit are in Tools, section 6, from
-release 1.0.
+`make synth SYNTH_BUILD=name` on this revision under the present port
+budgets (Tools, section 6). These figures are not comparable with those of
+earlier revisions, which gave every port of a unit a fifth of the period.
+Every unit but the reset synchronizer, which has no recovery check, also
+meets recovery, by +2,012 ps or more. Layout figures of each
+unit are in Tools, section 6.
 
 | Unit | Build | Worst setup slack (ps) |
 | --- | --- | --- |
-| `ccd_calendar` | `calendar` | +232.9 |
-| `ccd_axis_slice` | `axis_slice` | +2,019.3 |
-| `ccd_cfg_bank` | `host_cfg_bank` | +252.4 |
-| `ccd_frame_seq` | `frame_seq` | +1,891.4 |
-| `ccd_map_writer` | `map_writer` | +600.8 |
-| `ccd_packer` | `packer` | +357.9 |
-| `ccd_placer` | `placer` | +661.3 |
-| `ccd_regs` | `host_regs` | +1,738.4 |
-| `ccd_report_ingest` | `report_ingest` | +381.6 |
-| `ccd_sla_engine` | `sla_engine` | +621.9 |
-| `ccd_stats` | `host_stats` | +509.4 |
-| `ccd_tcont_sched` | `tcont_sched` | +189.6 |
-| `ccd_tenant_sched` | `tenant_sched` | +42.0 |
+| `ccd_axis_slice` | `axis_slice` | +670.9 |
+| `ccd_calendar` | `calendar` | +306.2 |
+| `ccd_cfg_bank` | `host_cfg_bank` | +369.4 |
+| `ccd_cfg_read_share` | `cfg_read_share` | +114.9 |
+| `ccd_frame_seq` | `frame_seq` | +86.6 |
+| `ccd_map_writer` | `map_writer` | +104.6 |
+| `ccd_packer` | `packer` | +129.4 |
+| `ccd_placer` | `placer` | +572.0 |
+| `ccd_regs` | `host_regs` | +609.3 |
+| `ccd_report_ingest` | `report_ingest` | +291.8 |
+| `ccd_reset_sync` | `reset_sync` | +522.4 |
+| `ccd_sla_engine` | `sla_engine` | +203.7 |
+| `ccd_stats` | `host_stats` | +406.8 |
+| `ccd_tcont_sched` | `tcont_sched` | +91.5 |
+| `ccd_tenant_sched` | `tenant_sched` | -4.7 (section 7) |
 
 The synthesis figures come from netlists with wire loads from area. The
-worst path of the calendar alone runs through its select plan
-(`look_l2`), as did the worst path of the whole block on release 1.0. The
-slack of that path moved by about 200 ps between builds of unchanged RTL,
-so its margin is less firm than the figure. The worst path of the tenant
-scheduler runs from the port of stage 0 into the winner selection, which
-this revision did not change.
+worst path of the tenant scheduler alone runs from the packer's query
+answer (`pck_tns_query_onu_has`) into its stage-5 charge register, and its
+slack moved by about 95 ps between builds with the same share. The
+calendar, the T-CONT scheduler, the configuration bank, the read port
+share, the reset synchronizer, the register block, the pass engine and the
+statistics were synthesized before the last sequencing changes, which did
+not touch them.
 
 ## 6. Release 1.0
 
@@ -353,9 +352,22 @@ This revision and the one before it change the calendar, the T-CONT
 scheduler, the tenant scheduler, the pass engine's scheduler operation, the
 grant table's allocation flags, the reference model and the Interface
 Specification, sections 4.4, 13.1 to 13.5 and 20.
-`make synth` of each changed unit meets 3.215 ns on it (section 5). The
-synthesis of the whole block, the layout of the changed units and the
-netlist runs were not repeated, so their figures are those of release 1.0.
+`make synth` of the whole block meets 3.215 ns on this revision (section
+5). The layout of the changed units and the netlist runs were not repeated,
+so their figures are those of release 1.0.
+
+This revision removes faults of the revision before it. A sync in the cycle
+in which the map writer took the last record of a map was taken as an
+overrun, so the map was closed twice, by its TLAST record and by an abort
+record, and an overrun was counted (`top_sync_last_record`). A sync that
+cut a build in its boundary or capacity phase let work of the cut build end
+a phase of the next build, so the tenant scheduler dispatched during
+packing and the next map lost records (`top_early_sync_boundary`,
+`top_early_sync_capacity`). A reset of one to five cycles in mid-traffic
+fired a checker that looked back across the reset (`top_reset_short`), and
+the stream slice accepted beats in reset (`axis_slice`). A surplus phase
+cut before its first take now makes no counts, as the Interface
+Specification states (section 4.4).
 
 This revision also removes faults of release 1.0. A surplus phase that ran
 out of capacity while a tenant's round-end take was still open closed at
@@ -417,12 +429,15 @@ reported as a known failure without failing CI only when it ends there.
 | T-CONT lag with heavy and light T-CONTs at a 32-word round (`model_lag_soak_r32_g32_mix`) | The allocation budget is spent in every frame and T-CONTs are set aside, which is outside the conditions of the Test Plan's T-CONT bound. The model alone exceeds that bound from frame 112 and reaches 4,482.5 words against 2,331.8 for T-CONT 393 (`make test-long`). Its tenant lag stays at 41.1 words against 80. |
 | Lag with a small surplus budget (`model_lag_soak_budget16`, `model_lag_soak_budget6`) | With assured words on 240 or 250 T-CONTs of tenants 0 to 7, the surplus phase has 16 or 6 allocations. The budget reserve for needy tenants (Interface Specification, section 13.3) keeps the tenant lag of the 16-allocation run within 80 words (43.3 in the model over 200 frames, 34.2 at the top level over 18 frames in `top_budget16_long`), with `BUDGET_SHORT` clear. Its T-CONT lag still reaches 19,428.0 words against 2,068.4 in the model, because T-CONTs are set aside in every frame, which is outside the conditions of the Test Plan's T-CONT bound. With 6 allocations for 8 needy tenants no rule can give each tenant an allocation, `BUDGET_SHORT` is set in every build, and the model's tenant lag reaches 3,572.2 words against 80. The admission check does not refuse such a configuration. |
 | Tenant lag whenever a build sets `BUDGET_SHORT` (`model_lag_budget56`, `model_lag_soak_budget56`) | The tenant lag bound of the requirements does not hold in a build that sets `BUDGET_SHORT`, and the Interface Specification derives none there (sections 13.3 and 20). The budget reserve marks a needy tenant once in a phase. A tenant whose T-CONTs carry less than its share of a phase uses its one reserved allocation, is not marked again, and sits out once the budget is spent, while the other tenants take its share through allocations they already hold. This happens at budgets well above the number of needy tenants too, and the admission check does not refuse such a configuration. With assured words on 200 T-CONTs of tenants 0 to 7, which leaves 56 allocations, and 300 T-CONTs of 16 to 80 words a frame at random weights in tenants 8 to 11, every build sets `BUDGET_SHORT`. The model alone exceeds the bound of 1,048 words from the first measured map, and tenant 10 lags by 5,239.6 words after four maps (`model_lag_budget56`, `make test`). Over 200 frames the lag grows with the run to 477,788.2 words (tenant 11), and the T-CONT lag reaches 18,870.5 words against 5,555.3 (`model_lag_soak_budget56`, `make test-long`). |
-| Cuts of the boundary and capacity phases at the top level | Early syncs cut builds in their pass, surplus and packing phases, and the model replays each cut build from `PORT_CUT` (Interface Specification, section 4.4), with every later map equal to the model's (`top_early_sync_pass`, `top_early_sync_surplus`, `top_early_sync_packing`). No top-level test cuts the boundary phase, which ends about 200 cycles after the sync, or the capacity phase, and the model's replay of a boundary cut is not checked. The state that a build cut in its boundary phase leaves is not specified when a further commit is decided at the next sync, or when the close of the cut build is still running as the next build decides (Design Review, DR-75). |
+| Boundary cuts left open | Early syncs cut builds in every phase and the model replays each cut build from `PORT_CUT` (Interface Specification, section 4.4). The state that a build cut in its boundary phase leaves is not specified when a further commit is decided at the next sync, or when the close of the cut build is still running as the next build decides (Design Review, DR-75). |
 | Token debits of a cut build | A T-CONT that the pass visited in a build cut by an overrun keeps the debits of its buckets, although no map is sent, as the Interface Specification allows (section 4.4). A T-CONT with 16 or more assured words per frame is refilled in full the next frame. One with fewer, which saves across frames to reach a grant, can lose what it saved. |
 | Mutants M07 and M25 are waived | M07 exchanges the flop and macro builds of one memory, which no test can tell apart by function. M25 changes only the cost that ranks macro tilings, so the behaviour is unchanged. |
 | Checks are bounded | The calendar lists and the packer record order have no failure within depth 30, and the allocation budget and dispatch size none within depth 46. `make formal-deep` checks the calendar to depth 33, within which a hand run of the M24 copy failed, and M27 was not found within depth 34. The tenant scheduler check never reaches a second build. That a port's build ends within its bound is checked only in simulation (`build_within_deadline_a`). See the Proofs document, sections 3 to 6. |
 | Wiring between units | The units are laid out one by one, and the wiring between them is not laid out. See Tools, section 6. |
 | Netlist test | The synthesized block simulates at 60 to 150 cycles a second in the second simulator, so the netlist test is one port over six frames (`top_merge_frame_end`), not a full eight-port test. |
 | FIFO ready in reset | `ccd_fifo` raises its upstream ready whenever it is not full, in reset too, unlike the stream slice, whose ready is a register that reset clears. Every FIFO of the block is written only by logic under the same reset, so no entry is lost, but a FIFO placed behind a port of another reset domain would take a transfer in reset. |
+| Layout under the present constraints | Only the frame sequencer, the read port share and the reset synchronizer were laid out under the port budgets and reset timing of this revision. The other 11 units carry release 1.0 layouts made under the old budgets, with no recovery or removal check, and must be laid out again, with their equivalence checks, `make gate-sim` and `make gate-reset` (Tools, section 6). |
+| Tenant scheduler synthesis alone | Under the present port budgets `make synth SYNTH_BUILD=tenant_sched` misses 3.215 ns by 4.7 ps, from the packer's query answer into the stage-5 charge register, with the answer's share at 0.13 of the period. At 0.11 it met with +3.4 ps, but the packer's layout estimate then missed by 26 ps. The whole block meets with +157.4 ps. |
+| Top-level seeds | In the early-sync sweeps, `+seed=1` and `+seed=2` drew the same plan, so the long boundary sweep runs on seed 1. The cause was not found, and other top-level tests may be affected the same way. |
 | Memory area | An ingest entry is 350 bits, so each port needs eight 256x256 macros for it. |
 | Module size | `ccd_top` is about 810 lines of wiring, past the guide of about 600 lines, and is left whole. |
