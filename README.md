@@ -285,19 +285,19 @@ The second table gives the checks of the whole design.
 
 | Check | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Line coverage of the shipped RTL | at least 90% | 98.80% (5,193 of 5,256 lines) | `make coverage` |
-| Branch coverage of the shipped RTL | at least 90% | 98.33% (2,062 of 2,097 arms) | `make coverage` |
-| Cover points of the Test Plan | every one | 68 of 68 in the CI run, `cover_close_after_take` (781 hits) and the new `cover_abort_take_queued` (2 hits) included | `make coverage` |
-| Tests | every one passes | 67 of 69 pass, and `top_review_late_drain` and `top_review_overflow_walk` fail as listed in section 7 | `make test` |
-| Mutants (deliberate test bugs) killed | every one, at most two waived | 28 of 30 in the CI run, M07 and M25 waived | `make mutants` |
+| Line coverage of the shipped RTL | at least 90% | 98.80% (5,193 of 5,256 lines) on the revision before, not repeated on this one | `make coverage` |
+| Branch coverage of the shipped RTL | at least 90% | 98.33% (2,062 of 2,097 arms) on the revision before, not repeated on this one | `make coverage` |
+| Cover points of the Test Plan | every one | 68 of 68 in the CI run of the revision before, not repeated on this one | `make coverage` |
+| Tests | every one passes | 72 of 75 pass, and `top_review_late_drain`, `top_review_overflow_walk` and `model_lag_budget56` fail as listed in section 7, each ending as listed | `make test` |
+| Mutants (deliberate test bugs) killed | every one, at most two waived | 28 of 30 in the CI run of the revision before, M07 and M25 waived, not repeated on this one | `make mutants` |
 | Proof jobs | every job passes | 6 of 6. FIFO, stream slice and tenant selection are proved unbounded. The calendar lists with their late lists, its per-port queue and progress bound, and the packer record order have no failure within depth 30, and the allocation budget and dispatch size none within depth 46. | `make formal` |
 | Second simulator, `top_guaranteed` with every checker | pass | passed in the CI run | `make formal` (runs `make test-sim2`) |
 | Worst setup slack of the whole block, 3.215 ns, slow corner | 0 ps or more | +157.4 ps (1,158,892 cells, 249,487 registers), worst recovery slack +2,777.3 ps, layout estimate met with 11 ps | `make synth SYNTH_BUILD=top` |
 | Layout of the units | every module that `ccd_top` instantiates | 3 of 14 on this revision under the present constraints: the frame sequencer, the read port share and the reset synchronizer, each with every net routed, no router violation, no negative setup, hold, recovery or removal slack at the slow and the fast corner, and its routed netlist proved equal to its RTL. The other 11 passed on release 1.0 under the port budgets of that release, with no recovery or removal check, and were not laid out again (section 7) | `make pnr.<build>` |
 | Netlist from an unknown state leaves reset with every control output known | pass | passed, 20,014 cycles, on the release 1.0 netlist | `make gate-reset` |
 | Top-level test on the synthesized block netlist | pass | passed on the release 1.0 netlist, `top_merge_frame_end` on port 0 over six frames, 41 maps equal to the model | `make gate-sim` |
-| CI, `bash .ci/run` on eight cores | about 30 minutes | 29 min 13 s and 191 CPU-minutes, exit 0, on an otherwise idle machine | `.ci/run` |
-| CI, `bash .ci/run` on two cores | well within 120 minutes | not measured on this revision. From the eight-core run's 191 CPU-minutes it needs at least about 96 minutes on two cores, an estimate only, so the target is not shown to be met | `.ci/run` |
+| CI, `bash .ci/run` on eight cores | about 30 minutes | 29 min 13 s and 191 CPU-minutes, exit 0, on the revision before. A run on this revision was started and had not finished when it landed. `make test` alone took 30 min 25 s and 155 CPU-minutes on eight cores shared with other work | `.ci/run` |
+| CI, `bash .ci/run` on two cores | well within 120 minutes | not measured on this revision, which adds about 10 CPU-minutes of tests. From the eight-core run's 191 CPU-minutes it needs at least about 96 minutes on two cores, an estimate only, so the target is not shown to be met | `.ci/run` |
 
 The eight-core CI time was measured in a clean clone with an empty home
 folder with GNU time (`/usr/bin/time -v bash .ci/run`).
