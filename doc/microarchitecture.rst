@@ -106,10 +106,12 @@ Unit                    Work of the cut build after the abort
 ======================  ======================================================
 
 The sequencer counts no done for the new build in the abort cycle and the
-two cycles after it, so that the bank's done of the cut decision neither ends the new boundary
-phase nor gives its late start. No unit can end a phase of the new build that
-early, because the bank's next decision comes at least ten cycles after the
-abort. Tenant steps count as the build's own only when the build's late
+two cycles after it, so that the bank's done of the cut decision neither
+ends the new boundary phase nor gives its late start. No unit can end a
+phase of the new build that early, because the bank's next decision comes at
+least ten cycles after the abort. A unit takes a late start in the abort
+cycle as the new build's, although the sequencer gives none there. Tenant
+steps count as the build's own only when the build's late
 start came before they began and no abort came since. A boundary request of
 a cut build that the tenant scheduler has not yet served is served together
 with the new build's request when that comes first. Otherwise its steps run
