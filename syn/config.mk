@@ -29,6 +29,22 @@ export ADDITIONAL_LIBS = $(foreach name,$(MACRO_NAMES),$(PLATFORM_DIR)/lib/NLDM/
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY  = fake.*
 
+# With the shared halo of 2 um, the calendar's macros lined the bottom edge of
+# its core about 2 um apart, where 5,772 of its 9,407 pins lie, and global
+# routing stopped with 1,844 nets to pass 1,033 tracks among them. Its macros
+# keep a full halo of 3 um on every side, from each other and from the edge.
+ifeq ($(DESIGN_NAME),ccd_calendar)
+  export RTLMP_ARGS = -halo_width 3 -halo_height 3 -use_full_halo -target_util $(PLACE_DENSITY)
+endif
+
+# Most of the packer's 72 macros filled the lower half of its die about 2 um
+# apart, and global routing stopped with 13% of the die asking for more than
+# detailed routing can fill. Its macros keep the same full halo, and its die
+# is drawn at 30% (below).
+ifeq ($(DESIGN_NAME),ccd_packer)
+  export RTLMP_ARGS = -halo_width 3 -halo_height 3 -use_full_halo -target_util $(PLACE_DENSITY)
+endif
+
 # -----------------------------------------------------------------------------
 # Corners
 # -----------------------------------------------------------------------------
@@ -46,6 +62,11 @@ export CORE_UTILIZATION  ?= 40
 export CORE_ASPECT_RATIO  = 1
 export CORE_MARGIN        = 2
 export PLACE_DENSITY     ?= 0.60
+
+# The packer's die at 40% left global routing congested round its macros
+ifeq ($(DESIGN_NAME),ccd_packer)
+  export CORE_UTILIZATION = 30
+endif
 
 # The reset synchronizer is two registers, whose die at 40% leaves no room
 # for the power straps, so it gets a fixed die on the row and site grid
