@@ -106,6 +106,7 @@ module ccd_top
 
   logic cfg_seq_init_done;
   logic [PORTS-1:0] cfg_seq_done;
+  logic [PORTS-1:0] cfg_seq_decided;
   logic ing_seq_init_done;
   logic [PORTS-1:0] ing_seq_done;
   logic sla_seq_init_done;
@@ -170,6 +171,7 @@ module ccd_top
       .unit_seq_init_done      (unit_seq_init_done),
       .unit_seq_done           (unit_seq_done),
       .top_seq_phase_members   (top_seq_phase_members),
+      .cfg_seq_decided         (cfg_seq_decided),
       .sla_seq_visits          (sla_seq_visits),
       .tns_seq_cut             (tns_seq_cut),
       .seq_wheel_port          (seq_wheel_port),
@@ -275,6 +277,7 @@ module ccd_top
       .seq_all_phase_start         (seq_all_phase_start),
       .cfg_seq_init_done           (cfg_seq_init_done),
       .cfg_seq_done                (cfg_seq_done),
+      .cfg_seq_decided             (cfg_seq_decided),
       .sla_cfg_tcont_req_valid     (share_cfg_tcont_req_valid),
       .sla_cfg_tcont_req_port      (share_cfg_tcont_req_port),
       .sla_cfg_tcont_req_index     (share_cfg_tcont_req_index),

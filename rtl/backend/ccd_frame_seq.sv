@@ -22,7 +22,8 @@ module ccd_frame_seq
     input logic [           UNITS-1:0][PORTS-1:0] unit_seq_done,
     input logic [LastPhase:FirstPhase][UNITS-1:0] top_seq_phase_members,
 
-    // Cut counts
+    // Cut status
+    input logic        [PORTS-1:0]                   cfg_seq_decided,
     input logic        [PORTS-1:0][CUT_VISITS_W-1:0] sla_seq_visits,
     input tenant_cut_t [PORTS-1:0]                   tns_seq_cut,
 
@@ -48,9 +49,6 @@ module ccd_frame_seq
 
   // The counts of a cut build settle three cycles after the abort
   localparam int CutDelay = 4;
-
-  // Dones up to two cycles after an abort report work of the cut build
-  localparam int CutDoneCycles = 3;
 
   // ---------------------------------------------------------------------------
   // Wheel and initialization
@@ -103,10 +101,8 @@ module ccd_frame_seq
       assign done_now[unit] = unit_seq_done[unit][port];
     end
 
-    // The configuration bank gives the done of a decision made in the sync
-    // cycle or the one before it up to two cycles after the abort. No unit
-    // ends a phase of the new build that early, so no done counts then.
-    assign done_build = (cut_delay[CutDoneCycles-1:0] != '0) ? '0 : done_now;
+    // A registered done in the abort cycle reports work of the cut build
+    assign done_build = seq_all_abort[port] ? '0 : done_now;
     assign active = (seq_all_phase[port] != PHASE_IDLE);
     always_comb begin
       unique case (seq_all_phase[port])
@@ -196,8 +192,8 @@ module ccd_frame_seq
     end
 
     // Cut status
-    // A flip decided in the last cycles before the sync gives its done only
-    // after the abort, so the decision is collected until the capture.
+    // The bank reports a decision of the cut build up to two cycles after the
+    // abort, without a done, so the decision is collected until the capture.
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         cut_delay <= '0;
@@ -239,7 +235,7 @@ module ccd_frame_seq
         if (cut_owed_done) begin
           cut_phase <= cut_phase_next;
         end
-        if ((cut_delay != '0) && done_now[FLIP_UNIT]) begin
+        if ((cut_delay != '0) && cfg_seq_decided[port]) begin
           cut_decided <= 1'b1;
         end
       end

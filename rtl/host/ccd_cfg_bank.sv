@@ -19,6 +19,7 @@ module ccd_cfg_bank
     input  logic   [ PORTS-1:0]              seq_all_phase_start,
     output logic                             cfg_seq_init_done,
     output logic   [ PORTS-1:0]              cfg_seq_done,
+    output logic   [ PORTS-1:0]              cfg_seq_decided,
 
     // Pass reads
     input  logic                       sla_cfg_tcont_req_valid,
@@ -416,9 +417,11 @@ module ccd_cfg_bank
   logic [FRAME_W-1:0] boundary_build_q [PORTS];
   logic [  PORTS-1:0] reject_q;
   logic [  PORTS-1:0] decided_q;
+  logic [  PORTS-1:0] decided_cut_q;
   logic [  PORTS-1:0] flip_done_q;
   logic [  PORTS-1:0] reject_done_q;
   logic [  PORTS-1:0] decided_done_q;
+  logic [  PORTS-1:0] boundary_done_q;
 
   for (genvar port = 0; port < PORTS; port++) begin : g_port
     logic wheel_here;
@@ -483,13 +486,27 @@ module ccd_cfg_bank
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        flip_q[port]    <= 1'b0;
-        reject_q[port]  <= 1'b0;
-        decided_q[port] <= 1'b0;
+        flip_q[port]        <= 1'b0;
+        reject_q[port]      <= 1'b0;
+        decided_q[port]     <= 1'b0;
+        decided_cut_q[port] <= 1'b0;
       end else begin
-        flip_q[port]    <= decide && eligible && admission_pass_q[port];
-        reject_q[port]  <= decide && eligible && !admission_pass_q[port];
-        decided_q[port] <= decide;
+        flip_q[port]        <= decide && eligible && admission_pass_q[port];
+        reject_q[port]      <= decide && eligible && !admission_pass_q[port];
+        decided_q[port]     <= decide;
+        decided_cut_q[port] <= decide && boundary_begins;
+      end
+    end
+
+    // A decision still in flight when the next boundary of the port begins
+    // belongs to the build that the sync cut. It completes, so that the commit
+    // state stays consistent, but gives no boundary done, because the sequencer
+    // would count that done for the new build.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        boundary_done_q[port] <= 1'b0;
+      end else begin
+        boundary_done_q[port] <= decided_q[port] && !decided_cut_q[port] && !boundary_begins;
       end
     end
   end
@@ -508,7 +525,8 @@ module ccd_cfg_bank
   end
 
   assign cfg_all_flip = flip_done_q;
-  assign cfg_seq_done = decided_done_q;
+  assign cfg_seq_decided = decided_done_q;
+  assign cfg_seq_done = boundary_done_q;
 
   logic [PORT_W-1:0] flip_port;
   logic [PORT_W-1:0] reject_port;

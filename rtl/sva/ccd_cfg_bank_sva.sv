@@ -9,10 +9,13 @@ module ccd_cfg_bank_sva
     input logic clk,
     input logic rst_n,
 
-    input logic [PORT_W-1:0] seq_wheel_port,
-    input logic [PORT_W-1:0] wheel_port_q,
-    input logic              cfg_seq_init_done,
-    input logic [ PORTS-1:0] cfg_seq_done,
+    input logic   [PORT_W-1:0] seq_wheel_port,
+    input logic   [PORT_W-1:0] wheel_port_q,
+    input phase_e [ PORTS-1:0] seq_all_phase,
+    input logic   [ PORTS-1:0] seq_all_phase_start,
+    input logic                cfg_seq_init_done,
+    input logic   [ PORTS-1:0] cfg_seq_done,
+    input logic   [ PORTS-1:0] cfg_seq_decided,
 
     input logic               sla_cfg_tcont_req_valid,
     input logic [ PORT_W-1:0] sla_cfg_tcont_req_port,
@@ -99,10 +102,39 @@ module ccd_cfg_bank_sva
   // ---------------------------------------------------------------------------
 
   one_decision_per_cycle_a :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(cfg_seq_done));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(cfg_seq_decided));
 
-  flip_ends_boundary_a :
-  assert property (@(posedge clk) disable iff (!rst_n) (cfg_all_flip & ~cfg_seq_done) == '0);
+  flip_is_decided_a :
+  assert property (@(posedge clk) disable iff (!rst_n) (cfg_all_flip & ~cfg_seq_decided) == '0);
+
+  done_is_decided_a :
+  assert property (@(posedge clk) disable iff (!rst_n) (cfg_seq_done & ~cfg_seq_decided) == '0);
+
+  // A decision in the cycle of the next boundary start or the one before it
+  // belongs to the cut build and gives no done. Every other decision ends
+  // the boundary phase of its build.
+  for (genvar port = 0; port < PORTS; port++) begin : g_port
+    logic       boundary_begins;
+    logic [1:0] boundary_begun_q;
+
+    assign boundary_begins = seq_all_phase_start[port] && (seq_all_phase[port] == PHASE_BOUNDARY);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        boundary_begun_q <= '0;
+      end else begin
+        boundary_begun_q <= {boundary_begun_q[0], boundary_begins};
+      end
+    end
+
+    no_done_for_cut_decision_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      boundary_begun_q != '0 |-> !cfg_seq_done[port]);
+
+    done_unless_cut_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      cfg_seq_decided[port] && !cfg_seq_done[port] |-> boundary_begun_q != '0);
+  end
 
   commit_events_exclusive_a :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -195,8 +227,11 @@ bind ccd_cfg_bank ccd_cfg_bank_sva u_ccd_cfg_bank_sva (
     .rst_n                  (rst_n),
     .seq_wheel_port         (seq_wheel_port),
     .wheel_port_q           (wheel_port_q),
+    .seq_all_phase          (seq_all_phase),
+    .seq_all_phase_start    (seq_all_phase_start),
     .cfg_seq_init_done      (cfg_seq_init_done),
     .cfg_seq_done           (cfg_seq_done),
+    .cfg_seq_decided        (cfg_seq_decided),
     .sla_cfg_tcont_req_valid(sla_cfg_tcont_req_valid),
     .sla_cfg_tcont_req_port (sla_cfg_tcont_req_port),
     .sla_cfg_tcont_req_index(sla_cfg_tcont_req_index),

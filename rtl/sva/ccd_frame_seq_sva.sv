@@ -22,6 +22,7 @@ module ccd_frame_seq_sva
     input logic        [           PORTS-1:0][FRAME_W-1:0] seq_all_build,
     input phase_e      [           PORTS-1:0]              seq_all_phase,
     input logic        [           PORTS-1:0]              seq_all_phase_start,
+    input logic        [           PORTS-1:0]              seq_all_phase_start_late,
     input logic        [           PORTS-1:0]              seq_all_abort,
     input logic                                            seq_evt_overrun,
     input logic                                            seq_evt_build,
@@ -162,20 +163,40 @@ module ccd_frame_seq_sva
           && (cut_surplus_started
               || ((seq_reg_cut[port].takes == '0) && (seq_reg_cut[port].dispatches == '0))));
 
-    // Work of a cut build ends at the latest in the abort cycle, except the
-    // configuration bank's decision, whose done comes up to two cycles later
+    // Work of a cut build ends at the latest in the abort cycle, so a done
+    // counts for every phase but in the abort cycle
     logic [UNITS-1:0] done_port;
-    logic [UNITS-1:0] done_not_bank;
+    logic [UNITS-1:0] done_counted;
+    logic [UNITS-1:0] counted_q;
 
     for (genvar unit = 0; unit < UNITS; unit++) begin : g_unit
       assign done_port[unit] = unit_seq_done[unit][port];
     end
 
-    assign done_not_bank = done_port & ~(UNITS'(1) << FLIP_UNIT);
+    assign done_counted = seq_all_abort[port] ? '0 : done_port;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        counted_q <= '0;
+      end else begin
+        counted_q <= (seq_all_phase_start[port] ? '0 : counted_q) | done_counted;
+      end
+    end
 
     no_cut_done_after_abort_a :
     assert property (@(posedge clk) disable iff (!rst_n)
-      $past(seq_all_abort[port]) || $past(seq_all_abort[port], 2) |-> done_not_bank == '0);
+      $past(seq_all_abort[port]) || $past(seq_all_abort[port], 2) |-> done_port == '0);
+
+    phase_ends_on_counted_dones_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (released_cycles != '0) && seq_all_phase_start[port] && !seq_all_abort[port] &&
+      ($past(seq_all_phase[port]) != PHASE_IDLE) |->
+        (top_seq_phase_members[$past(seq_all_phase[port])] & ~counted_q) == '0);
+
+    boundary_late_start_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      seq_all_phase[port] == PHASE_BOUNDARY |->
+        seq_all_phase_start_late[port] == done_counted[FLIP_UNIT]);
 
     build_stable_a :
     assert property (@(posedge clk) disable iff (!rst_n) ##1 !$past(
@@ -191,21 +212,22 @@ bind ccd_frame_seq ccd_frame_seq_sva #(
     .UNITS    (UNITS),
     .FLIP_UNIT(FLIP_UNIT)
 ) u_ccd_frame_seq_sva (
-    .clk                  (clk),
-    .rst_n                (rst_n),
-    .frame_sync           (frame_sync),
-    .top_seq_phase_members(top_seq_phase_members),
-    .unit_seq_done        (unit_seq_done),
-    .seq_wheel_port       (seq_wheel_port),
-    .seq_all_init_done    (seq_all_init_done),
-    .seq_all_frame        (seq_all_frame),
-    .seq_all_build        (seq_all_build),
-    .seq_all_phase        (seq_all_phase),
-    .seq_all_phase_start  (seq_all_phase_start),
-    .seq_all_abort        (seq_all_abort),
-    .seq_evt_overrun      (seq_evt_overrun),
-    .seq_evt_build        (seq_evt_build),
-    .seq_reg_overrun      (seq_reg_overrun),
-    .seq_reg_cut_write    (seq_reg_cut_write),
-    .seq_reg_cut          (seq_reg_cut)
+    .clk                     (clk),
+    .rst_n                   (rst_n),
+    .frame_sync              (frame_sync),
+    .top_seq_phase_members   (top_seq_phase_members),
+    .unit_seq_done           (unit_seq_done),
+    .seq_wheel_port          (seq_wheel_port),
+    .seq_all_init_done       (seq_all_init_done),
+    .seq_all_frame           (seq_all_frame),
+    .seq_all_build           (seq_all_build),
+    .seq_all_phase           (seq_all_phase),
+    .seq_all_phase_start     (seq_all_phase_start),
+    .seq_all_phase_start_late(seq_all_phase_start_late),
+    .seq_all_abort           (seq_all_abort),
+    .seq_evt_overrun         (seq_evt_overrun),
+    .seq_evt_build           (seq_evt_build),
+    .seq_reg_overrun         (seq_reg_overrun),
+    .seq_reg_cut_write       (seq_reg_cut_write),
+    .seq_reg_cut             (seq_reg_cut)
 );

@@ -85,6 +85,7 @@ module ccd_host_tb;
   logic                                                        cfg_seq_init_done;
   logic                                                        sts_seq_init_done;
   logic           [                 PORTS-1:0]                 cfg_seq_done;
+  logic           [                 PORTS-1:0]                 cfg_seq_decided;
 
   logic                                                        seq_evt_build;
   logic           [                PORT_W-1:0]                 seq_evt_build_port;
@@ -259,6 +260,7 @@ module ccd_host_tb;
       .seq_all_phase_start         (seq_all_phase_start),
       .cfg_seq_init_done           (cfg_seq_init_done),
       .cfg_seq_done                (cfg_seq_done),
+      .cfg_seq_decided             (cfg_seq_decided),
       .sla_cfg_tcont_req_valid     (sla_cfg_tcont_req_valid),
       .sla_cfg_tcont_req_port      (sla_cfg_tcont_req_port),
       .sla_cfg_tcont_req_index     (sla_cfg_tcont_req_index),
