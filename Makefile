@@ -76,6 +76,8 @@ TEST.tenant_sched    := ccd_tenant_sched_tb dv/unit/tenant_sched/ccd_tenant_sche
 # which takes ten minutes on this testbench, and compiles the model without
 # C++ optimization, which makes its compile four times cheaper.
 TEST.host            := ccd_host_tb        dv/unit/host/ccd_host_tb.f -fno-gate -CFLAGS -O0
+# The sequencer run with the bank is built the same way.
+TEST.frame_seq       := ccd_frame_seq_tb   dv/unit/frame_seq/ccd_frame_seq_tb.f -fno-gate -CFLAGS -O0
 TEST.model           := ccd_model_tb       dv/unit/model/ccd_model_tb.f +frames=600
 TEST.model_share     := ccd_model_tb       dv/unit/model/ccd_model_tb.f +share
 TEST.model_budget    := ccd_model_tb       dv/unit/model/ccd_model_tb.f +budget
