@@ -86,16 +86,16 @@ and the map writer queues the abort record. A surplus phase cut before the
 tenant scheduler's first turn in it is not started.
 
 A registered done in the abort cycle reports work of the cut build that
-ended in the sync cycle (section 2.4). After the abort cycle only the
-configuration bank can still give a done for work of the cut build. Work
-that an abort meets either stops or runs to its end without a done, as
-listed below.
+ended in the sync cycle (section 2.4), and the sequencer counts no done in
+that cycle. After the abort cycle no unit gives a done for work of the cut
+build. Work that an abort meets either stops or runs to its end without a
+done, as listed below.
 
 ======================  ======================================================
 Unit                    Work of the cut build after the abort
 ======================  ======================================================
-``ccd_cfg_bank``        a decision made in the sync cycle or the one before it
-                        gives its done up to two cycles after the abort
+``ccd_cfg_bank``        a decision made in the sync cycle or the abort cycle
+                        runs to its end, a flip included, without a done
 ``ccd_report_ingest``   the open fence closes
 ``ccd_sla_engine``      the pass drains its pipeline and stops
 ``ccd_tenant_sched``    boundary steps run to their end, the surplus phase
@@ -105,18 +105,20 @@ Unit                    Work of the cut build after the abort
 ``ccd_packer``          packing stops, an offered record is withdrawn
 ======================  ======================================================
 
-The sequencer counts no done for the new build in the abort cycle and the
-two cycles after it, so that the bank's done of the cut decision neither
-ends the new boundary phase nor gives its late start. No unit can end a
-phase of the new build that early, because the bank's next decision comes at
-least ten cycles after the abort. A unit takes a late start in the abort
-cycle as the new build's, although the sequencer gives none there. Tenant
-steps count as the build's own only when the build's late
-start came before they began and no abort came since. A boundary request of
-a cut build that the tenant scheduler has not yet served is served together
-with the new build's request when that comes first. Otherwise its steps run
-as the cut build's, and the new build's steps follow them. The placer
-opens no placement fetch for a late start that came before the abort.
+The bank knows a cut decision by the boundary start that follows it, and
+gives no done for it, because the sequencer would count that done as the new
+build's decision and give the late start before the new build has decided.
+The bank's next decision comes at least ten cycles after the abort. Every
+decision, with or without a done, pulses ``cfg_seq_decided[p]`` two cycles
+after it, and the sequencer takes ``DECIDED`` from that pulse (section 2.4).
+A unit takes a late start in the abort cycle as the new build's, although
+the sequencer gives none there. Tenant steps count as the build's own only
+when the build's late start came before they began and no abort came since.
+A boundary request of a cut build that the tenant scheduler has not yet
+served is served together with the new build's request when that comes
+first. Otherwise its steps run as the cut build's, and the new build's steps
+follow them. The placer opens no placement fetch for a late start that came
+before the abort.
 
 The abort comes in the first cycle of the new boundary phase, and the grant
 table clears the port's allocations in that cycle, and keeps the
@@ -512,11 +514,12 @@ the work it reports ended in the sync cycle. The sequencer records at the
 sync which member units still owe their done for that reason. It sends zero
 for a count of a phase that the cut build did not start, also when the cut
 is sent in the phase after the one it met, so a cut in the boundary phase
-never shows the counts of the build before it. ``DECIDED`` is set for every phase after the boundary, and for a boundary
-cut when the configuration bank's done for the cut build came up to the
-sync cycle or in the four cycles after it. A decision made up to the
-sync cycle gives its done by then, and the bank's next decision comes no
-earlier than ten cycles after the abort.
+never shows the counts of the build before it. ``DECIDED`` is set for every
+phase after the boundary, and for a boundary cut when the configuration
+bank's done for the cut build came up to the sync cycle, or its decision
+pulse in the four cycles after it. A decision of the cut build is made in
+the abort cycle at the latest and pulses two cycles later, and the bank's
+next decision comes no earlier than ten cycles after the abort.
 
 A visit issued up to the abort cycle finishes its buckets and its scheduler
 update, and only its allocation and tenant beat are dropped (section 2), so
@@ -594,6 +597,7 @@ Signal                           Width  From       Meaning
 ``seq_reg_overrun[p]``           1      seq        ``PORT_FLAGS.OVERRUN``
 ``seq_reg_cut_write[p]``         1      seq        pulse, ``PORT_CUT`` is written
 ``seq_reg_cut[p]``               32     seq        ``PORT_CUT`` value, with the write
+``cfg_seq_decided[p]``           1      cfg        pulse, a decision, with or without a done
 ``sla_seq_visits[p]``            11     sla        visits issued in the build
 ``sla_tns_pass_busy[p]``         1      sla        a pass of the port runs or drains
 ``tns_seq_takes[p]``             5      tns        takes in step 3 in the build

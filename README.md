@@ -80,7 +80,7 @@ reference model and checks the map rules, and the others are unit tests.
   the state that the model replays from the counts in `PORT_CUT`
   (`top_early_sync_boundary`, `top_early_sync_pass`,
   `top_early_sync_capacity`, `top_early_sync_surplus`,
-  `top_early_sync_packing`, `tenant_sched`). Reset in
+  `top_early_sync_packing`, `tenant_sched`, `frame_seq`). Reset in
   mid-traffic on every interface, and accesses in the first cycles after it
   (`top_reset_traffic`, `top_reset_short`, `top_cover_reset_phases`). The
   checkers judge a look-back only over cycles after the reset release, and
