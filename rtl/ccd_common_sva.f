@@ -1,3 +1,6 @@
+// Helpers that the unit checkers instantiate
+rtl/sva/ccd_release_count_sva.sv
+rtl/sva/ccd_late_own_sva.sv
 // Checkers of the shared wrappers, bound from ccd_common_bind.sv
 rtl/sva/ccd_reset_sync_sva.sv
 rtl/sva/ccd_ram_sp_sva.sv

@@ -41,13 +41,13 @@ module ccd_axis_slice_sva #(
   // Ready is low in reset and rises by the first edge after release
   logic released;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      released <= 1'b0;
-    end else begin
-      released <= 1'b1;
-    end
-  end
+  ccd_release_count_sva #(
+      .LIMIT(1)
+  ) u_release_count (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .released_cycles(released)
+  );
 
   // At most two beats are held, ready is up out of reset whenever one or
   // none is, and the output is valid whenever one is held

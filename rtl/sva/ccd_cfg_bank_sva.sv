@@ -51,18 +51,16 @@ module ccd_cfg_bank_sva
   localparam int AdmissionLimit = 64;
   localparam int PassLatency = 3;
 
-  // Cycles since reset release, saturating. A look-back of n cycles reads
-  // only cycles after the release once this count reaches n, and before
-  // that the property takes the history as idle.
+  // Cycles since reset release, saturating at the longest look-back
   logic [1:0] released_cycles;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      released_cycles <= '0;
-    end else if (released_cycles != '1) begin
-      released_cycles <= released_cycles + 1'b1;
-    end
-  end
+  ccd_release_count_sva #(
+      .LIMIT(PassLatency)
+  ) u_release_count (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .released_cycles(released_cycles)
+  );
 
   // ---------------------------------------------------------------------------
   // Pass reads

@@ -33,18 +33,16 @@ module ccd_frame_seq_sva
 
   localparam int CutWriteDelay = 3;
 
-  // Cycles since reset release, saturating. A look-back of n cycles reads
-  // only cycles after the release once this count reaches n, and before
-  // that the property takes the history as idle.
+  // Cycles since reset release, saturating at the longest look-back
   logic [1:0] released_cycles;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      released_cycles <= '0;
-    end else if (released_cycles != '1) begin
-      released_cycles <= released_cycles + 1'b1;
-    end
-  end
+  ccd_release_count_sva #(
+      .LIMIT(CutWriteDelay)
+  ) u_release_count (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .released_cycles(released_cycles)
+  );
 
   wheel_steps_a :
   assert property (@(posedge clk) disable iff (!rst_n) $past(

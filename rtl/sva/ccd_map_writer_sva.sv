@@ -27,18 +27,16 @@ module ccd_map_writer_sva
     input logic                   fifo_in_last
 );
 
-  // Set by the first edge after reset release. A look-back of one cycle
-  // reads a cycle after the release only from then on, and before that the
-  // property takes the history as idle.
+  // Set by the first edge after reset release
   logic released;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      released <= 1'b0;
-    end else begin
-      released <= 1'b1;
-    end
-  end
+  ccd_release_count_sva #(
+      .LIMIT(1)
+  ) u_release_count (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .released_cycles(released)
+  );
 
   grant_rec_t stream_record;
   grant_rec_t packer_record;

@@ -114,27 +114,16 @@ module ccd_placer_sva
 
     // A boundary done reports a job loaded after the build's late start with
     // no abort since
-    logic late_seen;
     logic job_own;
 
-    // A late start in the abort cycle belongs to the new build
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        late_seen <= 1'b0;
-        job_own   <= 1'b0;
-      end else begin
-        if (seq_all_phase_start[port] && (seq_all_phase[port] == PHASE_BOUNDARY)) begin
-          late_seen <= 1'b1;
-        end else if (seq_all_abort[port]) begin
-          late_seen <= 1'b0;
-        end
-        if (seq_all_abort[port]) begin
-          job_own <= 1'b0;
-        end else if (boundary_load && (seq_wheel_port == PORT_W'(port))) begin
-          job_own <= late_seen;
-        end
-      end
-    end
+    ccd_late_own_sva u_job_own (
+        .clk                (clk),
+        .rst_n              (rst_n),
+        .boundary_late_start(seq_all_phase_start[port] && (seq_all_phase[port] == PHASE_BOUNDARY)),
+        .build_abort        (seq_all_abort[port]),
+        .work_begins        (boundary_load && (seq_wheel_port == PORT_W'(port))),
+        .work_own           (job_own)
+    );
 
     boundary_done_own_job_a :
     assert property (@(posedge clk) disable iff (!rst_n)

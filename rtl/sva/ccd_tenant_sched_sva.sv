@@ -63,18 +63,16 @@ module ccd_tenant_sched_sva
   localparam logic [PORT_W-1:0] CommandOffset = PORT_W'(5);
 
 `ifndef FORMAL
-  // Set by the first edge after reset release. A look-back of one cycle
-  // reads a cycle after the release only from then on, and before that the
-  // property takes the history as idle.
+  // Set by the first edge after reset release
   logic released;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      released <= 1'b0;
-    end else begin
-      released <= 1'b1;
-    end
-  end
+  ccd_release_count_sva #(
+      .LIMIT(1)
+  ) u_release_count (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .released_cycles(released)
+  );
 `endif
 
   // Surplus turns in a row without a dispatch while the T-CONT scheduler
@@ -269,27 +267,16 @@ module ccd_tenant_sched_sva
 
     // A boundary done reports tenant steps that began after the build's late
     // start with no abort since, so steps of a cut build give none
-    logic late_seen;
     logic steps_own;
 
-    // A late start in the abort cycle belongs to the new build
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        late_seen <= 1'b0;
-        steps_own <= 1'b0;
-      end else begin
-        if (seq_all_phase_start[port] && (seq_all_phase[port] == PHASE_BOUNDARY)) begin
-          late_seen <= 1'b1;
-        end else if (seq_all_abort[port]) begin
-          late_seen <= 1'b0;
-        end
-        if (seq_all_abort[port]) begin
-          steps_own <= 1'b0;
-        end else if (boundary_first[port]) begin
-          steps_own <= late_seen;
-        end
-      end
-    end
+    ccd_late_own_sva u_steps_own (
+        .clk                (clk),
+        .rst_n              (rst_n),
+        .boundary_late_start(seq_all_phase_start[port] && (seq_all_phase[port] == PHASE_BOUNDARY)),
+        .build_abort        (seq_all_abort[port]),
+        .work_begins        (boundary_first[port]),
+        .work_own           (steps_own)
+    );
 
     boundary_done_own_steps_a :
     assert property (@(posedge clk) disable iff (!rst_n)
