@@ -693,6 +693,15 @@ answers one cycle later on ``pck_tns_query_tcont_has`` and
 ``pck_tns_query_onu_has``, with allocations created up to the cycle of the
 query included.
 
+The answers reach the tenant scheduler at its stage 4, after the packer's
+share of the period. Stage 4 forms the grant for each answer of the ONU
+query, a dispatch size and a round end, from its own register alone, and
+the answer only chooses between the two on their way into the stage-5
+charge register, as it chooses between no overhead and the profile's. The
+two grants are kept nets (``keep`` in ``ccd_tenant_grant``), because
+synthesis otherwise formed them with one shared compare and subtraction and
+put the answer in front of those, which missed the clock.
+
 3.4 Regions and packing
 -----------------------
 

@@ -45,26 +45,28 @@ module ccd_tenant_grant
     return grant;
   endfunction
 
-  // Grant for either answer of the ONU query, chosen when the answer arrives
-  grant_t grant_full_s4;
-  grant_t grant_less_s4;
-  grant_t grant_s4;
+  // Grant for either answer of the ONU query, each formed from the stage-4
+  // register alone and chosen when the answer arrives. The answer comes late
+  // in the cycle, so it must meet only the choice. Both grants are kept nets:
+  // without that, synthesis shared one compare and one subtraction between
+  // them and put the answer in front of them.
+  (* keep *) grant_t grant_full_s4;
+  (* keep *) grant_t grant_less_s4;
+  grant_t            grant_s4;
 
-  always_comb begin
-    grant_full_s4 = grant_size(
+  assign grant_full_s4 = grant_size(
       turn_s4.grain_or_round,
       turn_s4.current.round_left,
       turn_s4.tokens_full,
       turn_s4.tokens_cover && turn_s4.capacity_cover_full
-    );
-    grant_less_s4 = grant_size(
+  );
+  assign grant_less_s4 = grant_size(
       turn_s4.grain_or_round,
       turn_s4.current.round_left,
       turn_s4.tokens_less,
       turn_s4.tokens_cover && turn_s4.capacity_cover_less
-    );
-    grant_s4 = onu_has_s4 ? grant_full_s4 : grant_less_s4;
-  end
+  );
+  assign grant_s4 = onu_has_s4 ? grant_full_s4 : grant_less_s4;
 
   // ==========================================================================
   // Take after a round end
