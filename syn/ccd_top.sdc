@@ -49,6 +49,8 @@ set signal_shares {
   tcs_sla_op_ready          0.53
   tcs_tns_idle              0.55
   tcs_tns_backlogged        0.40
+  tcs_tns_next_tcont        0.13
+  tcs_tns_current           0.13
   tcs_cal_req*              0.25
   cal_tcs_req_ready         0.30
   cal_tcs_occupied          0.18
