@@ -186,12 +186,16 @@
                        p, offset[p], cut_seen[p][$].phase.name(), want.name()));
     end
     if (want == CUT_SURPLUS) begin
+`ifdef CCD_NETLIST
+      fail("surplus cuts are counted by a cover point, which a netlist does not carry");
+`else
       int queued;
       queued = 0;
       for (int p = 0; p < PORTS; p++) queued += ccd_tb_top.u_dut.u_ccd_cover_tcont.abort_queued_count[p];
       $display("FIGURE early_sync_take_queued: %0d of %0d surplus cuts closed with a take queued",
                queued, PORTS);
       if (queued == 0) fail("no surplus cut found a take queued");
+`endif
     end
     if (!ccd_tb_top.irq) fail("irq low after an overrun with OVERRUN enabled");
     host.irq_check(rc("IRQ_OVERRUN"), 1'b1);
