@@ -339,7 +339,9 @@ with the model.
        the select in one turn would remove that wait. With one tenant of
        1,024 T-CONTs that each drain in one 32-word round, the port has no
        other tenant to serve, and builds still miss the deadline. The
-       README gives the measured last records at every round and grain.
+       README gives the measured last records at every round and grain. A
+       two-round look-ahead was planned later and reviewed (section 13,
+       DR-84 to DR-87), and is not built.
      - ``make test``: ``top_sweep_r32_g32``, ``top_worst_case``,
        ``top_review_late_drain`` (known failure)
    * - DR-27
@@ -355,10 +357,9 @@ with the model.
        move through the buckets could pass keys held in the next span and
        file them late in filing order rather than key order, and keys
        ``2^28`` or more ahead shared a span with nearer ones, so a lookup
-       could take over a hundred steps. Buckets that hold only the base's
-       own span, spans that hold only the rest of its ``2^28`` block, and a
-       far list walked when the base enters a new block would remove both.
-       Listed as a known issue.
+       could take over a hundred steps. An aligned wheel of buckets, spans
+       and blocks was planned later and reviewed (section 13, DR-80 to
+       DR-83), and is not built. Listed as a known issue.
      - ``make test``: ``top_review_overflow_walk`` (known failure), whose
        map of frame 4 misses the deadline. ``make test-long``:
        ``model_overflow_walk``
@@ -1122,3 +1123,136 @@ Microarchitecture. The table lists what both readings found.
        19 of the Interface Specification and 2.4 of the Microarchitecture
        state the rest.
      - ``make test``: ``host``; checker assertion ``cut_phase_known_a``
+
+13. Review of the calendar plan
+===============================
+
+Two changes were planned to bring every map within 34,000 cycles of its sync
+in the cases of DR-26 and DR-27, and the plan was reviewed against the
+requirements and the Interface Specification before any RTL was written.
+Neither change is built in this revision, and both change the order of
+selection that the Interface Specification, section 13.3, defines.
+
+The first is an aligned calendar wheel. The 64 buckets of a calendar hold
+only keys in the span of 2^22 units that holds its base, 32 span lists hold
+the keys of the other spans of its block of 2^27 units, and 16 block lists
+hold the keys of other blocks. A base move that leaves the span walks one
+span or block list, and every entry walked moves into a bucket or a span
+list, so an entry is walked at most twice for each insertion. Today a base
+move walks the whole overflow list and leaves most of it in place.
+
+The second is a two-round look-ahead. Each tenant holds up to two T-CONTs
+chosen ahead, so that a round end no longer waits for the select that the
+round end before it queued. A count of the turns of the late builds of
+DR-26, made on an instrumented copy of the testbench that is not part of
+the project, found the calendar idle in a large part of the surplus turns
+while the tenant waited for its select, so faster calendar steps alone do
+not meet the deadline there.
+
+The table lists the faults that the review found in the plan. Each fix is
+to be made in the plan before its RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 9 35 30 20
+
+   * - ID
+     - Severity
+     - Failing case
+     - Fix
+     - Test or run
+   * - DR-80
+     - major
+     - A base move to a span list walks the list into the buckets of the new
+       span and then returned the head of the base bucket. With the base at
+       ``5 * 2^22 + 60 * 2^16``, no bucket occupied and span list 6 holding
+       only ``6 * 2^22 + 3 * 2^16 + 7``, the base moved to ``6 * 2^22``,
+       whose bucket is empty, and the lookup found no entry, so a take
+       would sit its tenant out while it is backlogged. Left at the span
+       base, the base also sent later keys of buckets 1 and 2 into buckets
+       where the present rule files them late.
+     - The lookup goes on after the walk to the first occupied bucket of the
+       new span, and the base is left there.
+     - None, the plan is not built. ``make test``:
+       ``top_review_overflow_walk`` is to judge it.
+   * - DR-81
+     - major
+     - Sixteen block lists of 2^27 units cover 2^31 units, and a key less
+       than 2^31 ahead of the base can lie in the block that has the list
+       index of the base's own block. With the base at ``0x0001_0000`` the
+       key ``0x8000_0000`` is ahead of it and goes to block list 0, which a
+       lookup counting up from the base's block finds first, so the base
+       stays and the walk files the key into block list 0 again.
+     - Block list ``k`` of the base's own index is read as 16 blocks ahead
+       and searched last, or the specification derives from section 20 that
+       no key is ``2^31 - 2^27`` or more ahead of the base.
+     - None, the plan is not built
+   * - DR-82
+     - major
+     - The bound of two walks per insertion holds over builds, not within
+       one. A build that files 1,020 keys of one span into its span list
+       and ends before the base reaches that span leaves the whole walk to
+       the first select of the next build, which then takes 1,020 turns of
+       the port, and a pass update that leaves the entries in place adds
+       none of its own.
+     - Open. The walk is to be budgeted in the phase that meets it, or
+       split over turns with a stated bound, before the plan is built.
+     - None, the plan is not built
+   * - DR-83
+     - major
+     - The requirements name the calendar structure: 64 buckets per tenant,
+       with tags past the horizon in an overflow list. The plan replaces
+       the overflow list by span and block lists.
+     - The span and block lists are to be described as the overflow list
+       kept in order of span and block, with the corner case of tags on
+       both sides of the horizon mapped onto them, or the change is to be
+       agreed with the customer.
+     - None, a decision
+   * - DR-84
+     - critical
+     - A round end continues its T-CONT while ``f[i]`` is before the ``f``
+       of the next T-CONT, which the look-ahead chose a round earlier. With
+       T-CONTs ``i``, ``j`` and ``x`` of weight 64 and ``h`` of weight 1 in
+       one tenant at a round of 32 words, ``j`` owed 2,000,000 tag units
+       and ``x`` eligible after the first dispatch, ``j`` continues for
+       1,040 rounds against ``h``'s ``f`` and ``x`` waits 64 dispatches
+       (2,048 words) longer than today, where the plan claimed one round of
+       ``max_alloc + 15`` words.
+     - A round continues only while ``f[i]`` is before the least ``f`` of
+       the T-CONTs chosen ahead, or the second is selected again when a
+       round continues, and the T-CONT bound of the Test Plan is derived
+       for the rule chosen.
+     - None, the plan is not built. ``make test-long``: the model lag
+       runs of the Test Plan, section 6.3, are to judge it.
+   * - DR-85
+     - critical
+     - The insert and select queued at a round end run after the next
+       dispatch of the same tenant has raised ``v[t]``. A wait head with
+       ``s = v[t] + 400`` stays in the wait calendar in the specification's
+       select and moves to the ready calendar in the queued one, and an
+       insert with ``s[i] = v[t] + 300`` goes to the ready calendar instead
+       of the wait calendar.
+     - The queued insert and select carry ``v[t]`` as it stood at the round
+       end, with a checker assertion that they use it.
+     - None, the plan is not built
+   * - DR-86
+     - major
+     - The plan left open a select still pending when the phase closes or
+       is cut. A cancelled select leaves its entry in its bucket behind the
+       entries of the late list, while the put-back of a completed one puts
+       it at the head, so the next phase's order depends on the choice.
+     - Pending selects complete before the put-backs of the close, and the
+       duration of the close is bounded with its walks included.
+     - None, the plan is not built
+   * - DR-87
+     - minor
+     - "While the tenant has fewer than two T-CONTs chosen ahead, one is
+       selected" never ends when a select finds none. A sit-out by step 1
+       did not say what becomes of the second T-CONT. A worked case counted
+       one select where the rule gives two, and the order table misstated
+       the present rule for a key filed to the overflow list before a
+       nearer key of its bucket.
+     - Selects stop once two are held or one finds none, and a sit-out
+       keeps both T-CONTs chosen ahead and puts them back at the close.
+       The cases and the table are corrected.
+     - None, wording
