@@ -362,7 +362,13 @@ module ccd_tb_top;
     watchdog_cycles = 1_000_000;
     if (!$value$plusargs("test=%s", test_name)) test_name = "guaranteed";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+
+    // The simulator's $urandom(seed) reseeds only the generator used outside
+    // processes. Every draw of this block after its first wait, and of the
+    // processes it forks, comes from its own generator, which is seeded here
+    // because it was drawn from +verilator+seed alone.
     void'($urandom(seed));
+    process::self().srandom(seed);
     model            = new();
     gps              = new(PORTS);
     mirror           = new();

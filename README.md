@@ -438,6 +438,5 @@ reported as a known failure without failing CI only when it ends there.
 | FIFO ready in reset | `ccd_fifo` raises its upstream ready whenever it is not full, in reset too, unlike the stream slice, whose ready is a register that reset clears. Every FIFO of the block is written only by logic under the same reset, so no entry is lost, but a FIFO placed behind a port of another reset domain would take a transfer in reset. |
 | Layout under the present constraints | Only the frame sequencer, the read port share and the reset synchronizer were laid out under the port budgets and reset timing of this revision. The other 11 units carry release 1.0 layouts made under the old budgets, with no recovery or removal check, and must be laid out again, with their equivalence checks, `make gate-sim` and `make gate-reset` (Tools, section 6). |
 | Tenant scheduler synthesis alone | Under the present port budgets `make synth SYNTH_BUILD=tenant_sched` misses 3.215 ns by 4.7 ps, from the packer's query answer into the stage-5 charge register, with the answer's share at 0.13 of the period. At 0.11 it met with +3.4 ps, but the packer's layout estimate then missed by 26 ps. The whole block meets with +157.4 ps. |
-| Top-level seeds | In the early-sync sweeps, `+seed=1` and `+seed=2` drew the same plan, so the long boundary sweep runs on seed 1. The cause was not found, and other top-level tests may be affected the same way. |
 | Memory area | An ingest entry is 350 bits, so each port needs eight 256x256 macros for it. |
 | Module size | `ccd_top` is about 810 lines of wiring, past the guide of about 600 lines, and is left whole. |
