@@ -786,25 +786,20 @@ build of ports 4 to 7 had a budget other than 16. It measures 3 maps in
 ``ccd_model_review_tb`` drives the model alone with the same plans and
 commits for 200 frames (``model_weight_toggle`` in ``make test-long``).
 
-The overflow walk case, ``top_review_overflow_walk``, builds on port 0 the
-calendar state of Design Review, DR-27. Tenant 0 holds two weight-64
-T-CONTs with 2,048 non-assured words a frame and 1,020 weight-1 T-CONTs
-with ``1,088 + 60 n`` non-assured words a frame for the n-th of them, all
-backlogged, with a round of 38,880 words, a grain of 64 words and no poll.
-The other ports hold no T-CONT. At its first pass a weight-1 T-CONT is filed
-in the ready calendar with the key ``INC(L, 1) = 4,096 L``, where its round
-``L`` is its rate (Interface Specification, sections 10.1 and 13.3), so the
-keys run from ``2^22 + 2^18`` to ``INC(38,880, 1)``. The weight-64 T-CONTs
-are visited first and set the base to ``INC(2,048, 64) = 2^17``, so every
-weight-1 key is at least ``64 * 2^16`` ahead of it and goes to the overflow
-list. Once both weight-64 T-CONTs have been taken, a lookup finds every
-bucket empty and moves the base to the first overflow key, which files only
-the 18 keys within one horizon of it. When the weight-64 T-CONTs become
-eligible again, their finish tags are behind the new base, so they go to the
-late list of the ready calendar and never hold its base. The weight-1 keys
-are 3.75 buckets apart, so each later lookup that finds the base bucket
-empty moves the base to the next occupied bucket, walks the whole list
-again and files about one more entry.
+The overflow walk case, ``top_review_overflow_walk``, runs on port 0 the
+load of Design Review, DR-27, as a port meets it in service. Tenant 0, with
+a ``max_rate`` of 65,535 words, holds two T-CONTs of weight 64 and 1,020 of
+weight 1, all reporting, each with 16 to 3,000 non-assured and up to 1,000
+best-effort words a frame drawn from the seed. Each queue starts empty,
+grows by up to 4,000 words a frame and is reported after every map. The
+round is 38,880 words, the grain 64 words, no poll is given, and every
+burst profile has 32 words of overhead. The syncs are a frame apart, the
+grant stream never stalls, and the other ports hold no T-CONT. A weight-1
+T-CONT is filed with the key ``INC(L, 1) = 4,096 L`` for its round ``L``
+(Interface Specification, sections 10.1 and 13.3), so a round of more than
+about 1,024 words puts its key more than one horizon (``2^22``) ahead of the
+base and the key goes to the overflow list. Every later base move walks
+that list again.
 
 The model counts the base moves that walk a non-empty overflow list and the
 entries they examine. The case prints, for every build of port 0, the
@@ -812,17 +807,42 @@ model's walk steps, its base moves and the length of the ready and wait
 overflow lists at the end of the build
 (``FIGURE review_overflow_walk_build``), and the last record of every map as
 it ends (``FIGURE review_overflow_walk_map``), because a map past the
-deadline stops the run. It fails unless at least one build moved its base
-twice or more and still held 1,000 overflow entries at its end. Every map
-is compared with the model and held to ``DEADLINE``. It runs 4 frames in
+deadline stops the run. It fails unless at least one build walked 1,000
+overflow entries or more in two or more base moves. Every map is compared
+with the model and held to ``DEADLINE``. It runs 4 frames on seed 1 in
 ``make test``, which reach the first build with the walk, and it is listed
 as a known failure.
+
+``ccd_model_review_tb`` runs the model alone on the backlogged plan of the
+review (``model_overflow_walk`` in ``make test-long``). Its two weight-64
+T-CONTs have 2,048 non-assured words a frame and the n-th weight-1 T-CONT
+has ``1,088 + 60 n``, so every weight-1 key lies from ``2^22 + 2^18`` to
+``INC(38,880, 1)`` and goes to the overflow list. Once both weight-64
+T-CONTs have been taken, a lookup finds every bucket empty and moves the
+base to the first overflow key, which files only the 18 keys within one
+horizon of it. The weight-1 keys are 3.75 buckets apart, so each later
+lookup that finds the base bucket empty moves the base to the next occupied
+bucket, walks the whole list again and files about one more entry.
 
 The review's own example, with every weight-1 T-CONT at 8,192 words a frame
 and a round of 2,048 words, does not keep its list under these rules. All
 weight-1 keys are then equal, so the first base move files every overflow
 entry at once, and the model walks 1,036 entries in its first build and
 none after (``model_overflow_walk_equal`` in ``make test-long``).
+
+The 32-word tenant case, ``top_review_r32_tenants``, loads all eight ports
+at a round and grain of 32 words. Each port draws from the seed its own plan
+of 30 to 60 reporting T-CONTs in 2 to 8 tenants, a fifth of them with 8 to
+160 assured words, with up to 3,000 non-assured and 3,000 best-effort words
+a frame and random tenant and T-CONT weights, within admission. Each queue
+starts empty, grows by 2,000 to 4,000 words a frame and is reported after
+every map. The burst overheads are 24 to 48 words, each port takes a commit
+before its traffic starts, the syncs are a frame apart with the first syncs
+of the ports 4,200 cycles apart, and the grant stream never stalls. Every
+map is compared with the model and held to ``DEADLINE``, and the case
+prints the latest last record as ``FIGURE review_r32_tenants_last_record``.
+It runs 12 frames on seed 1 in ``make test`` and is listed as a known
+failure.
 
 The waits of the weight toggle case are given in the table below, in maps,
 from ``make build/test/top_review_weight_toggle/result`` and from
@@ -847,27 +867,59 @@ On the spent ports the model set aside 37,492 T-CONTs in the 200 frames of
 ``model_weight_toggle`` and held no tenant. The specification states no
 bound on this wait, so neither run checks one.
 
-The overflow walk case was run with ``make build/test/top_review_overflow_walk/result``.
-Its figures are given in the table below, with the model's walk in each build
-of port 0.
+The overflow walk case was run with
+``make build/test/top_review_overflow_walk/result``, once as listed and once
+with ``SIM_ARGS=+verilator+error+limit+10000000``, which lets the run go on
+past the deadline check. The last record of every map of port 0 in the
+second run is given in the table below.
 
-============  ==============  ==========  ==================  ================================
-Map frame     Entries walked  Base moves  Ready overflow at   Last record after the sync
-                                          the end of build
-============  ==============  ==========  ==================  ================================
-2             0               0           0                   8,548 cycles
-3             0               0           0                   8,548 cycles
-4             12,086          12          1,000               none by 34,000 cycles
-============  ==============  ==========  ==================  ================================
+=========  ==================================================================
+Map frame  Last record after the sync
+=========  ==================================================================
+2          8,543 cycles
+3          8,543 cycles
+4          none, cut by the next sync and closed by an abort record
+5          none, cut by the next sync and closed by an abort record
+6          none, cut by the next sync and closed by an abort record
+7          none by the end of the run, 84,575 cycles after the sync, with
+           no later sync
+=========  ==================================================================
 
-The maps of frames 2 and 3 precede the first pass with demand. The map of
-frame 4 is the first built with the overflow list, and
-``build_within_deadline_a`` failed on it 34,000 cycles after its sync
-(452,744 ns), where the run stopped. The model alone
-(``model_overflow_walk``, 24 builds) walks 12,086, 8,964 and 7,900 entries
-in its first three builds with the list, 109,833 over the 24 builds, and
-its lists hold 1,000 entries or more through every base move of its first
-build.
+The maps of frames 2 and 3 precede the first pass with demand. The model's
+build of the map of frame 4, the first with the overflow list, walks 32,038
+entries in 39 base moves and ends with 741 entries in the ready overflow
+list. ``build_within_deadline_a`` fails on that map 34,000 cycles after its
+sync (452,734 ns), where the run as listed stops. The model does not replay
+the cut builds in this case, so the later maps are checked by the rules
+only. On the backlogged plan the model alone (``model_overflow_walk``, 24
+builds) walks 12,086, 8,964 and 7,900 entries in its first three builds
+with the list, 109,833 over the 24 builds, and its lists hold 1,000 entries
+or more through every base move of its first build.
+
+The 32-word tenant case was run on seed 1 with
+``make build/test/top_review_r32_tenants/result``, once as listed and once
+with the error limit raised as above, and the build of that run was then
+run on seeds 1 to 10 with the same arguments. The late maps of each seed
+over the 96 maps of its 12 frames are given in the table below.
+
+====  =================  ===================  ================================
+Seed  First late map     Late maps (cut)      Latest finished map after its
+                                              sync
+====  =================  ===================  ================================
+1     port 2, frame 4    8 (1)                38,840 cycles
+2     port 5, frame 8    2                    34,507 cycles
+3     port 4, frame 7    7                    36,148 cycles
+4     port 2, frame 4    3                    37,696 cycles
+5     port 1, frame 4    4                    34,983 cycles
+6     port 4, frame 4    1                    35,338 cycles
+7     none               0                    30,633 cycles
+8     none               0                    32,707 cycles
+9     port 2, frame 6    2                    36,104 cycles
+10    port 3, frame 4    13 (4)               38,537 cycles
+====  =================  ===================  ================================
+
+In each failing seed the late maps are those of one or two ports. On seed 1
+they are all on port 2, which holds 33 T-CONTs in 6 tenants.
 
 The sweep tests below run the full load of the first use case of the
 requirements at each round (``max_alloc``) and grain of the sweep, both in

@@ -51,6 +51,7 @@ TEST.top_review_spent_hold    := ccd_tb_top dv/tb/ccd_tb.f +test=review_spent_ho
 TEST.top_review_move_all      := ccd_tb_top dv/tb/ccd_tb.f +test=review_move_all +seed=1 +frames=4
 TEST.top_review_weight_toggle := ccd_tb_top dv/tb/ccd_tb.f +test=review_weight_toggle +seed=1 +frames=3
 TEST.top_review_overflow_walk := ccd_tb_top dv/tb/ccd_tb.f +test=review_overflow_walk +seed=1 +frames=4
+TEST.top_review_r32_tenants   := ccd_tb_top dv/tb/ccd_tb.f +test=review_r32_tenants +seed=1 +frames=12
 
 # Full load at six settings of the sweep, a commit in every frame. The other
 # settings run only at full length, to keep CI within its two-core budget.
@@ -134,10 +135,12 @@ LONG_TEST.top_sweep_r1024_g64_mix_long := ccd_tb_top dv/tb/ccd_tb.f +test=sweep 
 # KNOWN_ENDING.test-name  := checker, port P, frame F[; also checker ...]
 # -----------------------------------------------------------------------------
 
-KNOWN_FAILURE.top_review_overflow_walk := every base move of a calendar walks its whole overflow list (Design Review, DR-27); the model's build of the port 0 map of frame 4 walks 12,086 entries in 12 base moves over lists of 1,000 or more, and build_within_deadline_a fails on that map 34,000 cycles after its sync, at 452,744 ns, where the run stops
+KNOWN_FAILURE.top_review_overflow_walk := every base move of a calendar walks its whole overflow list (Design Review, DR-27); with spread demand on two weight-64 and 1,020 weight-1 T-CONTs of one tenant at a round of 38,880 words, the model's build of the port 0 map of frame 4 walks 32,038 entries in 39 base moves, and build_within_deadline_a fails on that map 34,000 cycles after its sync, at 452,734 ns, where the run stops
 KNOWN_ENDING.top_review_overflow_walk  := build_within_deadline_a, port 0, frame 4
 KNOWN_FAILURE.top_review_late_drain := with 1,024 T-CONTs of one tenant at a round and grain of 32 words, the 256 T-CONTs served first go back to their calendar holding an allocation, so a select with the budget spent still sets aside the 767 T-CONTs ahead of them, and a dispatch that ends a round takes four port turns; build_within_deadline_a fails on the port 0 map of frame 4, and the run stops there
 KNOWN_ENDING.top_review_late_drain  := build_within_deadline_a, port 0, frame 4
+KNOWN_FAILURE.top_review_r32_tenants := with 30 to 60 reporting T-CONTs in 2 to 8 tenants on every port at a round and grain of 32 words and queues that grow by 2,000 to 4,000 words a frame, the port 2 map of frame 4 ends 38,840 cycles after its sync; build_within_deadline_a fails on it 34,000 cycles after the sync, and the run stops there
+KNOWN_ENDING.top_review_r32_tenants  := build_within_deadline_a, port 2, frame 4
 
 # Known failure of the full-length sweep, from its run on this revision
 KNOWN_FAILURE.top_sweep_r32_g32_mix_long := build past the deadline at a round and grain of 32 words with heavy and light T-CONTs: build_within_deadline_a fails at cycle 336,065 on the port 0 map of frame 4, the first after the queues are primed, and the run stops there, before its measured frames

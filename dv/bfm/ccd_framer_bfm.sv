@@ -35,6 +35,7 @@ module ccd_framer_bfm
   // ==========================================================================
 
   bit       enable;
+  bit       every_frame          [PORTS];
   int       gap_max;
   int       manual_next_id;
   int       manual_done_id;
@@ -72,6 +73,7 @@ module ccd_framer_bfm
     foreach (sent[p]) begin
       sent[p] = 0;
       dropped_sent[p] = 0;
+      every_frame[p] = 1'b0;
     end
     foreach (granted[p, i]) granted[p][i] = 0;
   end
@@ -111,12 +113,19 @@ module ccd_framer_bfm
     end
   end
 
-  // Queue after the burst of frame f, or the words received in it
+  // Queue after the burst of frame f, or the words received in it. With
+  // every_frame set, each reporting T-CONT of the port reports after every
+  // map, granted or not.
   function automatic void respond(int p, int f);
     ccd_port_cfg cfg;
     int          now;
     cfg = mirror.at_frame(p, f);
     now = int'(tb_frame_count[p]);
+    if (every_frame[p])
+      for (int i = 0; i < TCONTS; i++)
+      if (granted[p][i] == 0 && cfg.tcont[i].enable && cfg.tcont[i].reporting &&
+          population.mode[p][i] != QUEUE_IDLE)
+        touched[p].push_back(i);
     foreach (touched[p][n]) begin
       int i, g, words, release_frame;
       logic [63:0] tdata;

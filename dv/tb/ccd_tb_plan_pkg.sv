@@ -264,6 +264,30 @@ package ccd_tb_plan_pkg;
       return c;
     endfunction
 
+    // The same tenant and weights with spread demand, as a port meets it in
+    // service. Each T-CONT has 16 to 3,000 non-assured and up to 1,000
+    // best-effort words a frame, and every burst profile has 32 words of
+    // overhead.
+    static function ccd_port_cfg overflow_walk_spread(int round);
+      ccd_port_cfg c;
+      c = common();
+      foreach (c.tenant[t]) c.tenant[t].weight = 6'd7;
+      foreach (c.profile[j]) c.profile[j].overhead = 8'd32;
+      c.port.grain       = 16'd64;
+      c.port.max_alloc   = 16'(round);
+      c.port.poll_budget = 8'd0;
+      for (int m = 0; m < WALK_HEAVY + WALK_LIGHT; m++) begin
+        c.tcont[m].enable     = 1'b1;
+        c.tcont[m].reporting  = 1'b1;
+        c.tcont[m].tenant     = 4'd0;
+        c.tcont[m].weight_na  = (m < WALK_HEAVY) ? 6'd63 : 6'd0;
+        c.tcont[m].weight_be  = (m < WALK_HEAVY) ? 6'd63 : 6'd0;
+        c.tcont[m].nonassured = 16'($urandom_range(3000, 16));
+        c.tcont[m].besteffort = 16'($urandom_range(1000, 0));
+      end
+      return c;
+    endfunction
+
     // Queues of the framer for a plan
     static function void populate(int p, ccd_port_cfg c, bit backlog_all);
       for (int i = 0; i < TCONTS; i++) begin

@@ -112,6 +112,19 @@
     return predicted ? review_model_tcont_words(p, frame, i) : review_tcont_words(p, frame, i);
   endfunction
 
+  // Queues of port p that start empty, grow by low to high words a frame and
+  // report after every map
+  function automatic void review_fill(int p, ccd_port_cfg c, int low, int high);
+    ccd_plan::populate(p, c, 1'b0);
+    for (int i = 0; i < TCONTS; i++) begin
+      if (!c.tcont[i].enable) continue;
+      population.mode[p][i]  = QUEUE_FILL;
+      population.rate[p][i]  = $urandom_range(high, low);
+      population.queue[p][i] = 0;
+    end
+    ccd_tb_top.u_framer.every_frame[p] = 1'b1;
+  endfunction
+
   // Every surplus T-CONT of a lightly loaded port gets its whole non-assured
   // rate in every map from frame first on. With total demand under the room
   // of the frame the surplus phase ends only when no tenant is a candidate,
@@ -1638,18 +1651,19 @@
     join_none
   endtask
 
-  // Every map is held to the deadline by the checker, so a design that walks
-  // the overflow list at every base move stops the run at the first late map
+  // Port 0 runs the spread plan with queues that grow by up to 4,000 words a
+  // frame and report after every map, and its syncs are a frame apart. Every
+  // map is held to the deadline by the checker, so a design that walks the
+  // overflow list at every base move stops the run at the first late map.
   task automatic review_overflow_walk(output int min_maps);
     ccd_port_cfg c;
-    int n, round, step, from, longest, moves, steps, big, full_builds;
+    int n, round, from, longest, moves, steps, big, full_builds;
     n = frames(8, 3);
     if (!$value$plusargs("round=%d", round)) round = FRAME_WORDS;
-    if (!$value$plusargs("step=%d", step)) step = ccd_plan::WALK_STEP;
     watchdog(longint'(n + 40) * FRAME_CYCLES);
     bring_up();
-    c = ccd_plan::overflow_walk(round, step);
-    ccd_plan::populate(0, c, 1'b1);
+    c = ccd_plan::overflow_walk_spread(round);
+    review_fill(0, c, 0, 4000);
     configure(0, c);
     review_watch();
     review_walk_watch();
@@ -1670,19 +1684,96 @@
       moves += review_walk_moves[f];
       steps += review_walk_steps[f];
       if (review_walk_steps[f] > big) big = review_walk_steps[f];
-      if (review_walk_ready[f] >= WalkLongest && review_walk_moves[f] >= 2) full_builds++;
+      if (review_walk_steps[f] >= WalkLongest && review_walk_moves[f] >= 2) full_builds++;
     end
     longest = model.events(0, "walk_longest");
     $display(
-        "FIGURE review_overflow_walk: model walked %0d overflow entries in %0d base moves over %0d builds, at most %0d in one build, longest list walked %0d entries, %0d builds with two or more moves over %0d entries or more (round %0d words, rate step %0d words)",
-        steps, moves, review_walk_moves.size(), big, longest, full_builds, WalkLongest, round, step);
+        "FIGURE review_overflow_walk: model walked %0d overflow entries in %0d base moves over %0d builds, at most %0d in one build, longest list walked %0d entries, %0d builds that walked %0d entries or more in two or more moves (round %0d words)",
+        steps, moves, review_walk_moves.size(), big, longest, full_builds, WalkLongest, round);
     if (build_figure("review_overflow_walk_last_record", round) > DEADLINE)
       fail("a map of the run missed the deadline");
     if (full_builds == 0)
-      fail($sformatf("no build moved its base twice with %0d overflow entries or more left",
+      fail($sformatf("no build walked %0d overflow entries or more in two or more base moves",
                      WalkLongest));
     final_checks();
     min_maps = n;
+  endtask
+
+  // ==========================================================================
+  // review_r32_tenants
+  // ==========================================================================
+
+  localparam int R32SyncStagger = 4200;
+
+  // 30 to 60 reporting T-CONTs in 2 to 8 tenants at a round and grain of 32
+  // words, a fifth of them with assured words, at random weights and rates
+  function automatic ccd_port_cfg review_r32_tenants_plan();
+    ccd_port_cfg c;
+    do begin
+      int tconts;
+      int tenants;
+      c                = ccd_plan::common();
+      c.port.grain     = 16'd32;
+      c.port.max_alloc = 16'd32;
+      tconts           = $urandom_range(60, 30);
+      tenants          = $urandom_range(8, 2);
+      foreach (c.tenant[t]) c.tenant[t].weight = 6'($urandom_range(63, 0));
+      for (int m = 0; m < tconts; m++) begin
+        int i;
+        do i = $urandom_range(TCONTS - 1, 0); while (c.tcont[i].enable);
+        c.tcont[i].enable     = 1'b1;
+        c.tcont[i].reporting  = 1'b1;
+        c.tcont[i].tenant     = 4'((m < tenants) ? m : $urandom_range(tenants - 1, 0));
+        c.tcont[i].onu        = 8'($urandom_range(ONUS - 1, 0));
+        c.tcont[i].assured    = (m % 5 == 0) ? 16'($urandom_range(160, 8)) : 16'd0;
+        c.tcont[i].nonassured = 16'($urandom_range(3000, 0));
+        c.tcont[i].besteffort = 16'($urandom_range(3000, 0));
+        c.tcont[i].weight_na  = 6'($urandom_range(63, 0));
+        c.tcont[i].weight_be  = 6'($urandom_range(63, 0));
+      end
+    end while (!c.admits());
+    return c;
+  endfunction
+
+  // Every port runs its own plan with queues that grow by 2,000 to 4,000
+  // words a frame and report after every map. The syncs are a frame apart,
+  // the first syncs of the ports 4,200 cycles apart, and every map is held to
+  // the deadline and compared with the model.
+  task automatic review_r32_tenants(output int min_maps);
+    int n;
+    n = frames(12, 4);
+    watchdog(longint'(n + 20) * FRAME_CYCLES);
+    for (int p = 0; p < PORTS; p++) ccd_tb_top.sync_phase[p] = 100 + R32SyncStagger * p;
+    bring_up();
+    for (int p = 0; p < PORTS; p++) begin
+      ccd_port_cfg c;
+      int tconts, tenants, assured;
+      bit used[TENANTS];
+      c = review_r32_tenants_plan();
+      review_fill(p, c, 2000, 4000);
+      configure(p, c);
+      tconts  = 0;
+      tenants = 0;
+      assured = 0;
+      foreach (used[t]) used[t] = 1'b0;
+      foreach (c.tcont[i]) begin
+        if (!c.tcont[i].enable) continue;
+        tconts++;
+        if (c.tcont[i].assured > 0) assured++;
+        if (!used[c.tcont[i].tenant]) tenants++;
+        used[c.tcont[i].tenant] = 1'b1;
+      end
+      note($sformatf("port %0d: %0d T-CONTs in %0d tenants, %0d with assured words", p, tconts,
+                     tenants, assured));
+    end
+    start('1, 1'b1);
+    check_guaranteed = 1'b1;
+    wait_all_frames(n, '1);
+    quiesce();
+    if (build_figure("review_r32_tenants_last_record", MAX_ALLOC_MIN) > DEADLINE)
+      fail("a map of the run missed the deadline");
+    final_checks();
+    min_maps = PORTS * (n - 4);
   endtask
 
   // ==========================================================================
@@ -1702,6 +1793,7 @@
       "review_move_all":     review_move_all(min_maps);
       "review_weight_toggle": review_weight_toggle(min_maps);
       "review_overflow_walk": review_overflow_walk(min_maps);
+      "review_r32_tenants":  review_r32_tenants(min_maps);
       default:               fail($sformatf("no test named %s", name));
     endcase
   endtask

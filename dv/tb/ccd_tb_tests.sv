@@ -2493,7 +2493,7 @@ module ccd_tb_tests;
       "sync_last_record":     test_sync_last_record(min_maps);
       "review_select_wait", "review_select_order", "review_close_take", "review_chain_budget",
           "review_late_drain", "review_late_owed", "review_spent_hold", "review_move_all",
-          "review_weight_toggle", "review_overflow_walk":
+          "review_weight_toggle", "review_overflow_walk", "review_r32_tenants":
       run_review_case(name, min_maps);
       default:                run_coverage_case(name, min_maps);
     endcase

@@ -288,7 +288,7 @@ The second table gives the checks of the whole design.
 | Line coverage of the shipped RTL | at least 90% | 98.80% (5,193 of 5,256 lines) on the revision before, not repeated on this one | `make coverage` |
 | Branch coverage of the shipped RTL | at least 90% | 98.33% (2,062 of 2,097 arms) on the revision before, not repeated on this one | `make coverage` |
 | Cover points of the Test Plan | every one | 68 of 68 in the CI run of the revision before, not repeated on this one | `make coverage` |
-| Tests | every one passes | 72 of 75 pass, and `top_review_late_drain`, `top_review_overflow_walk` and `model_lag_budget56` fail as listed in section 7, each ending as listed | `make test` |
+| Tests | every one passes | 72 of 75 pass, and `top_review_late_drain`, `top_review_overflow_walk` and `model_lag_budget56` fail as listed in section 7, each ending as listed. `top_review_r32_tenants` was added after that run and fails as listed in its own run | `make test`, `make build/test/top_review_r32_tenants/result` |
 | Mutants (deliberate test bugs) killed | every one, at most two waived | 28 of 30 in the CI run of the revision before, M07 and M25 waived, not repeated on this one | `make mutants` |
 | Proof jobs | every job passes | 6 of 6. FIFO, stream slice and tenant selection are proved unbounded. The calendar lists with their late lists, its per-port queue and progress bound, and the packer record order have no failure within depth 30, and the allocation budget and dispatch size none within depth 46. | `make formal` |
 | Second simulator, `top_guaranteed` with every checker | pass | passed in the CI run | `make formal` (runs `make test-sim2`) |
@@ -423,7 +423,8 @@ reported as a known failure without failing CI only when it ends there.
 | --- | --- |
 | Deadline missed with one tenant draining at a 32-word round (`top_review_late_drain`) | With every T-CONT of a port in one tenant at a round and grain of 32 words, every dispatch ends a round and the tenant must wait for its next T-CONT's select, so a dispatch takes four port turns. Once a T-CONT has waited a frame it holds 64 saved words, so the 256 T-CONTs served first go back to their calendar holding an allocation, and when the budget is spent the take's select must set aside the 767 T-CONTs ahead of them, one per turn. The map of frame 4 misses 34,000 cycles on every port, latest 35,233 cycles, and later maps are on time (a run with the error limit raised; the test stops at the first failure). The allocation count, which lets a tenant with no allocation left sit out, shortens later frames (512, 256 and then no set-asides) but not this one (Design Review, DR-26, DR-45). A calendar that carries a round end's insert and the select of its take in one turn, or a choice of the next T-CONT two rounds ahead, would shorten the dispatch. |
 | Deadline missed at a 32-word round with light T-CONTs (`top_sweep_r32_g32_mix_long`) | In the full-length sweep at a round and grain of 32 words with heavy and light T-CONTs, `build_within_deadline_a` fails on the port 0 map of frame 4, the first after the queues are primed, and the run stops there. Three quarters of the T-CONTs hold 32 to 80 words, so most dispatches end a round. A run of that build on the revision before this one, with its turns counted, found the calendar busy in 93% of port 0's surplus turns: the insert and select of round ends took 62% of them, set-asides 21% and wait moves 9%, one calendar step per port turn. The full-length run was not repeated on this revision. The other 18 settings of the full-length sweep meet the deadline (section 5). |
-| Overflow walk without a bound (Design Review, DR-27, `top_review_overflow_walk`) | A calendar base move walks the whole overflow list, one step per entry, including entries it leaves in place. With two weight-64 T-CONTs and 1,020 weight-1 T-CONTs of spread demand at a round of 38,880 words, the model's build of the port 0 map of frame 4 walks 12,086 entries in 12 base moves (`model_overflow_walk`), and the design's map of that frame is not finished 34,000 cycles after its sync (`build_within_deadline_a`, `make test`, listed as a known failure). A second level of 64 spans was planned and reviewed and not adopted (DR-27). Buckets that hold only the base's own span, spans for the rest of its `2^28` block and a far list walked when the base enters a new block would bound the walk. |
+| Overflow walk without a bound (Design Review, DR-27, `top_review_overflow_walk`) | A calendar base move walks the whole overflow list, one step per entry, including entries it leaves in place. With two weight-64 and 1,020 weight-1 T-CONTs of one tenant with 16 to 3,000 non-assured words a frame, queues that grow by up to 4,000 words a frame and a round of 38,880 words, the model's build of the port 0 map of frame 4 walks 32,038 entries in 39 base moves on seed 1. `build_within_deadline_a` fails on that map and the run stops there (`make test`, listed as a known failure). With the error limit raised, the maps of frames 4, 5 and 6 are cut by the next sync, each closed by an abort record, and the map of frame 7, after which no sync comes, has no last record when the run ends 84,575 cycles after its sync (`make build/test/top_review_overflow_walk/result` with `SIM_ARGS=+verilator+error+limit+10000000`). On the backlogged plan of the review the model alone walks 12,086 entries in its first build with the list (`model_overflow_walk`, `make test-long`). A second level of 64 spans was planned and reviewed and not adopted (DR-27). Buckets that hold only the base's own span, spans for the rest of its `2^28` block and a far list walked when the base enters a new block would bound the walk. |
+| Deadline missed at a 32-word round with few T-CONTs a tenant (`top_review_r32_tenants`) | Every port holds 30 to 60 reporting T-CONTs in 2 to 8 tenants at a round and grain of 32 words, with queues that grow by 2,000 to 4,000 words a frame, and the first syncs of the ports are 4,200 cycles apart. On seed 1, `build_within_deadline_a` fails on the port 2 map of frame 4 and the run stops there (`make test`, listed as a known failure). With the error limit raised, 8 of the 96 maps of the 12 frames are late, all on port 2 (33 T-CONTs in 6 tenants), the latest finished at 38,840 cycles and one cut by the next sync (`make build/test/top_review_r32_tenants/result` with `SIM_ARGS=+verilator+error+limit+10000000`). Runs of the same build on seeds 1 to 10 failed on 8 of them, with latest finished maps of 34,507 to 38,840 cycles, and passed on seeds 7 and 8 with 30,633 and 32,707 cycles. |
 | Wait after weight changes (Design Review, DR-40, `top_review_weight_toggle`) | A commit that changes the weights of a tenant's T-CONTs refiles each of them by its new key in the pass, in visit order. With every weight of one tenant toggled between 1 and 2 in every frame, the model's longest wait of a toggled T-CONT over 200 frames is 1 frame with the budget open and 8 frames with it spent, against 5 for a steady tenant (`model_weight_toggle`, `make test-long`). Late entries now keep their place (DR-52), which brought the spent case down from 84 frames. The specification gives no bound for this wait. |
 | Tenant lag where `max_alloc + HMAX` is below 94 words (`model_lag_soak_r32_g32_h0`, `model_lag_soak_r32_g32_h8`, `model_lag_soak_r48_g48_h0`) | The tenant lag bound of the requirements is derived for `max_alloc + HMAX` of 94 words or more (Interface Specification, section 20). Below that, a dispatch of 32 words is already more than half the bound, and a smaller dispatch limit would double the dispatches of a 32-word round. The model alone (200 frames, `make test-long`) reaches a tenant lag of 34.4 words against 32 with no overhead and 43.5 against 40 with an overhead of 8 words at a round of 32. At a round of 48 with no overhead the tenant lag holds (35.4 against 48) but the T-CONT lag reaches 2,891.1 against 1,950.3 with set-asides in every frame. The rules before the dispatch limit gave the same or larger lags at these settings. The dispatch limit brought `model_lag_soak_r1024_g4096` within the bound (609.3 words against 1,072, was 1,275.7). |
 | T-CONT lag with heavy and light T-CONTs at a 32-word round (`model_lag_soak_r32_g32_mix`) | The allocation budget is spent in every frame and T-CONTs are set aside, which is outside the conditions of the Test Plan's T-CONT bound. The model alone exceeds that bound from frame 112 and reaches 4,482.5 words against 2,331.8 for T-CONT 393 (`make test-long`). Its tenant lag stays at 41.1 words against 80. |
