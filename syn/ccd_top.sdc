@@ -45,19 +45,19 @@ set signal_shares {
   sla_tns_pass_busy         0.25
   sla_tns_pass_*            0.14
   sla_pck_alloc*            0.17
-  sla_tcs_op*               0.35
+  sla_tcs_op*               0.30
   tcs_sla_op_ready          0.53
   tcs_tns_idle              0.55
   tcs_tns_backlogged        0.40
-  tcs_tns_next_tcont        0.13
-  tcs_tns_current           0.13
+  tcs_tns_next_tcont        0.15
+  tcs_tns_current           0.15
   tcs_cal_req*              0.25
   cal_tcs_req_ready         0.30
   cal_tcs_occupied          0.18
   tns_sts_stat*             0.70
   tns_pck_query_valid       0.75
-  tns_pck_query_tcont       0.45
-  tns_pck_query_onu         0.45
+  tns_pck_query_tcont       0.47
+  tns_pck_query_onu         0.47
   tns_tcs_cmd*              0.30
   pck_tns_query_*           0.13
   pck_map_rec_ready         0.35
