@@ -292,10 +292,10 @@ The second table gives the checks of the whole design.
 | Mutants (deliberate test bugs) killed | every one, at most two waived | 28 of 30 in the CI run of the revision before, M07 and M25 waived, not repeated on this one | `make mutants` |
 | Proof jobs | every job passes | 6 of 6. FIFO, stream slice and tenant selection are proved unbounded. The calendar lists with their late lists, its per-port queue and progress bound, and the packer record order have no failure within depth 30, and the allocation budget and dispatch size none within depth 46. | `make formal` |
 | Second simulator, `top_guaranteed` with every checker | pass | passed in the CI run | `make formal` (runs `make test-sim2`) |
-| Worst setup slack of the whole block, 3.215 ns, slow corner | 0 ps or more | +157.4 ps (1,158,892 cells, 249,487 registers), worst recovery slack +2,777.3 ps, layout estimate met with 11 ps | `make synth SYNTH_BUILD=top` |
-| Layout of the units | every module that `ccd_top` instantiates | 3 of 14 on this revision under the present constraints: the frame sequencer, the read port share and the reset synchronizer, each with every net routed, no router violation, no negative setup, hold, recovery or removal slack at the slow and the fast corner, and its routed netlist proved equal to its RTL. The other 11 passed on release 1.0 under the port budgets of that release, with no recovery or removal check, and were not laid out again (section 7) | `make pnr.<build>` |
-| Netlist from an unknown state leaves reset with every control output known | pass | passed, 20,014 cycles, on the release 1.0 netlist | `make gate-reset` |
-| Top-level test on the synthesized block netlist | pass | passed on the release 1.0 netlist, `top_merge_frame_end` on port 0 over six frames, 41 maps equal to the model | `make gate-sim` |
+| Worst setup slack of the whole block, 3.215 ns, slow corner | 0 ps or more | +163.8 ps (1,160,584 cells, 249,503 registers), worst recovery slack +2,777.3 ps, layout estimate met with 33 ps | `make synth SYNTH_BUILD=top` |
+| Layout of the units | every module that `ccd_top` instantiates | 14 of 14 under the present constraints, each with every net routed, no router violation, no negative setup, hold, recovery or removal slack at the slow and the fast corner, and its routed netlist proved equal to its RTL (Tools, section 6) | `make pnr.<build>` |
+| Netlist from an unknown state leaves reset with every control output known | pass | passed, 20,014 cycles, on the netlist of this revision | `make gate-reset` |
+| Top-level test on the synthesized block netlist | pass | passed on the netlist of this revision, `top_merge_frame_end` on port 0 over six frames, 41 maps equal to the model | `make gate-sim` |
 | CI, `bash .ci/run` on eight cores | about 30 minutes | 29 min 13 s and 191 CPU-minutes, exit 0, on the revision before. A run on this revision was started and had not finished when it landed. `make test` alone took 30 min 25 s and 155 CPU-minutes on eight cores shared with other work | `.ci/run` |
 | CI, `bash .ci/run` on two cores | well within 120 minutes | not measured on this revision, which adds about 10 CPU-minutes of tests. From the eight-core run's 191 CPU-minutes it needs at least about 96 minutes on two cores, an estimate only, so the target is not shown to be met | `.ci/run` |
 
@@ -314,28 +314,26 @@ unit are in Tools, section 6.
 | --- | --- | --- |
 | `ccd_axis_slice` | `axis_slice` | +670.9 |
 | `ccd_calendar` | `calendar` | +306.2 |
-| `ccd_cfg_bank` | `host_cfg_bank` | +369.4 |
+| `ccd_cfg_bank` | `host_cfg_bank` | +366.2, layout estimate -16 (section 7) |
 | `ccd_cfg_read_share` | `cfg_read_share` | +114.9 |
-| `ccd_frame_seq` | `frame_seq` | +86.6 |
+| `ccd_frame_seq` | `frame_seq` | +86.7 |
 | `ccd_map_writer` | `map_writer` | +104.6 |
-| `ccd_packer` | `packer` | +129.4 |
+| `ccd_packer` | `packer` | +127.7 |
 | `ccd_placer` | `placer` | +572.0 |
 | `ccd_regs` | `host_regs` | +609.3 |
 | `ccd_report_ingest` | `report_ingest` | +291.8 |
 | `ccd_reset_sync` | `reset_sync` | +522.4 |
-| `ccd_sla_engine` | `sla_engine` | +203.7 |
+| `ccd_sla_engine` | `sla_engine` | +176.2, layout estimate -4 (section 7) |
 | `ccd_stats` | `host_stats` | +406.8 |
-| `ccd_tcont_sched` | `tcont_sched` | +91.5 |
-| `ccd_tenant_sched` | `tenant_sched` | -4.7 (section 7) |
+| `ccd_tcont_sched` | `tcont_sched` | +102.6 |
+| `ccd_tenant_sched` | `tenant_sched` | +32.2 |
 
 The synthesis figures come from netlists with wire loads from area. The
-worst path of the tenant scheduler alone runs from the packer's query
-answer (`pck_tns_query_onu_has`) into its stage-5 charge register, and its
-slack moved by about 95 ps between builds with the same share. The
-calendar, the T-CONT scheduler, the configuration bank, the read port
-share, the reset synchronizer, the register block, the pass engine and the
-statistics were synthesized before the last sequencing changes, which did
-not touch them.
+tenant scheduler's worst path ran from the packer's query answer into its
+stage-5 charge register, because synthesis formed the grants of both
+answers with one shared compare and subtraction and put the answer in front
+of them. The two grants are now kept apart, and the answer only chooses
+between them.
 
 ## 6. Release 1.0
 
@@ -421,10 +419,10 @@ reported as a known failure without failing CI only when it ends there.
 
 | Issue | Reason and best figure |
 | --- | --- |
-| Deadline missed with one tenant draining at a 32-word round (`top_review_late_drain`) | With every T-CONT of a port in one tenant at a round and grain of 32 words, every dispatch ends a round and the tenant must wait for its next T-CONT's select, so a dispatch takes four port turns. Once a T-CONT has waited a frame it holds 64 saved words, so the 256 T-CONTs served first go back to their calendar holding an allocation, and when the budget is spent the take's select must set aside the 767 T-CONTs ahead of them, one per turn. The map of frame 4 misses 34,000 cycles on every port, latest 35,233 cycles, and later maps are on time (a run with the error limit raised; the test stops at the first failure). The allocation count, which lets a tenant with no allocation left sit out, shortens later frames (512, 256 and then no set-asides) but not this one (Design Review, DR-26, DR-45). A calendar that carries a round end's insert and the select of its take in one turn, or a choice of the next T-CONT two rounds ahead, would shorten the dispatch. |
+| Deadline missed with one tenant draining at a 32-word round (`top_review_late_drain`) | With every T-CONT of a port in one tenant at a round and grain of 32 words, every dispatch ends a round and the tenant must wait for its next T-CONT's select, so a dispatch takes four port turns. Once a T-CONT has waited a frame it holds 64 saved words, so the 256 T-CONTs served first go back to their calendar holding an allocation, and when the budget is spent the take's select must set aside the 767 T-CONTs ahead of them, one per turn. The map of frame 4 misses 34,000 cycles on every port, latest 35,233 cycles, and later maps are on time (a run with the error limit raised; the test stops at the first failure). The allocation count, which lets a tenant with no allocation left sit out, shortens later frames (512, 256 and then no set-asides) but not this one (Design Review, DR-26, DR-45). A choice of T-CONTs two rounds ahead, which takes the select off the dispatch loop, was planned and reviewed, and is not built (Design Review, section 13). |
 | Deadline missed at a 32-word round with light T-CONTs (`top_sweep_r32_g32_mix_long`) | In the full-length sweep at a round and grain of 32 words with heavy and light T-CONTs, `build_within_deadline_a` fails on the port 0 map of frame 4, the first after the queues are primed, and the run stops there. Three quarters of the T-CONTs hold 32 to 80 words, so most dispatches end a round. A run of that build on the revision before this one, with its turns counted, found the calendar busy in 93% of port 0's surplus turns: the insert and select of round ends took 62% of them, set-asides 21% and wait moves 9%, one calendar step per port turn. The full-length run was not repeated on this revision. The other 18 settings of the full-length sweep meet the deadline (section 5). |
-| Overflow walk without a bound (Design Review, DR-27, `top_review_overflow_walk`) | A calendar base move walks the whole overflow list, one step per entry, including entries it leaves in place. With two weight-64 and 1,020 weight-1 T-CONTs of one tenant with 16 to 3,000 non-assured words a frame, queues that grow by up to 4,000 words a frame and a round of 38,880 words, the model's build of the port 0 map of frame 4 walks 32,038 entries in 39 base moves on seed 1. `build_within_deadline_a` fails on that map and the run stops there (`make test`, listed as a known failure). With the error limit raised, the maps of frames 4, 5 and 6 are cut by the next sync, each closed by an abort record, and the map of frame 7, after which no sync comes, has no last record when the run ends 84,575 cycles after its sync (`make build/test/top_review_overflow_walk/result` with `SIM_ARGS=+verilator+error+limit+10000000`). On the backlogged plan of the review the model alone walks 12,086 entries in its first build with the list (`model_overflow_walk`, `make test-long`). A second level of 64 spans was planned and reviewed and not adopted (DR-27). Buckets that hold only the base's own span, spans for the rest of its `2^28` block and a far list walked when the base enters a new block would bound the walk. |
-| Deadline missed at a 32-word round with few T-CONTs a tenant (`top_review_r32_tenants`) | Every port holds 30 to 60 reporting T-CONTs in 2 to 8 tenants at a round and grain of 32 words, with queues that grow by 2,000 to 4,000 words a frame, and the first syncs of the ports are 4,200 cycles apart. On seed 1, `build_within_deadline_a` fails on the port 2 map of frame 4 and the run stops there (`make test`, listed as a known failure). With the error limit raised, 8 of the 96 maps of the 12 frames are late, all on port 2 (33 T-CONTs in 6 tenants), the latest finished at 38,840 cycles and one cut by the next sync (`make build/test/top_review_r32_tenants/result` with `SIM_ARGS=+verilator+error+limit+10000000`). Runs of the same build on seeds 1 to 10 failed on 8 of them, with latest finished maps of 34,507 to 38,840 cycles, and passed on seeds 7 and 8 with 30,633 and 32,707 cycles. |
+| Overflow walk without a bound (Design Review, DR-27, `top_review_overflow_walk`) | A calendar base move walks the whole overflow list, one step per entry, including entries it leaves in place. With two weight-64 and 1,020 weight-1 T-CONTs of one tenant with 16 to 3,000 non-assured words a frame, queues that grow by up to 4,000 words a frame and a round of 38,880 words, the model's build of the port 0 map of frame 4 walks 32,038 entries in 39 base moves on seed 1. `build_within_deadline_a` fails on that map and the run stops there (`make test`, listed as a known failure). With the error limit raised, the maps of frames 4, 5 and 6 are cut by the next sync, each closed by an abort record, and the map of frame 7, after which no sync comes, has no last record when the run ends 84,575 cycles after its sync (`make build/test/top_review_overflow_walk/result` with `SIM_ARGS=+verilator+error+limit+10000000`). On the backlogged plan of the review the model alone walks 12,086 entries in its first build with the list (`model_overflow_walk`, `make test-long`). An aligned wheel of buckets, span lists and block lists, which walks each entry at most twice for each insertion, was planned and reviewed, and is not built (Design Review, section 13). |
+| Deadline missed at a 32-word round with few T-CONTs a tenant (`top_review_r32_tenants`) | Every port holds 30 to 60 reporting T-CONTs in 2 to 8 tenants at a round and grain of 32 words, with queues that grow by 2,000 to 4,000 words a frame, and the first syncs of the ports are 4,200 cycles apart. On seed 1, `build_within_deadline_a` fails on the port 2 map of frame 4 and the run stops there (`make test`, listed as a known failure). With the error limit raised, 8 of the 96 maps of the 12 frames are late, all on port 2 (33 T-CONTs in 6 tenants), the latest finished at 38,840 cycles and one cut by the next sync (`make build/test/top_review_r32_tenants/result` with `SIM_ARGS=+verilator+error+limit+10000000`). Runs of the same build on seeds 1 to 10 failed on 8 of them, with latest finished maps of 34,507 to 38,840 cycles, and passed on seeds 7 and 8 with 30,633 and 32,707 cycles. The two-round choice of Design Review, section 13, is planned for this case too. |
 | Wait after weight changes (Design Review, DR-40, `top_review_weight_toggle`) | A commit that changes the weights of a tenant's T-CONTs refiles each of them by its new key in the pass, in visit order. With every weight of one tenant toggled between 1 and 2 in every frame, the model's longest wait of a toggled T-CONT over 200 frames is 1 frame with the budget open and 8 frames with it spent, against 5 for a steady tenant (`model_weight_toggle`, `make test-long`). Late entries now keep their place (DR-52), which brought the spent case down from 84 frames. The specification gives no bound for this wait. |
 | Tenant lag where `max_alloc + HMAX` is below 94 words (`model_lag_soak_r32_g32_h0`, `model_lag_soak_r32_g32_h8`, `model_lag_soak_r48_g48_h0`) | The tenant lag bound of the requirements is derived for `max_alloc + HMAX` of 94 words or more (Interface Specification, section 20). Below that, a dispatch of 32 words is already more than half the bound, and a smaller dispatch limit would double the dispatches of a 32-word round. The model alone (200 frames, `make test-long`) reaches a tenant lag of 34.4 words against 32 with no overhead and 43.5 against 40 with an overhead of 8 words at a round of 32. At a round of 48 with no overhead the tenant lag holds (35.4 against 48) but the T-CONT lag reaches 2,891.1 against 1,950.3 with set-asides in every frame. The rules before the dispatch limit gave the same or larger lags at these settings. The dispatch limit brought `model_lag_soak_r1024_g4096` within the bound (609.3 words against 1,072, was 1,275.7). |
 | T-CONT lag with heavy and light T-CONTs at a 32-word round (`model_lag_soak_r32_g32_mix`) | The allocation budget is spent in every frame and T-CONTs are set aside, which is outside the conditions of the Test Plan's T-CONT bound. The model alone exceeds that bound from frame 112 and reaches 4,482.5 words against 2,331.8 for T-CONT 393 (`make test-long`). Its tenant lag stays at 41.1 words against 80. |
@@ -437,7 +435,6 @@ reported as a known failure without failing CI only when it ends there.
 | Wiring between units | The units are laid out one by one, and the wiring between them is not laid out. See Tools, section 6. |
 | Netlist test | The synthesized block simulates at 60 to 150 cycles a second in the second simulator, so the netlist test is one port over six frames (`top_merge_frame_end`), not a full eight-port test. |
 | FIFO ready in reset | `ccd_fifo` raises its upstream ready whenever it is not full, in reset too, unlike the stream slice, whose ready is a register that reset clears. Every FIFO of the block is written only by logic under the same reset, so no entry is lost, but a FIFO placed behind a port of another reset domain would take a transfer in reset. |
-| Layout under the present constraints | Only the frame sequencer, the read port share and the reset synchronizer were laid out under the port budgets and reset timing of this revision. The other 11 units carry release 1.0 layouts made under the old budgets, with no recovery or removal check, and must be laid out again, with their equivalence checks, `make gate-sim` and `make gate-reset` (Tools, section 6). |
-| Tenant scheduler synthesis alone | Under the present port budgets `make synth SYNTH_BUILD=tenant_sched` misses 3.215 ns by 4.7 ps, from the packer's query answer into the stage-5 charge register, with the answer's share at 0.13 of the period. At 0.11 it met with +3.4 ps, but the packer's layout estimate then missed by 26 ps. The whole block meets with +157.4 ps. |
+| Unit synthesis estimates | `make synth SYNTH_BUILD=host_cfg_bank` and `make synth SYNTH_BUILD=sla_engine` meet the clock in their netlist timing (+366.2 and +176.2 ps), but the synthesis tool's layout estimate misses by 16 ps (from `u_small.placement_active_q` to `cfg_all_placement`) and by 4 ps (the register of `sla_pck_alloc` to its port), so both runs fail. Their routed layouts meet setup with +218.22 and +249.09 ps at the slow corner (`make pnr.host_cfg_bank`, `make pnr.sla_engine`). The pass engine's estimate met before its operation output took 0.30 of the period instead of 0.35. |
 | Memory area | An ingest entry is 350 bits, so each port needs eight 256x256 macros for it. |
 | Module size | `ccd_top` is about 810 lines of wiring, past the guide of about 600 lines, and is left whole. |
