@@ -13,13 +13,13 @@ module ccd_reset_sync_sva (
   // fall between two samples, so the count is cleared by the input itself.
   logic [1:0] edges_since_release;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      edges_since_release <= 2'd0;
-    end else if (edges_since_release != 2'd2) begin
-      edges_since_release <= edges_since_release + 2'd1;
-    end
-  end
+  ccd_release_count_sva #(
+      .LIMIT(2)
+  ) u_release_count (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .released_cycles(edges_since_release)
+  );
 
   // Assertion follows the input at once
   assert_passes_a :
