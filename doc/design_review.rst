@@ -357,9 +357,10 @@ with the model.
        move through the buckets could pass keys held in the next span and
        file them late in filing order rather than key order, and keys
        ``2^28`` or more ahead shared a span with nearer ones, so a lookup
-       could take over a hundred steps. An aligned wheel of buckets, spans
-       and blocks was planned later and reviewed (section 13, DR-80 to
-       DR-83), and is not built. Listed as a known issue.
+       could take over a hundred steps. An aligned wheel of buckets, span
+       lists and block lists was planned later, reviewed and corrected
+       (section 13, DR-80 to DR-83), and is planned for this revision. Its
+       walk is bounded per filing and not per build (DR-82).
      - ``make test``: ``top_review_overflow_walk`` (known failure), whose
        map of frame 4 misses the deadline. ``make test-long``:
        ``model_overflow_walk``
@@ -1130,16 +1131,21 @@ Microarchitecture. The table lists what both readings found.
 Two changes were planned to bring every map within 34,000 cycles of its sync
 in the cases of DR-26 and DR-27, and the plan was reviewed against the
 requirements and the Interface Specification before any RTL was written.
-Neither change is built in this revision, and both change the order of
-selection that the Interface Specification, section 13.3, defines.
+Both change the order of selection that the Interface Specification,
+section 13.3, defines.
 
-The first is an aligned calendar wheel. The 64 buckets of a calendar hold
-only keys in the span of 2^22 units that holds its base, 32 span lists hold
-the keys of the other spans of its block of 2^27 units, and 16 block lists
-hold the keys of other blocks. A base move that leaves the span walks one
-span or block list, and every entry walked moves into a bucket or a span
-list, so an entry is walked at most twice for each insertion. Today a base
-move walks the whole overflow list and leaves most of it in place.
+The first is an aligned calendar wheel, and the Interface Specification,
+section 13.3, and the Microarchitecture, section 5, now define it. The 64
+buckets of a calendar hold only keys in the span of 2^22 units that holds
+its base. The overflow list holds every key past the end of that span, the
+horizon, and is kept in order of span and block, as 32 span lists for the
+other spans of the base's block of 2^27 units and 16 block lists for later
+blocks. A base move that leaves the span walks one span or block list, and
+every entry walked moves into a bucket or a span list, so an entry is walked
+at most twice for each filing. The revision before it walked the whole
+overflow list at every base move and left most of it in place. The wheel
+is planned for this revision with the fixes of DR-80 to DR-83 below, and
+this section will state it as built once its RTL is in.
 
 The second is a two-round look-ahead. Each tenant holds up to two T-CONTs
 chosen ahead, so that a round end no longer waits for the select that the
@@ -1150,7 +1156,8 @@ while the tenant waited for its select, so faster calendar steps alone do
 not meet the deadline there.
 
 The table lists the faults that the review found in the plan. Each fix is
-to be made in the plan before its RTL.
+to be made in the plan before its RTL, and those of DR-80 to DR-83 are now
+in the documents.
 
 .. list-table::
    :header-rows: 1
@@ -1171,10 +1178,13 @@ to be made in the plan before its RTL.
        would sit its tenant out while it is backlogged. Left at the span
        base, the base also sent later keys of buckets 1 and 2 into buckets
        where the present rule files them late.
-     - The lookup goes on after the walk to the first occupied bucket of the
-       new span, and the base is left there.
-     - None, the plan is not built. ``make test``:
-       ``top_review_overflow_walk`` is to judge it.
+     - After a walk the lookup goes on, to the first occupied bucket of the
+       new span or, after a block walk that filed nothing into span 0, to
+       the next span walk, and the base is left at that bucket (Interface
+       Specification, section 13.3, Microarchitecture, section 5.3).
+     - ``make test``: ``calendar`` (span walk, then the first bucket);
+       checker assertions ``base_move_to_first_bucket_a`` and
+       ``normalize_to_first_list_a``
    * - DR-81
      - major
      - Sixteen block lists of 2^27 units cover 2^31 units, and a key less
@@ -1183,10 +1193,13 @@ to be made in the plan before its RTL.
        key ``0x8000_0000`` is ahead of it and goes to block list 0, which a
        lookup counting up from the base's block finds first, so the base
        stays and the walk files the key into block list 0 again.
-     - Block list ``k`` of the base's own index is read as 16 blocks ahead
-       and searched last, or the specification derives from section 20 that
-       no key is ``2^31 - 2^27`` or more ahead of the base.
-     - None, the plan is not built
+     - The block search counts up from the list after the base's block and
+       takes the list of the base's own index last, as block ``B + 16``,
+       which is the only block that list can hold (Interface Specification,
+       section 13.3).
+     - ``make test``: ``calendar`` (own block list last), cover point
+       ``cover_calendar_own_block``; checker assertion
+       ``normalize_to_first_list_a``
    * - DR-82
      - major
      - The bound of two walks per insertion holds over builds, not within
@@ -1195,19 +1208,30 @@ to be made in the plan before its RTL.
        the first select of the next build, which then takes 1,020 turns of
        the port, and a pass update that leaves the entries in place adds
        none of its own.
-     - Open. The walk is to be budgeted in the phase that meets it, or
-       split over turns with a stated bound, before the plan is built.
-     - None, the plan is not built
+     - The Microarchitecture, section 5.4, states the bound as it is: two
+       walks for each filing over time, at most ``2N + 2m`` entries in one
+       select, and for a build twice its filings plus 2,048, which does not
+       by itself keep a build within the deadline. The spike of 1,020 equal
+       keys costs 1,020 turns of one select in a span list and 2,040 in a
+       block list, and a top-level test measures it against the deadline.
+     - ``make test``: ``top_review_overflow_spike`` and
+       ``top_review_overflow_walk``, each with every map held to
+       ``DEADLINE``, and ``calendar`` (spike)
    * - DR-83
      - major
      - The requirements name the calendar structure: 64 buckets per tenant,
        with tags past the horizon in an overflow list. The plan replaces
        the overflow list by span and block lists.
-     - The span and block lists are to be described as the overflow list
-       kept in order of span and block, with the corner case of tags on
-       both sides of the horizon mapped onto them, or the change is to be
-       agreed with the customer.
-     - None, a decision
+     - The Interface Specification, section 13.3, and the Microarchitecture,
+       section 5, describe the span and block lists as the overflow list
+       kept in order of span and block. The horizon is the end of the
+       base's span, so tags on both sides of it are keys in the buckets and
+       keys in span or block lists, and the corner case of the requirements
+       is a calendar holding both while its base moves across spans,
+       blocks and the wrap of the tag range.
+     - ``make test``: ``top_calendar_wrap``, cover points
+       ``cover_calendar_wrap``, ``cover_calendar_span_walk`` and
+       ``cover_calendar_block_walk``
    * - DR-84
      - critical
      - A round end continues its T-CONT while ``f[i]`` is before the ``f``

@@ -846,30 +846,59 @@ A T-CONT is inserted into its tenant's ready calendar with key ``f[i]`` when
 ``s[i] <= v[t]``, and into the wait calendar with key ``s[i]`` otherwise.
 
 Calendar. Each calendar has a base ``cb``, a multiple of 2^16, 64 buckets,
-a late list and an overflow list. Every list keeps its entries in insertion
-order. A key ``x`` goes to the end of the late list when ``x`` is before
-``cb``, to the end of the overflow list when ``x - cb`` (taken as a signed
-number) is at least ``64 * 2^16``, and to the end of bucket
-``(x >> 16) mod 64`` otherwise. An insertion into an empty calendar first
-sets ``cb`` to ``x`` with the low 16 bits cleared, so its entry goes to a
-bucket. The T-CONTs that a surplus phase took out of a ready calendar and
-gives back unserved at its end (section 13.5) are the exception. Each is
-put at the head of the late list of its ready calendar whatever its key,
-and one put into an empty calendar sets ``cb`` first as above.
+a late list and an overflow list. The buckets hold only keys in the span of
+``cb``, which is the aligned range of 2^22 units that holds it (keys ``x``
+with ``x >> 22 = cb >> 22``), and the horizon is the end of that span.
+Bucket ``b`` holds the keys of its span with ``(x >> 16) mod 64 = b``. The
+overflow list holds every key past the horizon and is kept in order of span
+and block, as 32 span lists and 16 block lists. The block of ``cb`` is the
+aligned range of 2^27 units that holds it. Span list ``s`` holds the keys
+of that block with ``(x >> 22) mod 32 = s``, and block list ``k`` holds the
+keys of later blocks with ``(x >> 27) mod 16 = k``. Every list keeps its
+entries in the order in which they were filed.
+
+A key ``x`` is filed into a calendar that is not empty as given below, where
+``x`` is before ``cb`` when ``x - cb``, taken as a signed number, is below
+zero. The first rule that applies is used.
+
+1. ``x`` is before ``cb``: the end of the late list.
+2. ``x >> 22 = cb >> 22``: the end of bucket ``(x >> 16) mod 64``.
+3. ``x >> 27 = cb >> 27``: the end of span list ``(x >> 22) mod 32``.
+4. Otherwise: the end of block list ``(x >> 27) mod 16``.
+
+An insertion into an empty calendar first sets ``cb`` to ``x`` with the low
+16 bits cleared, so its entry goes to a bucket. The T-CONTs that a surplus
+phase took out of a ready calendar and gives back unserved at its end
+(section 13.5) are the exception. Each is put at the head of the late list
+of its ready calendar whatever its key, and one put into an empty calendar
+sets ``cb`` first as above.
 
 The first entry of a calendar is the head of the late list when that list
 is not empty, and then ``cb`` does not move. Otherwise, when the first entry
-is looked up and the bucket of ``cb`` is empty, ``cb`` moves to the base of
-the first non-empty bucket counting up from ``cb`` modulo 64. If every
-bucket is empty, ``cb`` moves instead to the key of the first overflow entry
-with the low 16 bits cleared. After either move, every overflow entry whose
-key ``x`` has ``x - cb``, taken as a signed number, below ``64 * 2^16`` is
-taken off the overflow list, in list order, and filed as an insertion would
-file it, so an entry whose key is now before ``cb`` goes to the end of the
-late list. The first entry is then the head of the late list if an entry
-went there, and otherwise the head of the bucket of ``cb``. The base of
-bucket ``b`` is ``cb + ((b - (cb >> 16)) mod 64) * 2^16``. Removal takes an
-entry out of its list and never moves ``cb``.
+is looked up and the bucket of ``cb`` is empty, ``cb`` moves by the first
+of the rules below that applies, and the lookup repeats until the bucket of
+``cb`` is occupied or the calendar is empty.
+
+1. Some bucket is occupied. ``cb`` moves to the base of the first occupied
+   bucket counting up from the bucket of ``cb``. No bucket below that of
+   ``cb`` is ever occupied, so the move stays within the span.
+2. A span list is occupied. ``cb`` moves to the start of the span of the
+   first occupied span list ``s``, ``(cb >> 27) * 2^27 + s * 2^22``, and
+   that span list is walked. No span list at or below that of ``cb`` is
+   ever occupied, so the move is forward within the block.
+3. Otherwise, with ``B = cb >> 27``, ``cb`` moves to the start of block
+   ``B + j``, ``(B + j) * 2^27`` taken modulo 2^32, for the least ``j`` from
+   1 to 16 whose block list ``(B + j) mod 16`` is occupied, and that block
+   list is walked. The block list of ``cb``'s own index is thus searched
+   last, and it can hold only keys of block ``B + 16``.
+
+A walk takes every entry off the walked list, in list order, and files it
+as an insertion would file it against the new ``cb``. Every entry of a
+walked span list goes to a bucket, and every entry of a walked block list to
+a bucket or a span list, so no entry stays in the walked list and none goes
+to the late list. When the lookup ends, the first entry is the head of the
+bucket of ``cb``. The base of bucket ``b`` is ``(cb >> 22) * 2^22 + b * 2^16``. Removal takes
+an entry out of its list and never moves ``cb``.
 
 The late list holds the entries whose keys fell behind the base and the
 T-CONTs that a phase gave back unserved. Both are owed service, so they come
@@ -1456,6 +1485,9 @@ therefore stays within ``2^29`` of its virtual time, well inside half the
 range of ``2^31``.
 
 No search. A dispatch compares 16 tenant tags held in registers. Finding the
-first entry of a calendar is a find-first on a 64-bit occupancy map. The
-overflow walk and the wait-to-ready moves handle each entry once per
-insertion, so their work is bounded by the insertions of the frame.
+first entry of a calendar is a find-first on the occupancy of its buckets,
+span lists or block lists. Every entry that a walk takes moves to a bucket
+or a span list, so an entry is walked at most twice for each filing, and
+the wait-to-ready moves handle each entry once per filing. Their work is
+therefore bounded by the filings, although a single lookup can walk a whole
+span or block list.

@@ -32,7 +32,7 @@ Module                  Holds
 ``ccd_sla_engine``      the pass, SLA state table (buckets, recorded values)
 ``ccd_cfg_bank``        two-generation tables, dirty maps, admission sums, commit
 ``ccd_tcont_sched``     T-CONT tag table, rounds, pass updates, current and next
-``ccd_calendar``        node memory, bucket, late and overflow lists, occupancy maps
+``ccd_calendar``        node memory, bucket, span, block and late lists, occupancy maps
 ``ccd_tenant_sched``    tenant tags, virtual time, tokens, the dispatch loop
 ``ccd_placer``          hints, regions of each frame, quiet windows, capacity step
 ``ccd_packer``          grant table, ONU lists, packing
@@ -170,7 +170,7 @@ dispatches                         ``M <= C / 24 + A + 17``    one each
 round end that does not continue   at most ``M``               two calendar steps (insert, select)
 set-asides once the budget is      ``S <= 1,024 - A``          one calendar step each, inside the
 spent                                                          select of the take (section 5.3)
-moves and overflow filings         section 5.4                 one step each
+moves, base moves and walks        section 5.4                 one step each
 close                              ``32 + S`` inserts          one step each, during the packing
                                                                phase
 =================================  ==========================  ===================================
@@ -1021,7 +1021,7 @@ ingest state                1,024    350        ing
 SLA state                   1,024    about 110  sla
 tag table                   1,024    about 110  tcs
 calendar nodes              1,024    about 90   cal
-calendar list heads, tails  2,112    20         cal
+calendar list heads, tails  3,616    20         cal
 grant table                 1,024    about 40   pck
 statistics                  33       128        sts (live tenants, snapshot)
 ==========================  =======  =========  =================================
@@ -1035,44 +1035,59 @@ calendar occupancy maps and hints are registers.
 ``ccd_calendar`` holds the ready and wait calendars of every tenant of every
 port, as the Interface Specification, section 13.3, defines them. Node
 entries, node links and list words sit in per-port RAM banks, and the
-occupancy maps, late and overflow flags and bases of the calendars are
-registers. The unit carries out each request of the T-CONT scheduler as a
-series of steps, and issues at most one step of port ``p`` in each issue
-cycle of port ``p``. A select made once the allocation budget is spent also
-runs the chain of set-asides of its take, reading the allocation flags of
-the grant table.
+occupancy maps, late flags and bases of the calendars are registers. The
+unit carries out each request of the T-CONT scheduler as a series of steps,
+and issues at most one step of port ``p`` in each issue cycle of port ``p``.
+A select made once the allocation budget is spent also runs the chain of
+set-asides of its take, reading the allocation flags of the grant table.
 
-Each calendar has 66 lists, which are the 64 buckets, the late list and the
-overflow list. A list is doubly linked through the node links, and its list
-word holds its head and tail. A list word is read only while its list is
-marked occupied, so the list word bank needs no initialization. The node
-entry holds the tenant and calendar of its node, and names its list by a
-bucket number, a late bit and an
-overflow bit, of which at most one bit is set. The lists of tenant ``t`` and
-calendar ``c`` (0 for ready, 1 for wait) of one port are placed as given
-below.
+Each calendar has 113 lists, which are the 64 buckets, 32 span lists, 16
+block lists and the late list. The span and block lists together are the
+overflow list of the specification, kept in order of span and block, and
+the unit never holds that list as one chain. A list is doubly linked
+through the node links, and its list word holds its head and tail. A list
+word is read only while its list is marked occupied, so the list word bank
+needs no initialization. The node entry holds the tenant and calendar of
+its node and names its list by a kind (bucket, span, block or late) and an
+index of 6 bits, which is 0 for the late list. The lists of tenant ``t``
+and calendar ``c`` (0 for ready, 1 for wait) of one port are placed as
+given below.
 
-=============  ===================================  ===================  =================
-List           Entries                              Occupied when        List word address
-=============  ===================================  ===================  =================
-bucket ``b``   keys in bucket ``b`` of the horizon  ``map[b]`` is set    ``{t, c, b}``
-overflow       keys at or beyond the horizon        ``overflow`` is set  ``2048 + {t, c}``
-late           keys behind the base, close filings  ``late`` is set      ``2080 + {t, c}``
-=============  ===================================  ===================  =================
+=============  =========================================  ===================  =================
+List           Entries                                    Occupied when        List word address
+=============  =========================================  ===================  =================
+bucket ``b``   keys of the base's span in bucket ``b``    ``map[b]`` is set    ``{t, c, b}``
+span ``s``     keys of the base's block in span ``s``,    ``spans[s]`` is set  ``2048 + {t, c, s}``
+               past the horizon
+block ``k``    keys of later blocks whose block number    ``blocks[k]`` is     ``3072 + {t, c, k}``
+               is ``k`` modulo 16                         set
+late           keys behind the base, close filings        ``late`` is set      ``3584 + {t, c}``
+=============  =========================================  ===================  =================
 
-The registers of one calendar are listed below. A calendar is empty when
-``map``, ``late`` and ``overflow`` are all clear. ``cal_tcs_occupied[p][t]``
-is set while either calendar of tenant ``t`` is not empty, one cycle after
-the registers.
+The list word bank of a port therefore has 3,616 words of 20 bits. Its RAM
+wrapper takes two macros of 2,048 words for that depth, where 2,112 words
+took nine of 256, and both shapes are in the macro list of the layout.
+
+The registers of one calendar are listed below, 129 bits in all. A calendar
+is empty when ``map``, ``spans``, ``blocks`` and ``late`` are all clear.
+``cal_tcs_occupied[p][t]`` is set while either calendar of tenant ``t`` is
+not empty, one cycle after the registers.
 
 ============  ====  ===================================
 Register      Bits  Meaning
 ============  ====  ===================================
 ``map``       64    bucket ``b`` is occupied
+``spans``     32    span list ``s`` is occupied
+``blocks``    16    block list ``k`` is occupied
 ``late``      1     the late list is occupied
-``overflow``  1     the overflow list is occupied
 ``base``      16    ``cb`` without its low 16 bits
 ============  ====  ===================================
+
+Bits 15 to 11 of ``base`` are the block of the base, bits 10 to 6 its span
+and bits 5 to 0 its bucket. Outside a walk, no bit of ``map`` below the base
+bucket and no bit of ``spans`` at or below the base span is set. During a
+walk of a span list, the bit of the walked list is that of the base span
+until the walk empties it.
 
 The first list of a calendar is its late list when ``late`` is set, and its
 base bucket otherwise. The first entry of the calendar is the head of its
@@ -1192,8 +1207,8 @@ The calendar registers are written at the end of cycle 4 and read in cycle 1
 by the step and in cycle 5 by the planner. The allocation flag of the node of
 a step is read from ``pck_cal_tcont_has`` in cycle 1. The planner reads the
 head of the list that the next step starts from in cycle 7, which is the
-late list, a bucket or the overflow list, and the word arrives in the issue
-cycle of that step.
+late list, a bucket, a span list or a block list, and the word arrives in
+the issue cycle of that step.
 
 The planner registers the late flag of each calendar at L1 beside its map.
 At L2 the flag adds one level of selection to the head address and to the
@@ -1219,10 +1234,11 @@ Step           Effect                                                Answer
 ``INSERT``     unlinks the node if it is linked, then files it       yes
 ``REMOVE``     unlinks the node if it is linked                      yes
 ``START``      opens the select context                              no
-``NORMALIZE``  moves the base of one calendar and starts a walk of   no
-               its overflow list
-``WALK``       files one overflow entry again when its key is less   no
-               than the horizon ahead of the base, else leaves it
+``NORMALIZE``  moves the base of one calendar to the start of the     no
+               span or block of its first occupied span or block
+               list, and starts a walk of that list
+``WALK``       takes one entry off the walked list and files it      no
+               against the new base
 ``MOVE``       moves the first wait entry to the ready calendar, or  no
                ends the wait checks of the select
 ``POP``        removes the first ready entry and answers it          found
@@ -1238,9 +1254,9 @@ and ``found`` is set because the node was linked. The calendar checker
 asserts that the step leaves the base of the calendar it unlinks from
 (``foreign_unlink_keeps_base_a``), and its list checks compare the maps and
 flags of both calendars. The unit testbench moves the head, a middle node,
-the tail and the only node of a bucket, a late list and an overflow list to
-a tenant whose calendar is empty or holds one entry in the list of the same
-number, and compares the registers of both tenants and their select order
+the tail and the only node of a bucket, a late list, a span list and a
+block list to a tenant whose calendar is empty or holds one entry in the
+list of the same number, and compares the registers of both tenants and their select order
 with its model.
 
 An ``INSERT``, a ``MOVE`` and a ``WALK`` file their node by its key ``x`` in
@@ -1257,22 +1273,24 @@ Condition                                        List               Base
 ``late`` is set                                  late, head         kept
 the calendar is empty                            bucket of ``x``    set to ``x >> 16``
 ``x`` is behind the base                         late               kept
-``x`` is ``64 * 2^16`` or more ahead of ``cb``   overflow           kept
-otherwise                                        bucket of ``x``    kept
+``x >> 22`` equals ``base >> 6``                 bucket of ``x``    kept
+``x >> 27`` equals ``base >> 11``                span of ``x``      kept
+otherwise                                        block of ``x``     kept
 ===============================================  =================  ===================
 
-The bucket of ``x`` is ``(x >> 16) mod 64``. The position of ``x`` is taken
-from ``(x >> 16) - base`` in 16 bits, read as a signed number, which is the
-signed reading of the specification because no key is ``2^31`` or more from
-``cb``. A ``WALK`` leaves an entry that would go to the overflow list where
-it is. An append reads the target list word in cycle 4 when the list is
+The bucket of ``x`` is ``(x >> 16) mod 64``, its span ``(x >> 22) mod 32``
+and its block ``(x >> 27) mod 16``. Whether ``x`` is behind the base is
+taken from ``(x >> 16) - base`` in 16 bits, read as a signed number, which
+is the signed reading of the specification because no key is ``2^31`` or
+more from ``cb``. The span and block tests compare the upper 10 and 5 bits
+of ``x`` with those of the base, and are used only for a key that is not
+behind it. An append reads the target list word in cycle 4 when the list is
 occupied, writes the next link of the node in cycle 4, and links the node
 behind the old tail in cycle 6. A filing at the head of the late list is
 the mirror of an append. It reads the late list word in cycle 4 when the
 list is occupied, writes the prev link of the node in cycle 4, and links the
-node ahead of the old head in cycle 6. A filing into the late list sets
-``late``. An unlink that empties the late list clears ``late``, as it
-clears a map bit or the overflow flag.
+node ahead of the old head in cycle 6. A filing sets the map bit or flag
+of its list, and an unlink that empties a list clears it.
 
 A reinsert of a node that is in a late list, into the same calendar of the
 same tenant, leaves the node where it is (Interface Specification, section
@@ -1289,9 +1307,8 @@ Late list before               Reinsert  Late list after
 ``[X, N, Y]``                  ``N``     ``[X, N, Y]``
 =============================  ========  ===================
 
-A node can also be filed into the bucket that already holds it, when its
-new key falls in the same bucket, or into the overflow list when its new
-key is still beyond the horizon. The step unlinks and appends in
+A node can also be filed into the list that already holds it, when its new
+key falls in the same bucket, span or block. The step unlinks and appends in
 one pass over the list word. The unlink would write the old list word in
 cycle 5, after the append has read the same word in cycle 4, so in this
 case the old word is not written. The append takes the old head from the
@@ -1331,17 +1348,45 @@ select end.
 
 A ``MOVE`` or ``POP`` takes the head of the first list of its calendar.
 When ``late`` is set, this is the head of the late list. The base then stays
-where it is, whatever the buckets and the overflow list hold, and no
+where it is, whatever the buckets, span lists and block lists hold, and no
 ``NORMALIZE`` is planned for that calendar.
 
-When ``late`` is clear, the base bucket is empty and some other bucket is
-occupied, the base moves to the first occupied bucket counting up from it.
-If the calendar has no overflow entries, the ``MOVE`` or ``POP`` that takes
-the first entry carries this base move and writes the new base at the end
-of cycle 4. Otherwise the base move is a ``NORMALIZE``, which is followed by
-a walk of the overflow list, one ``WALK`` per entry. When every bucket is
-empty, the ``NORMALIZE`` moves the base to the key of the first overflow
-entry instead.
+When ``late`` is clear and the base bucket is empty, the base moves by the
+rules below, taken in order.
+
+=================================  ==========================================  ===============
+Calendar registers                 Base move                                   Step
+=================================  ==========================================  ===============
+some bit of ``map`` set            the first occupied bucket counting up       carried by the
+                                   from the base bucket                        ``MOVE`` or
+                                                                               ``POP``
+``map`` clear, ``spans`` not       ``{base[15:11], s, 6'd0}`` for the first    ``NORMALIZE``,
+clear                              set bit ``s`` above the base span           then a walk
+``map`` and ``spans`` clear,       ``{base[15:11] + j, 5'd0, 6'd0}`` for the   ``NORMALIZE``,
+``blocks`` not clear               least ``j`` from 1 to 16 whose bit          then a walk
+                                   ``(base[14:11] + j) mod 16`` is set
+=================================  ==========================================  ===============
+
+A base move within the span is carried by the ``MOVE`` or ``POP`` that takes
+the first entry, which writes the new base at the end of cycle 4. No bucket
+below the base bucket is occupied, so the find-first on the map rotated to
+the base bucket never wraps. A base move to a new span or block is a
+``NORMALIZE``, which writes the new base at the end of its cycle 4 and
+names the head of the list to be walked. Each following ``WALK`` takes the
+head of that list, since the entry before it has left, and the walk ends
+with the entry that has no next link. The planner then looks at the
+calendar again. After a span walk some bucket is occupied, so the next
+``MOVE`` or ``POP`` takes the first of them and carries the base move to
+it when the base bucket is empty. After a block walk that filed every entry
+into span lists, a second ``NORMALIZE`` follows for the first of those
+spans.
+
+The planner shifts ``spans`` down by the base span and rotates ``blocks``
+by the base block in L1, beside the rotation of ``map``, and finds the first
+set bit of each in L2. L3 forms the new base of a ``NORMALIZE`` from the
+base and the found index. The search of ``spans`` begins above the base
+span, and that of ``blocks`` at the block after the base block and ends at
+the base block's own index, which can only hold keys 16 blocks ahead.
 
 The base move belongs to the lookup of the first entry and not to its
 removal, so a ``MOVE`` that finds its entry not due and leaves it in the
@@ -1354,11 +1399,12 @@ due wait entry has not yet looked at the ready calendar, so it writes no
 base.
 
 Each ``WALK`` files its entry against the base that the ``NORMALIZE``
-wrote. An entry whose key is now behind that base is appended to the late
-list, and the step after the walk then takes the head of the late list.
-This can only follow a ``NORMALIZE`` that moved the base to the first
-overflow key. A base that moves through the buckets moves by less than the
-horizon, and every overflow entry is at least the horizon ahead of the base.
+wrote, by the filing table above. An entry of a span list has the base's
+span, so it goes to a bucket. An entry of a block list has the base's block,
+so it goes to a bucket or a span list. The base is the start of that span or
+block, so no walked entry is behind it, and none is filed into the list
+being walked. Every ``WALK`` therefore unlinks its entry, and a walk of
+``e`` entries takes exactly ``e`` steps.
 
 A ``POP`` or ``EMPTY`` can also carry the check of the first wait entry. The
 step then reads the head of the first wait list in its issue cycle and that
@@ -1372,9 +1418,9 @@ cycle 4 instead of cycle 3, so that no RAM enable depends on the comparison.
 
 The planner chooses the steps of a select in the order of the selection
 rules. A walk under way continues first. While the wait checks are open,
-the wait calendar gets a ``NORMALIZE`` when its late list and base bucket
-are empty and it has overflow entries, and a ``MOVE`` otherwise, unless the
-check can ride on the closing step. The ready calendar then gets a
+the wait calendar gets a ``NORMALIZE`` when its late list and every bucket
+are empty and a span or block list is occupied, and a ``MOVE`` otherwise,
+unless the check can ride on the closing step. The ready calendar then gets a
 ``NORMALIZE`` under the same condition, and the select ends with a ``POP``,
 or with an ``EMPTY`` when the ready calendar is empty.
 
@@ -1416,8 +1462,8 @@ steps, with the terms given in the table below.
 Term    Steps
 ======  ==================================================================
 ``s``   1 for the ``START``, 0 when the select was planned ahead
-``n``   ``NORMALIZE`` steps, at most ``m + 2``
-``w``   overflow entries walked, over every walk of the select
+``n``   ``NORMALIZE`` steps, at most ``2m + 4``
+``w``   span and block list entries walked, over every walk of the select
 ``m``   wait entries moved to the ready calendar, each raise included
 ``c``   1 when a ``MOVE`` finds the first wait entry not due, else 0
 ``x``   1 when a ``POP`` or ``EMPTY`` stood back for a due wait entry,
@@ -1425,12 +1471,15 @@ Term    Steps
 ``1``   the closing ``POP`` or ``EMPTY``
 ======  ==================================================================
 
-A wait ``NORMALIZE`` comes at the start of the wait checks or after a move
-that left the wait late list and base bucket empty, and a ready
-``NORMALIZE`` comes at most once, which gives the limit on ``n``. A step
-stands back at most once in a select, and only for an entry that the next
-step moves, so ``x`` is 0 when ``m`` is 0. A select therefore costs at most
-``5 + 2m + w + x`` steps.
+A lookup of the first entry of a calendar needs at most two ``NORMALIZE``
+steps, one for a block and one for a span of that block, since after a span
+walk a bucket is occupied. The wait calendar is looked up at the start of
+the wait checks and after each move, and the ready calendar once, which
+gives the limit on ``n``. Every ``NORMALIZE`` starts the walk of an
+occupied list, so ``n`` is also at most ``w``. A step stands back at most
+once in a select, and only for an entry that the next step moves, so ``x``
+is 0 when ``m`` is 0. A select therefore costs at most ``7 + 3m + w + x``
+steps.
 
 A select that needs no walk, moves no wait entry and finds the first wait
 list occupied, or the wait calendar empty, costs two steps, the ``START``
@@ -1442,10 +1491,9 @@ calendar whose first list is empty costs a ``MOVE`` with the base move, and
 ``c`` is then 1 when that entry is not due.
 
 The late list adds no step and no term. Its head is taken by the ``MOVE`` or
-``POP`` that would otherwise take the head of the base bucket, a filing into
-it is an append or, for an insert with ``late``, a filing at its head, one
-step either way, and an overflow entry that falls behind the base goes there
-in the ``WALK`` that counts for it in ``w``.
+``POP`` that would otherwise take the head of the base bucket, and a filing
+into it is an append or, for an insert with ``late``, a filing at its head,
+one step either way. No ``WALK`` files into it.
 
 A select with ``spent`` set that sets ``a`` T-CONTs aside makes ``a + 1``
 passes over the calendars, each a select without its ``START``. Its cost is
@@ -1454,8 +1502,9 @@ the sum of the costs of its passes and one ``START``,
 ``k = s + n + w + m + c + x + a + 1``
 
 with ``n``, ``w``, ``m``, ``c`` and ``x`` now summed over the passes. The
-limits above hold for each pass, so ``c`` and ``x`` are at most ``a + 1``
-and a spent select costs at most ``5 + 4a + 2m + w + x`` steps. A pass that
+limits above hold for each pass, so ``n`` is at most ``2m + 4a + 4``,
+``c`` and ``x`` are at most ``a + 1``, and a spent select costs at most
+``7 + 6a + 3m + w + x`` steps. A pass that
 needs no walk and no ``NORMALIZE``, and whose wait checks are skipped or
 ride on its closing step without standing back, is its ``POP`` or ``EMPTY``
 alone. A chain whose passes are all of this kind costs one turn per
@@ -1472,6 +1521,36 @@ ports do. ``k`` is the cost of the request and ``A`` the steps still to
 issue for the requests of port ``p`` taken before it, of which there are at
 most two, one under way and one queued.
 
+The walk term ``w`` is bounded per filing rather than per select. Every
+``WALK`` moves its entry from a block list to a span list or a bucket, or
+from a span list to a bucket, and no step ever files an entry into a
+coarser list than the one it left. An entry filed into a block list is
+therefore walked at most twice before it is filed again, one filed into a
+span list at most once, and one filed into a bucket or the late list never.
+The walks of any stretch of time are at most twice the filings (inserts,
+reinserts and wait moves) of that stretch, plus twice the entries that its
+start finds in span and block lists. A port holds at most 1,024 nodes, so
+those entries add at most 2,048 steps.
+
+This bound holds over time and not within one select or one build. The
+walks that a build defers, because its base never reaches a span or block,
+fall to the selects of the next build, and one lookup walks a whole list
+however long it is. A select walks at most ``2N + 2m`` entries, where ``N``
+is the number of entries in the span and block lists of its tenant when it
+starts, so ``w`` is at most 2,048 plus twice the wait moves of the select.
+The worst case of the review, 1,020 T-CONTs of one tenant filed with equal
+keys, puts all of them in one span list, which one select walks in 1,020
+turns of the port (8,160 cycles), or in one block list, which one select
+walks twice in 2,040 turns (16,320 cycles), since the block walk files them
+all into one span list and the lookup goes on to that span. Over a build,
+the walks are at most twice its filings plus 2,048. With up to 1,024 pass
+updates and two filings at each round end, that is several thousand turns,
+more than the turns of a surplus phase within the deadline, so the bound
+alone does not keep a build within 34,000 cycles of its sync. Whether the
+spike and a sustained walk load meet the deadline is measured at the top
+level by ``top_review_overflow_spike`` and ``top_review_overflow_walk``
+(Test Plan, section 5).
+
 The calendar checker asserts this bound for the oldest request of each port,
 with turns counted from the cycle in which it became the oldest, up to its
 final answer. The assertions are listed below, with ``a``, ``m``, ``w`` and
@@ -1483,7 +1562,7 @@ Assertion                           Rule
 ``update_answered_in_one_turn_a``   an insert, reinsert or remove is answered
                                     within one turn
 ``select_answered_within_bound_a``  a select is answered within
-                                    ``5 + 4a + 2m + w + x`` turns
+                                    ``7 + 6a + 3m + w + x`` turns
 ``select_cancels_once_a``           ``x`` is at most ``a + 1``, and is 0 when
                                     ``m`` is 0
 ``aside_planned_ahead_a``           the select is still under way in the cycle
@@ -1495,9 +1574,43 @@ Assertion                           Rule
                                     without a step
 ==================================  ===========================================
 
-The list checks of the calendar checker count the late list as a list of
-its own, and compare ``late`` with its size as they compare the maps and the
-overflow flag. The assertions of the late list are listed below.
+The list checks of the calendar checker count every list of the 113 of a
+calendar as a list of its own, and compare each bit of ``map``, ``spans``
+and ``blocks`` and the flag ``late`` with the size of its list. The
+assertions of the base moves and walks are listed below.
+
+====================================  ===========================================
+Assertion                             Rule
+====================================  ===========================================
+``maps_clear_behind_base_a``          no bit of ``map`` below the base bucket and
+                                      no bit of ``spans`` below the base span is
+                                      set, and the bit of the base span only
+                                      while a walk of that calendar is under way
+``normalize_with_buckets_clear_a``    a ``NORMALIZE`` is issued only for a
+                                      calendar whose ``late`` and ``map`` are
+                                      clear and whose ``spans`` or ``blocks``
+                                      are not
+``normalize_to_first_list_a``         the base that a ``NORMALIZE`` writes is the
+                                      start of the first occupied span above
+                                      the base span, or when no span list is
+                                      occupied, of the first occupied block
+                                      counting up from the block after the base
+                                      block, and the walk starts at the head of
+                                      that list
+``walk_only_after_normalize_a``       a ``WALK`` is issued only in a walk that a
+                                      ``NORMALIZE`` of the same select, port and
+                                      calendar started, and its entry lies in
+                                      the list of the base's span or block
+``walk_leaves_list_a``                every ``WALK`` unlinks its entry and files
+                                      it into a bucket, or from a block list
+                                      into a bucket or a span list, and never
+                                      into the late list
+``filed_by_position_a``               a filing without ``late`` into a calendar
+                                      that keeps its base goes to the list that
+                                      the filing table gives for its key
+====================================  ===========================================
+
+The assertions of the late list are listed below.
 
 ===================================  ============================================
 Assertion                            Rule
@@ -1521,8 +1634,8 @@ Assertion                            Rule
 ``late_reinsert_in_place_a``         a reinsert of a node in a late list into
                                      the same calendar of the same tenant
                                      writes no link, list word or register
-``filed_list_one_kind_a``            a filed node names at most one of the late
-                                     and overflow lists, and bucket 0 with it
+``filed_list_one_kind_a``            a filed node names a span below 32, a block
+                                     below 16, or the late list with index 0
 ``normalize_with_late_clear_a``      a ``NORMALIZE`` is issued only for a
                                      calendar with ``late`` clear
 ``base_bucket_empty_before_move_a``  a ``MOVE`` or ``POP`` carries a base move
@@ -1538,21 +1651,23 @@ Assertion                            Rule
 ===================================  ============================================
 
 The calendar proof harness carries the bound, the planned next step and the
-idle turn check for one port, and its list shadow holds the late list as a
-list of its own. It lets ``late`` be set only on an ``INSERT`` of a node
+idle turn check for one port, and its list shadow holds each bucket, span
+list, block list and late list as a list of its own. It lets ``late`` be set only on an ``INSERT`` of a node
 that is in no list when the step issues, as the close sends it. The
 calendar unit testbench checks that the answers of a chain whose passes need
 only their ``POP`` or ``EMPTY`` come exactly one turn apart, also behind an
 insert of the same tenant. Its directed cases file into a late list by an
-insert, a reinsert and a ``WALK``, and reinsert the head, the tail, a middle
+insert and a reinsert, and reinsert the head, the tail, a middle
 node and a lone node of a late list, which keep their places, and a lone
 node of a bucket. They put nodes at the head of the ready late list by
 inserts with ``late``: into an empty calendar, ahead of entries filed behind
-the base, with keys ahead of the base and beyond the horizon, several in a
-row, and beside occupied buckets and an overflow list, each followed by the
+the base, with keys ahead of the base and past the horizon, several in a
+row, and beside occupied buckets, span lists and block lists, each followed
+by the
 selects that take them in order. A late node whose new start key is after
 ``v[t]`` moves to the wait calendar. The directed cases also check a wait
 late head both not due and due while ``v[t]`` is behind the wait base, and
 leave a wait entry not due after a base move, with later keys filed behind
 the moved base. The random stream sends inserts with ``late`` for nodes
-that are in no list.
+that are in no list. The cases of the span and block walks are listed in
+the Test Plan, section 5.

@@ -344,10 +344,10 @@ never hit fails the target and is listed by name.
 
 The points are counted in the top-level tests and in the calendar unit
 test, which binds the calendar's points as well. The other unit tests do
-not read the cover modules. Two of the calendar's late list events, a walk
-that files behind the new base and a reinsert within a late list, need
+not read the cover modules. A reinsert within a late list, a block walk
+followed by a span walk in one lookup and a base move of 16 blocks need
 calendar states that the top-level plans do not build, and the calendar
-unit test's random stream reaches them. The tables below name, for each point, the
+unit test's directed cases and random stream reach them. The tables below name, for each point, the
 test planned to reach it. Which points were hit, and how often, is reported
 by ``make coverage`` alone.
 
@@ -430,9 +430,16 @@ Point                                      Event                                
 =========================================  ==============================================  ===========================
 ``cover_head_weight_change``               weight of the enabled tenant with the first     ``top_weight_raise``
                                            start tag changes at a flip
-``cover_calendar_wrap``                    a calendar base moves past bucket 63 to a       ``top_calendar_wrap``
-                                           lower bucket
-``cover_calendar_overflow_return``         overflow entries filed back into buckets        ``top_calendar_wrap``
+``cover_calendar_wrap``                    a NORMALIZE moves a base to a block whose list  ``top_calendar_wrap``
+                                           index is at or below that of the old base
+                                           block
+``cover_calendar_span_walk``               a WALK files a span list entry into a bucket    ``top_calendar_wrap``
+``cover_calendar_block_walk``              a WALK files a block list entry into a span     ``top_review_overflow_walk``
+                                           list
+``cover_calendar_normalize_twice``         a span NORMALIZE follows a block walk in the    ``calendar``
+                                           same lookup
+``cover_calendar_own_block``               a NORMALIZE moves a base 16 blocks ahead, to    ``calendar``
+                                           the block list of its own index
 ``cover_set_aside``                        T-CONT set aside under a spent allocation       ``top_review_chain_budget``
                                            budget
 ``cover_zero_count_next_kept``             a take answered on a zero allocation count      ``top_review_spent_hold``
@@ -452,8 +459,6 @@ Point                                      Event                                
                                            checks while ``v[t]`` is behind the wait base
 ``cover_calendar_late_entry_due``          the late head that such a check or MOVE finds   ``top_full_load``
                                            is due
-``cover_calendar_walk_to_late``            a WALK files an overflow entry behind the new   ``calendar``
-                                           base, into the late list
 ``cover_calendar_late_pop_over_bucket``    a POP takes the late head while the ready base  ``top_full_load``
                                            bucket is occupied
 ``cover_calendar_late_reinsert``           a reinsert into the calendar whose late list    ``calendar``
@@ -797,38 +802,72 @@ burst profile has 32 words of overhead. The syncs are a frame apart, the
 grant stream never stalls, and the other ports hold no T-CONT. A weight-1
 T-CONT is filed with the key ``INC(L, 1) = 4,096 L`` for its round ``L``
 (Interface Specification, sections 10.1 and 13.3), so a round of more than
-about 1,024 words puts its key more than one horizon (``2^22``) ahead of the
-base and the key goes to the overflow list. Every later base move walks
-that list again.
+1,024 words puts its key past the span of the base (``2^22``), into a span
+list, and one of more than 32,768 words can put it into a block list. Each
+base move into a new span or block walks one of these lists.
 
-The model counts the base moves that walk a non-empty overflow list and the
-entries they examine. The case prints, for every build of port 0, the
-model's walk steps, its base moves and the length of the ready and wait
-overflow lists at the end of the build
-(``FIGURE review_overflow_walk_build``), and the last record of every map as
-it ends (``FIGURE review_overflow_walk_map``), because a map past the
-deadline stops the run. It fails unless at least one build walked 1,000
-overflow entries or more in two or more base moves. Every map is compared
-with the model and held to ``DEADLINE``. It runs 4 frames on seed 1 in
-``make test``, which reach the first build with the walk, and it is listed
-as a known failure.
+The model counts the ``NORMALIZE`` steps and the entries they walk. The
+case prints, for every build of port 0, the model's walk steps, its walks
+and the entries left in the span and block lists of tenant 0 at the end of
+the build (``FIGURE review_overflow_walk_build``), and the last record of
+every map as it ends (``FIGURE review_overflow_walk_map``), because a map
+past the deadline stops the run. It fails unless at least one build walked
+1,000 entries or more in two or more walks, which shows that the load still
+reaches the walks. Every map is compared with the model and held to
+``DEADLINE``. It runs 4 frames on seed 1 in ``make test``.
+
+The overflow spike case, ``top_review_overflow_spike``, measures the worst
+single walk of Design Review, DR-82, against the deadline. It runs the
+backlogged plan of the review on port 0: the two weight-64 T-CONTs have
+2,048 non-assured words a frame, every weight-1 T-CONT has 8,192, the round
+is 2,048 words, and every queue is backlogged. All weight-1 T-CONTs then
+get equal finish keys, ``2^23`` past their equal start tags, so the pass
+files all 1,020 of them into one span or block list and one select walks
+them all.
+The case prints the longest walk of one select in the model
+(``FIGURE review_overflow_spike_walk``) and the last record of every map
+(``FIGURE review_overflow_spike_map``). It fails unless a select walked
+1,000 entries or more, and every map is compared with the model and held
+to ``DEADLINE``. It runs 6 frames on seed 1 in ``make test``.
 
 ``ccd_model_review_tb`` runs the model alone on the backlogged plan of the
 review (``model_overflow_walk`` in ``make test-long``). Its two weight-64
 T-CONTs have 2,048 non-assured words a frame and the n-th weight-1 T-CONT
 has ``1,088 + 60 n``, so every weight-1 key lies from ``2^22 + 2^18`` to
-``INC(38,880, 1)`` and goes to the overflow list. Once both weight-64
-T-CONTs have been taken, a lookup finds every bucket empty and moves the
-base to the first overflow key, which files only the 18 keys within one
-horizon of it. The weight-1 keys are 3.75 buckets apart, so each later
-lookup that finds the base bucket empty moves the base to the next occupied
-bucket, walks the whole list again and files about one more entry.
+``INC(38,880, 1)`` ahead of its start tag. With the same plan at a round of
+2,048 words and every weight-1 T-CONT at 8,192 words, all weight-1 keys are
+equal (``model_overflow_walk_equal`` in ``make test-long``), which is the
+spike case on the model alone.
 
-The review's own example, with every weight-1 T-CONT at 8,192 words a frame
-and a round of 2,048 words, does not keep its list under these rules. All
-weight-1 keys are then equal, so the first base move files every overflow
-entry at once, and the model walks 1,036 entries in its first build and
-none after (``model_overflow_walk_equal`` in ``make test-long``).
+The calendar unit test holds the cases of the wheel, each followed by the
+selects that take every entry, with the order of the answers, the base and
+the registers compared with its model. They are given in the table below.
+
+=======================================  ===================================================
+Case                                     Content
+=======================================  ===================================================
+span walk, then the first bucket         base at ``5 * 2^22 + 60 * 2^16``, no bucket
+(DR-80)                                  occupied and span list 6 holding only
+                                         ``6 * 2^22 + 3 * 2^16 + 7``. The select takes
+                                         that entry, the base ends at
+                                         ``6 * 2^22 + 3 * 2^16``, and a key of bucket 2 of
+                                         span 6 filed after it goes to the late list
+own block list last (DR-81)              base at ``0x0001_0000`` with keys ``0x8000_0000``
+                                         and ``0x1000_0000``. The second is found first, in
+                                         block list 2, and the first, in block list 0,
+                                         only when nothing else is left
+block walk, then a span walk             one select whose first lookup walks a block list
+                                         into two span lists and then the first of them
+                                         into buckets
+filing order through a walk              a key filed into a bucket after a span walk comes
+                                         behind the walked entries of that bucket
+spike                                    1,000 equal keys in one span list and, in a second
+                                         run, in one block list. One select walks them,
+                                         and its answer comes within the bound of the
+                                         Microarchitecture, section 5.4
+walk during a chain                      a spent select whose passes walk a span list
+                                         between set-asides
+=======================================  ===================================================
 
 The 32-word tenant case, ``top_review_r32_tenants``, loads all eight ports
 at a round and grain of 32 words. Each port draws from the seed its own plan
@@ -867,7 +906,8 @@ On the spent ports the model set aside 37,492 T-CONTs in the 200 frames of
 ``model_weight_toggle`` and held no tenant. The specification states no
 bound on this wait, so neither run checks one.
 
-The overflow walk case was run with
+On the revision before the calendar wheel, whose base moves walked the
+whole overflow list, the overflow walk case was run with
 ``make build/test/top_review_overflow_walk/result``, once as listed and once
 with ``SIM_ARGS=+verilator+error+limit+10000000``, which lets the run go on
 past the deadline check. The last record of every map of port 0 in the
@@ -894,7 +934,8 @@ the cut builds in this case, so the later maps are checked by the rules
 only. On the backlogged plan the model alone (``model_overflow_walk``, 24
 builds) walks 12,086, 8,964 and 7,900 entries in its first three builds
 with the list, 109,833 over the 24 builds, and its lists hold 1,000 entries
-or more through every base move of its first build.
+or more through every base move of its first build. These runs are of the
+rules before the wheel, and none of them has been repeated on the wheel.
 
 The 32-word tenant case was run on seed 1 with
 ``make build/test/top_review_r32_tenants/result``, once as listed and once
@@ -1098,7 +1139,13 @@ Cover points           every one    67 of 67 hit
 =====================  ===========  ==========================================
 
 The hits of each cover point in the same ``make coverage`` run, summed over
-the tests, are given in the table below.
+the tests, are given in the table below. That run was of the revision
+before the calendar wheel (Design Review, section 13). The wheel removed
+``cover_calendar_overflow_return`` and ``cover_calendar_walk_to_late``,
+changed the event of ``cover_calendar_wrap``, and added
+``cover_calendar_span_walk``, ``cover_calendar_block_walk``,
+``cover_calendar_normalize_twice`` and ``cover_calendar_own_block``, none of
+which has been counted.
 
 =======================================  ============
 Point                                            Hits
