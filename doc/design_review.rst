@@ -1157,7 +1157,8 @@ not meet the deadline there.
 
 The table lists the faults that the review found in the plan. Each fix is
 to be made in the plan before its RTL, and those of DR-80 to DR-83 are now
-in the documents.
+in the documents. A second review, of the documents of the wheel, found
+DR-88 to DR-93, and DR-88 stays open as a known issue.
 
 .. list-table::
    :header-rows: 1
@@ -1214,9 +1215,12 @@ in the documents.
        by itself keep a build within the deadline. The spike of 1,020 equal
        keys costs 1,020 turns of one select in a span list and 2,040 in a
        block list, and a top-level test measures it against the deadline.
+       The walk is not bounded within a select, which DR-88 lists as a
+       known issue.
      - ``make test``: ``top_review_overflow_spike`` and
        ``top_review_overflow_walk``, each with every map held to
-       ``DEADLINE``, and ``calendar`` (spike)
+       ``DEADLINE`` and listed as a known failure until the wheel passes
+       them, and ``calendar`` (spike)
    * - DR-83
      - major
      - The requirements name the calendar structure: 64 buckets per tenant,
@@ -1228,10 +1232,10 @@ in the documents.
        base's span, so tags on both sides of it are keys in the buckets and
        keys in span or block lists, and the corner case of the requirements
        is a calendar holding both while its base moves across spans,
-       blocks and the wrap of the tag range.
+       blocks and the wrap of the tag range (DR-90).
      - ``make test``: ``top_calendar_wrap``, cover points
-       ``cover_calendar_wrap``, ``cover_calendar_span_walk`` and
-       ``cover_calendar_block_walk``
+       ``cover_calendar_wrap``, ``cover_calendar_span_walk``,
+       ``cover_calendar_block_walk`` and ``cover_calendar_tag_wrap``
    * - DR-84
      - critical
      - A round end continues its T-CONT while ``f[i]`` is before the ``f``
@@ -1279,4 +1283,68 @@ in the documents.
      - Selects stop once two are held or one finds none, and a sit-out
        keeps both T-CONTs chosen ahead and puts them back at the close.
        The cases and the table are corrected.
+     - None, wording
+   * - DR-88
+     - major
+     - One select can walk and move more than a surplus phase has turns.
+       With one tenant of weight-1 T-CONTs at a round of 38,880 words, a
+       ``max_rate`` below 16 in the first build, only T-CONT 1,023 with
+       demand in the second and T-CONTs 0 to 1,019 back in the third, the
+       third pass files 1,020 equal keys ``0x08CA_0000`` into block list 1
+       of a wait calendar whose base is ``0x0001_0000``. The first take is
+       one select of a block walk, a span walk, 1,020 wait moves and a
+       ``POP``, about 3,064 turns (24,512 cycles), and the map ends near
+       37,500 cycles after its sync. The bound of DR-82 allows it.
+     - Not fixed in this revision. The Microarchitecture, section 5.4,
+       states that a single select may take more turns than a frame and
+       that a build meeting a mass walk or a mass move misses the deadline.
+       Walking ahead in idle turns or splicing a walked list whose keys
+       share a bucket would bound it, and neither is planned yet. Listed
+       as a known issue.
+     - ``make test``: ``top_review_overflow_mass`` (known failure), with
+       every map held to ``DEADLINE``
+   * - DR-89
+     - minor
+     - The Test Plan's unit case for DR-80 expected a key of bucket 2 of
+       span 6, filed after the select, to go to the late list. With nothing
+       else in the calendar the select empties it, and the key then sets
+       the base and goes to bucket 2.
+     - The case keeps one key in span list 9, so that the calendar is not
+       empty and the late filing follows from the rules.
+     - ``make test``: ``calendar`` (span walk, then the first bucket)
+   * - DR-90
+     - minor
+     - ``cover_calendar_wrap`` counts a block search that passes list 15,
+       which a move from block 15 to block 16 reaches without crossing
+       2^32, so no point covered the wrap of the tag range that DR-83
+       names.
+     - ``cover_calendar_tag_wrap`` counts a base whose block number
+       (``cb >> 27``) decreases, by a ``NORMALIZE`` or by an insertion into
+       an empty calendar.
+     - ``make test``: ``top_calendar_wrap``, cover point
+       ``cover_calendar_tag_wrap``
+   * - DR-91
+     - minor
+     - The Microarchitecture, section 5.2, gave the planner's timing
+       (+232.9 ps at 3.215 ns) as met, while the wheel adds logic to L1 and
+       L2 and the run was not repeated.
+     - The figure is given as that of the revision before the wheel, and
+       the run is repeated once the RTL is in.
+     - ``make synth SYNTH_BUILD=calendar``
+   * - DR-92
+     - minor
+     - The Test Plan dropped the known failure of
+       ``top_review_overflow_walk`` and listed ``top_review_overflow_spike``
+       as a plain test, while the Design Review kept the first as a known
+       failure and the wheel is not built.
+     - Both cases are listed as known failures until the wheel is built
+       and passes them.
+     - None, wording
+   * - DR-93
+     - minor
+     - The Microarchitecture, section 5.4, said that no step ever files an
+       entry into a coarser list than the one it left, while a pass update
+       can move a bucket entry to a block list.
+     - The sentence is about ``WALK`` steps, and the other filings are
+       counted as filings in the bound.
      - None, wording

@@ -1212,10 +1212,13 @@ the issue cycle of that step.
 
 The planner registers the late flag of each calendar at L1 beside its map.
 At L2 the flag adds one level of selection to the head address and to the
-``NORMALIZE`` decision, and the find-first is unchanged. With it,
-``make synth SYNTH_BUILD=calendar`` meets 3.215 ns at the slow corner with
-a worst setup slack of +232.9 ps, on a path from the planner's port register
-through the register lookup of L1 to ``look_l2``.
+``NORMALIZE`` decision. On the revision before the wheel,
+``make synth SYNTH_BUILD=calendar`` met 3.215 ns at the slow corner with a
+worst setup slack of +232.9 ps, on a path from the planner's port register
+through the register lookup of L1 to ``look_l2``. The wheel adds the shift
+of ``spans`` and the rotation of ``blocks`` to L1, two find-firsts to L2
+and the new base of a ``NORMALIZE`` to L2, and its timing has not been
+measured yet.
 
 One step per turn is issued. An insert with the planner's read can take
 five of the eight cycles of the list word bank, and a second step of the
@@ -1383,8 +1386,8 @@ spans.
 
 The planner shifts ``spans`` down by the base span and rotates ``blocks``
 by the base block in L1, beside the rotation of ``map``, and finds the first
-set bit of each in L2. L3 forms the new base of a ``NORMALIZE`` from the
-base and the found index. The search of ``spans`` begins above the base
+set bit of each in L2, where the new base of a ``NORMALIZE`` is formed from
+the base and the found index. The search of ``spans`` begins above the base
 span, and that of ``blocks`` at the block after the base block and ends at
 the base block's own index, which can only hold keys 16 blocks ahead.
 
@@ -1523,8 +1526,10 @@ most two, one under way and one queued.
 
 The walk term ``w`` is bounded per filing rather than per select. Every
 ``WALK`` moves its entry from a block list to a span list or a bucket, or
-from a span list to a bucket, and no step ever files an entry into a
-coarser list than the one it left. An entry filed into a block list is
+from a span list to a bucket, and no ``WALK`` ever files an entry into a
+coarser list than the one it left. Other filings can (a pass update may
+move a bucket entry to a block list), but each of them is counted as a
+filing. An entry filed into a block list is
 therefore walked at most twice before it is filed again, one filed into a
 span list at most once, and one filed into a bucket or the late list never.
 The walks of any stretch of time are at most twice the filings (inserts,
@@ -1538,18 +1543,27 @@ fall to the selects of the next build, and one lookup walks a whole list
 however long it is. A select walks at most ``2N + 2m`` entries, where ``N``
 is the number of entries in the span and block lists of its tenant when it
 starts, so ``w`` is at most 2,048 plus twice the wait moves of the select.
-The worst case of the review, 1,020 T-CONTs of one tenant filed with equal
-keys, puts all of them in one span list, which one select walks in 1,020
-turns of the port (8,160 cycles), or in one block list, which one select
-walks twice in 2,040 turns (16,320 cycles), since the block walk files them
-all into one span list and the lookup goes on to that span. Over a build,
-the walks are at most twice its filings plus 2,048. With up to 1,024 pass
-updates and two filings at each round end, that is several thousand turns,
-more than the turns of a surplus phase within the deadline, so the bound
-alone does not keep a build within 34,000 cycles of its sync. Whether the
-spike and a sustained walk load meet the deadline is measured at the top
-level by ``top_review_overflow_spike`` and ``top_review_overflow_walk``
-(Test Plan, section 5).
+1,020 T-CONTs of one tenant filed with equal keys put all of them in one
+span list, which one select walks in 1,020 turns of the port (8,160
+cycles), or in one block list, which one select walks twice in 2,040 turns
+(16,320 cycles), since the block walk files them all into one span list
+and the lookup goes on to that span. When those entries are in the wait
+calendar and all due after the walks, the same select also moves each of
+them to the ready calendar, one ``MOVE`` per entry. With 1,020 such entries
+in one block list of the wait calendar, a select costs about 3,064 turns
+(24,512 cycles), within its own bound of ``7 + 3m + w + x``. The limits of
+this section allow a single select more turns than a frame holds, and the
+surplus phase of its port waits for it.
+
+Over a build, the walks are at most twice its filings plus 2,048. With up
+to 1,024 pass updates and two filings at each round end, that is several
+thousand turns, more than the turns of a surplus phase within the deadline.
+The bound therefore does not keep a build within 34,000 cycles of its sync,
+and a build that meets a mass walk or a mass move in one select misses the
+deadline (Design Review, DR-88). Whether the spike, the mass move and a
+sustained walk load meet the deadline is measured at the top level by
+``top_review_overflow_spike``, ``top_review_overflow_mass`` and
+``top_review_overflow_walk`` (Test Plan, section 5).
 
 The calendar checker asserts this bound for the oldest request of each port,
 with turns counted from the cycle in which it became the oldest, up to its

@@ -440,6 +440,10 @@ Point                                      Event                                
                                            same lookup
 ``cover_calendar_own_block``               a NORMALIZE moves a base 16 blocks ahead, to    ``calendar``
                                            the block list of its own index
+``cover_calendar_tag_wrap``                a base moves to a lower block number            ``top_calendar_wrap``
+                                           (``cb >> 27``), across the wrap of the tag
+                                           range, by a NORMALIZE or by an insertion into
+                                           an empty calendar
 ``cover_set_aside``                        T-CONT set aside under a spent allocation       ``top_review_chain_budget``
                                            budget
 ``cover_zero_count_next_kept``             a take answered on a zero allocation count      ``top_review_spent_hold``
@@ -814,21 +818,50 @@ every map as it ends (``FIGURE review_overflow_walk_map``), because a map
 past the deadline stops the run. It fails unless at least one build walked
 1,000 entries or more in two or more walks, which shows that the load still
 reaches the walks. Every map is compared with the model and held to
-``DEADLINE``. It runs 4 frames on seed 1 in ``make test``.
+``DEADLINE``. It runs 4 frames on seed 1 in ``make test``, and it is
+listed as a known failure until the wheel is built and the case passes on
+it.
 
 The overflow spike case, ``top_review_overflow_spike``, measures the worst
 single walk of Design Review, DR-82, against the deadline. It runs the
 backlogged plan of the review on port 0: the two weight-64 T-CONTs have
 2,048 non-assured words a frame, every weight-1 T-CONT has 8,192, the round
-is 2,048 words, and every queue is backlogged. All weight-1 T-CONTs then
-get equal finish keys, ``2^23`` past their equal start tags, so the pass
-files all 1,020 of them into one span or block list and one select walks
-them all.
+is 2,048 words, and every queue is backlogged. The weight-64 T-CONTs are
+T-CONTs 0 and 1, which the pass visits first, so their keys set the base
+of the empty ready calendar. All weight-1 T-CONTs then get equal finish
+keys, ``2^23`` past their equal start tags, so the pass files all 1,020 of
+them into one span or block list and one select walks them all.
 The case prints the longest walk of one select in the model
 (``FIGURE review_overflow_spike_walk``) and the last record of every map
 (``FIGURE review_overflow_spike_map``). It fails unless a select walked
-1,000 entries or more, and every map is compared with the model and held
-to ``DEADLINE``. It runs 6 frames on seed 1 in ``make test``.
+1,000 entries or more, which also fails it when the pass order set the
+base elsewhere and no list formed, and every map is compared with the
+model and held to ``DEADLINE``. It runs 6 frames on seed 1 in
+``make test``, and it is listed as a known failure until the wheel is built
+and the case passes on it. The case is planned and is not yet in the
+testbench.
+
+The mass move case, ``top_review_overflow_mass``, measures the wait side of
+the same spike (Design Review, DR-88). It runs on port 0 one enabled tenant
+in which every T-CONT has weight 1, with a round of 38,880 words and a
+grain of 4,096 words, and the other ports idle. In the first build
+T-CONTs 0 to 1,019 have 36,000 surplus words and T-CONT 1,023 has 16, and
+the tenant's ``max_rate`` is below 16, so nothing is dispatched and the
+finish tags of T-CONTs 0 to 1,019 stand at ``INC(36,000, 1)``. In the
+second build only T-CONT 1,023 has demand, and it goes to the wait
+calendar, which sets its base in block 0. A commit then restores
+``max_rate``, T-CONTs 0 to 1,019 have their demand again and T-CONT 1,023
+has none, so the third pass files T-CONTs 0 to 1,019 into block list 1 of
+the wait calendar and removes T-CONT 1,023. The first take is then one select with a block walk, a span
+walk and 1,020 wait moves, about 3,064 turns of the port. The case prints
+the model's walk and move counts of that select
+(``FIGURE review_overflow_mass_select``) and the last record of every map
+(``FIGURE review_overflow_mass_map``). It fails unless a select walked 2,000
+entries or more and moved 1,000 or more, and every map is compared with the
+model and held to ``DEADLINE``. It runs 6 frames on seed 1 in ``make test``
+and is listed as a known failure, because the select alone takes about
+24,500 cycles and the map of that build is expected to end past the
+deadline. The case is planned and is not yet in the testbench.
 
 ``ccd_model_review_tb`` runs the model alone on the backlogged plan of the
 review (``model_overflow_walk`` in ``make test-long``). Its two weight-64
@@ -847,11 +880,13 @@ the registers compared with its model. They are given in the table below.
 Case                                     Content
 =======================================  ===================================================
 span walk, then the first bucket         base at ``5 * 2^22 + 60 * 2^16``, no bucket
-(DR-80)                                  occupied and span list 6 holding only
-                                         ``6 * 2^22 + 3 * 2^16 + 7``. The select takes
-                                         that entry, the base ends at
-                                         ``6 * 2^22 + 3 * 2^16``, and a key of bucket 2 of
-                                         span 6 filed after it goes to the late list
+(DR-80)                                  occupied, span list 6 holding only
+                                         ``6 * 2^22 + 3 * 2^16 + 7`` and span list 9 one
+                                         key. The select takes the span 6 entry and the
+                                         base ends at ``6 * 2^22 + 3 * 2^16``. The span 9
+                                         key keeps the calendar from being empty, so a
+                                         key of bucket 2 of span 6 filed next goes to the
+                                         late list
 own block list last (DR-81)              base at ``0x0001_0000`` with keys ``0x8000_0000``
                                          and ``0x1000_0000``. The second is found first, in
                                          block list 2, and the first, in block list 0,
@@ -1144,8 +1179,8 @@ before the calendar wheel (Design Review, section 13). The wheel removed
 ``cover_calendar_overflow_return`` and ``cover_calendar_walk_to_late``,
 changed the event of ``cover_calendar_wrap``, and added
 ``cover_calendar_span_walk``, ``cover_calendar_block_walk``,
-``cover_calendar_normalize_twice`` and ``cover_calendar_own_block``, none of
-which has been counted.
+``cover_calendar_normalize_twice``, ``cover_calendar_own_block`` and
+``cover_calendar_tag_wrap``, none of which has been counted.
 
 =======================================  ============
 Point                                            Hits
