@@ -184,7 +184,8 @@ module ccd_calendar
     link_t      next;
     tag_t       key;
     logic       behind;
-    logic       beyond;
+    logic       same_span;
+    logic       same_block;
     logic       due;
     logic       allocated;
   } stage3_t;
@@ -194,6 +195,8 @@ module ccd_calendar
   link_t                   next_s2;
   tag_t                    key_s2;
   logic       [BASE_W-1:0] distance_s2;
+  logic                    same_span_s2;
+  logic                    same_block_s2;
   logic                    valid_s3;
   stage3_t                 stage_s3;
 
@@ -213,7 +216,9 @@ module ccd_calendar
   end
 
   // The base has no low bits, so only the upper halves are subtracted.
-  assign distance_s2 = key_s2[TAG_W-1:BUCKET_SHIFT] - stage_s2.target.base;
+  assign distance_s2   = key_s2[TAG_W-1:BUCKET_SHIFT] - stage_s2.target.base;
+  assign same_span_s2  = key_s2[TAG_W-1:SPAN_SHIFT] == stage_s2.target.base[BASE_W-1:SPAN_LSB];
+  assign same_block_s2 = key_s2[TAG_W-1:BLOCK_SHIFT] == stage_s2.target.base[BASE_W-1:BLOCK_LSB];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -233,7 +238,8 @@ module ccd_calendar
       stage_s3.next            <= next_s2;
       stage_s3.key             <= key_s2;
       stage_s3.behind          <= distance_s2[BASE_W-1];
-      stage_s3.beyond          <= !distance_s2[BASE_W-1] && (|distance_s2[BASE_W-2:BUCKET_IDX_W]);
+      stage_s3.same_span       <= same_span_s2;
+      stage_s3.same_block      <= same_block_s2;
       stage_s3.due             <= tag_le(info_s2.key_start, stage_s2.uop.vtime);
       stage_s3.allocated       <= stage_s2.allocated;
     end
@@ -244,7 +250,6 @@ module ccd_calendar
   // ===========================================================================
 
   uop_t                             uop_s3;
-  logic                             walk_moves_s3;
   node_info_t                       check_info_s3;
   logic                             check_due_s3;
   logic                             unlink_s3;
@@ -253,12 +258,18 @@ module ccd_calendar
   logic                             emptied_s3;
   logic                             same_calendar_s3;
   logic                             keep_s3;
+  logic                             old_emptied_s3;
   logic           [    BUCKETS-1:0] old_bucket_mask_s3;
+  logic           [      SPANS-1:0] old_span_mask_s3;
+  logic           [     BLOCKS-1:0] old_block_mask_s3;
   logic           [    BUCKETS-1:0] map_after_s3;
-  logic                             overflow_after_s3;
+  logic           [      SPANS-1:0] spans_after_s3;
+  logic           [     BLOCKS-1:0] blocks_after_s3;
   logic                             late_after_s3;
   logic                             calendar_empty_s3;
-  list_t                            key_list_s3;
+  list_t                            bucket_list_s3;
+  list_t                            span_list_s3;
+  list_t                            block_list_s3;
   list_t                            target_list_s3;
   logic                             target_occupied_s3;
   logic           [   TENANT_W-1:0] old_tenant_s3;
@@ -281,13 +292,11 @@ module ccd_calendar
   assign old_calendar_s3 = stage_s3.info.calendar;
   assign old_list_s3 = stage_s3.info.list;
 
-  // Overflow entries still beyond the horizon stay where they are.
-  assign walk_moves_s3 = (uop_s3.kind == UOP_WALK) && !stage_s3.beyond;
-
   // The first wait entry moves when its key is due, or when the ready calendar
   // is empty and the request allows the virtual time to rise to that key.
-  assign ready_empty_s3 = !(|stage_s3.target.map) && !stage_s3.target.overflow &&
-      !stage_s3.target.late;
+  assign ready_empty_s3 = !calendar_occupied(
+      stage_s3.target.map, stage_s3.target.spans, stage_s3.target.blocks, stage_s3.target.late
+  );
   assign move_taken_s3 = (uop_s3.kind == UOP_MOVE) &&
       (stage_s3.due || (uop_s3.may_raise && ready_empty_s3));
 
@@ -311,15 +320,15 @@ module ccd_calendar
   // A reinsert into the calendar whose late list holds the node leaves it in
   // place, so that a pass update cannot push an owed T-CONT back.
   assign keep_s3 = valid_s3 && (uop_s3.kind == UOP_INSERT) && stage_s3.info.linked &&
-      same_calendar_s3 && old_list_s3.late;
+      same_calendar_s3 && (old_list_s3.kind == LIST_LATE);
 
   assign unlink_s3 = valid_s3 && !keep_s3 && (
       (((uop_s3.kind == UOP_INSERT) || (uop_s3.kind == UOP_REMOVE)) && stage_s3.info.linked) ||
-      move_taken_s3 || (uop_s3.kind == UOP_POP) || walk_moves_s3);
+      move_taken_s3 || (uop_s3.kind == UOP_POP) || (uop_s3.kind == UOP_WALK));
   assign remove_s3 = unlink_s3 && !check_due_s3;
 
   assign insert_s3 = valid_s3 && !keep_s3 &&
-      ((uop_s3.kind == UOP_INSERT) || move_taken_s3 || walk_moves_s3);
+      ((uop_s3.kind == UOP_INSERT) || move_taken_s3 || (uop_s3.kind == UOP_WALK));
 
   assign emptied_s3 = unlink_s3 && !stage_s3.prev.valid && !stage_s3.next.valid;
 
@@ -327,48 +336,72 @@ module ccd_calendar
   assign same_calendar_s3 = (old_tenant_s3 == uop_s3.tenant) &&
       (old_calendar_s3 == stage_s3.target_calendar);
 
+  // Lists of the target calendar once the node has left its own
+  assign old_emptied_s3 = emptied_s3 && same_calendar_s3;
+
   always_comb begin
     old_bucket_mask_s3 = '0;
-    if (emptied_s3 && same_calendar_s3 && !old_list_s3.overflow && !old_list_s3.late) begin
-      old_bucket_mask_s3[old_list_s3.bucket] = 1'b1;
+    old_span_mask_s3   = '0;
+    old_block_mask_s3  = '0;
+    if (old_emptied_s3) begin
+      unique case (old_list_s3.kind)
+        LIST_BUCKET: old_bucket_mask_s3[old_list_s3.index[BUCKET_IDX_W-1:0]] = 1'b1;
+        LIST_SPAN:   old_span_mask_s3[old_list_s3.index[SPAN_IDX_W-1:0]] = 1'b1;
+        LIST_BLOCK:  old_block_mask_s3[old_list_s3.index[BLOCK_IDX_W-1:0]] = 1'b1;
+        default: begin
+        end
+      endcase
     end
   end
 
   assign map_after_s3 = stage_s3.target.map & ~old_bucket_mask_s3;
-  assign overflow_after_s3 = stage_s3.target.overflow &&
-      !(emptied_s3 && same_calendar_s3 && old_list_s3.overflow);
-  assign late_after_s3 = stage_s3.target.late &&
-      !(emptied_s3 && same_calendar_s3 && old_list_s3.late);
-  assign calendar_empty_s3 = !(|map_after_s3) && !overflow_after_s3 && !late_after_s3;
+  assign spans_after_s3 = stage_s3.target.spans & ~old_span_mask_s3;
+  assign blocks_after_s3 = stage_s3.target.blocks & ~old_block_mask_s3;
+  assign late_after_s3 = stage_s3.target.late && !(old_emptied_s3 &&
+      (old_list_s3.kind == LIST_LATE));
+  assign calendar_empty_s3 = !(|map_after_s3) && !(|spans_after_s3) && !(|blocks_after_s3) &&
+      !late_after_s3;
 
-  assign key_list_s3 = '{
-          late: 1'b0,
-          overflow: 1'b0,
-          bucket: stage_s3.key[BUCKET_SHIFT+:BUCKET_IDX_W]
+  assign bucket_list_s3 = '{
+          kind: LIST_BUCKET,
+          index: LIST_IDX_W'(stage_s3.key[BUCKET_SHIFT+:BUCKET_IDX_W])
+      };
+  assign span_list_s3 = '{
+          kind: LIST_SPAN,
+          index: LIST_IDX_W'(stage_s3.key[SPAN_SHIFT+:SPAN_IDX_W])
+      };
+  assign block_list_s3 = '{
+          kind: LIST_BLOCK,
+          index: LIST_IDX_W'(stage_s3.key[BLOCK_SHIFT+:BLOCK_IDX_W])
       };
 
+  // Filing by the position of the key against the base
   always_comb begin
     if (uop_s3.late || keep_s3) begin
-      target_list_s3 = '{late: 1'b1, overflow: 1'b0, bucket: '0};
+      target_list_s3 = LATE_LIST;
     end else if (calendar_empty_s3) begin
-      target_list_s3 = key_list_s3;
+      target_list_s3 = bucket_list_s3;
     end else if (stage_s3.behind) begin
-      target_list_s3 = '{late: 1'b1, overflow: 1'b0, bucket: '0};
-    end else if (stage_s3.beyond) begin
-      target_list_s3 = '{late: 1'b0, overflow: 1'b1, bucket: '0};
+      target_list_s3 = LATE_LIST;
+    end else if (stage_s3.same_span) begin
+      target_list_s3 = bucket_list_s3;
+    end else if (stage_s3.same_block) begin
+      target_list_s3 = span_list_s3;
     end else begin
-      target_list_s3 = key_list_s3;
+      target_list_s3 = block_list_s3;
     end
   end
 
   always_comb begin
-    if (target_list_s3.late) begin
-      target_occupied_s3 = late_after_s3;
-    end else if (target_list_s3.overflow) begin
-      target_occupied_s3 = overflow_after_s3;
-    end else begin
-      target_occupied_s3 = !calendar_empty_s3 && map_after_s3[target_list_s3.bucket];
-    end
+    unique case (target_list_s3.kind)
+      LIST_SPAN:  target_occupied_s3 = spans_after_s3[target_list_s3.index[SPAN_IDX_W-1:0]];
+      LIST_BLOCK: target_occupied_s3 = blocks_after_s3[target_list_s3.index[BLOCK_IDX_W-1:0]];
+      LIST_LATE:  target_occupied_s3 = late_after_s3;
+      default: begin
+        target_occupied_s3 = !calendar_empty_s3 &&
+            map_after_s3[target_list_s3.index[BUCKET_IDX_W-1:0]];
+      end
+    endcase
   end
 
   assign old_list_address_s3 = list_address(old_tenant_s3, old_calendar_s3, old_list_s3);
@@ -444,8 +477,8 @@ module ccd_calendar
     stage_s4_next.target_list = target_list_s3;
     stage_s4_next.target_occupied = target_occupied_s3;
     stage_s4_next.base_write = (insert_s3 && calendar_empty_s3) || (uop_s3.kind == UOP_NORMALIZE);
-    stage_s4_next.base                = ((uop_s3.kind == UOP_NORMALIZE) && uop_s3.from_map) ?
-        uop_s3.base : stage_s3.key[TAG_W-1:BUCKET_SHIFT];
+    stage_s4_next.base                = (uop_s3.kind == UOP_NORMALIZE) ? uop_s3.base :
+        stage_s3.key[TAG_W-1:BUCKET_SHIFT];
     stage_s4_next.rebase = uop_s3.from_map && !check_due_s3 &&
         ((uop_s3.kind == UOP_MOVE) || (uop_s3.kind == UOP_POP));
     stage_s4_next.rebase_calendar = uop_s3.calendar;

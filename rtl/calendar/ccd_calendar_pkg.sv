@@ -13,8 +13,18 @@ package ccd_calendar_pkg;
 
   localparam int unsigned CALENDARS = 2;
   localparam int unsigned BASE_W = TAG_W - BUCKET_SHIFT;
-  localparam int unsigned LIST_DEPTH = TENANTS * CALENDARS * (BUCKETS + 2);
+  localparam int unsigned LISTS = BUCKETS + SPANS + BLOCKS + 1;
+  localparam int unsigned LIST_DEPTH = TENANTS * CALENDARS * LISTS;
   localparam int unsigned LIST_ADDR_W = $clog2(LIST_DEPTH);
+  localparam int unsigned LIST_IDX_W = BUCKET_IDX_W;
+
+  // Fields of the base: bucket, span within the block, block number. The
+  // block number keeps the top bit of the tag, which the list index drops.
+  localparam int unsigned SPAN_LSB = BUCKET_IDX_W;
+  localparam int unsigned BLOCK_LSB = BUCKET_IDX_W + SPAN_IDX_W;
+  localparam int unsigned BLOCK_NUM_W = BASE_W - BLOCK_LSB;
+  localparam int unsigned SPAN_SHIFT = BUCKET_SHIFT + SPAN_LSB;
+  localparam int unsigned BLOCK_SHIFT = BUCKET_SHIFT + BLOCK_LSB;
   // Eight groups of the occupancy map, fewer below 16 buckets
   localparam int unsigned GROUPS = (BUCKETS >= 16) ? 8 : BUCKETS / 2;
   localparam int unsigned GROUP_W = BUCKETS / GROUPS;
@@ -32,11 +42,17 @@ package ccd_calendar_pkg;
     CAL_SEL_WAIT  = 1'b1
   } cal_sel_e;
 
-  // At most one of late and overflow is set, and then bucket is zero
+  typedef enum logic [1:0] {
+    LIST_BUCKET = 2'd0,
+    LIST_SPAN   = 2'd1,
+    LIST_BLOCK  = 2'd2,
+    LIST_LATE   = 2'd3
+  } list_kind_e;
+
+  // A late list has index zero
   typedef struct packed {
-    logic                    late;
-    logic                    overflow;
-    logic [BUCKET_IDX_W-1:0] bucket;
+    list_kind_e            kind;
+    logic [LIST_IDX_W-1:0] index;
   } list_t;
 
   typedef struct packed {
@@ -59,26 +75,44 @@ package ccd_calendar_pkg;
   // Calendar registers of one tenant and calendar
   typedef struct packed {
     logic [BUCKETS-1:0] map;
-    logic               overflow;
+    logic [SPANS-1:0]   spans;
+    logic [BLOCKS-1:0]  blocks;
     logic               late;
     logic [BASE_W-1:0]  base;
   } cal_state_t;
 
   typedef cal_state_t [CALENDARS-1:0] tenant_state_t;
 
-  // Bucket lists first, then the overflow lists, then the late lists
+  // Bucket lists first, then the span, block and late lists
   function automatic logic [LIST_ADDR_W-1:0] list_address(logic [TENANT_W-1:0] tenant,
                                                           cal_sel_e calendar, list_t list);
     logic [LIST_ADDR_W-1:0] address;
-    if (list.late) begin
-      address = LIST_ADDR_W'(TENANTS * CALENDARS * (BUCKETS + 1)) +
-          LIST_ADDR_W'({tenant, calendar});
-    end else if (list.overflow) begin
-      address = LIST_ADDR_W'(TENANTS * CALENDARS * BUCKETS) + LIST_ADDR_W'({tenant, calendar});
-    end else begin
-      address = LIST_ADDR_W'({tenant, calendar, list.bucket});
-    end
+    unique case (list.kind)
+      LIST_SPAN: begin
+        address = LIST_ADDR_W'(TENANTS * CALENDARS * BUCKETS) +
+            LIST_ADDR_W'({tenant, calendar, list.index[SPAN_IDX_W-1:0]});
+      end
+      LIST_BLOCK: begin
+        address = LIST_ADDR_W'(TENANTS * CALENDARS * (BUCKETS + SPANS)) +
+            LIST_ADDR_W'({tenant, calendar, list.index[BLOCK_IDX_W-1:0]});
+      end
+      LIST_LATE: begin
+        address = LIST_ADDR_W'(TENANTS * CALENDARS * (BUCKETS + SPANS + BLOCKS)) +
+            LIST_ADDR_W'({tenant, calendar});
+      end
+      default: begin
+        address = LIST_ADDR_W'({tenant, calendar, list.index[BUCKET_IDX_W-1:0]});
+      end
+    endcase
     return address;
+  endfunction
+
+  localparam list_t LATE_LIST = '{kind: LIST_LATE, index: '0};
+
+  // Occupancy of any list of a calendar
+  function automatic logic calendar_occupied(logic [BUCKETS-1:0] map, logic [SPANS-1:0] spans,
+                                             logic [BLOCKS-1:0] blocks, logic late);
+    return (|map) || (|spans) || (|blocks) || late;
   endfunction
 
   // Key by which a node is filed in a calendar

@@ -139,6 +139,8 @@ module ccd_calendar_plan
 
   typedef struct packed {
     logic [BUCKETS-1:0] rotated;
+    logic [SPANS-1:0]   spans_after;
+    logic [BLOCKS-1:0]  blocks_after;
     logic               overflow;
     logic               late;
     logic [BASE_W-1:0]  base;
@@ -196,22 +198,36 @@ module ccd_calendar_plan
   assign tenant_l1 = early_l1 ? held_l1.request.tenant : context_tenant[plan_state_port_l1];
   assign state_l1 = early_l1 ? state_plan_held_l1 : state_plan_tenant_l1;
 
-  // Bit 0 of the rotated map is the bucket of the base
+  // Bit 0 of the rotated map is the bucket of the base. Bit 0 of the span
+  // view is the span after the base span, and bit 0 of the block view the
+  // block list after the base block's own, which comes last.
   for (genvar calendar = 0; calendar < CALENDARS; calendar++) begin : g_view
     logic [2*BUCKETS-1:0] doubled_l1;
     logic [2*BUCKETS-1:0] shifted_l1;
+    logic [  SPANS-1:0]   spans_shifted_l1;
+    logic [2*BLOCKS-1:0]  blocks_doubled_l1;
+    logic [2*BLOCKS-1:0]  blocks_shifted_l1;
 
     assign doubled_l1 = {2{state_l1[calendar].map}};
     assign shifted_l1 = doubled_l1 >> state_l1[calendar].base[BUCKET_IDX_W-1:0];
+    assign spans_shifted_l1 = state_l1[calendar].spans >>
+        state_l1[calendar].base[SPAN_LSB+:SPAN_IDX_W];
+    assign blocks_doubled_l1 = {2{state_l1[calendar].blocks}};
+    assign blocks_shifted_l1 = blocks_doubled_l1 >>
+        state_l1[calendar].base[BLOCK_LSB+:BLOCK_IDX_W];
 
     logic unused_shifted_l1;
-    assign unused_shifted_l1 = ^shifted_l1[2*BUCKETS-1:BUCKETS];
+    assign unused_shifted_l1 = ^{shifted_l1[2*BUCKETS-1:BUCKETS], spans_shifted_l1[0],
+                                 blocks_shifted_l1[2*BLOCKS-1:BLOCKS+1], blocks_shifted_l1[0]};
 
     always_comb begin
-      view_l1[calendar].rotated  = shifted_l1[BUCKETS-1:0];
-      view_l1[calendar].overflow = state_l1[calendar].overflow;
-      view_l1[calendar].late     = state_l1[calendar].late;
-      view_l1[calendar].base     = state_l1[calendar].base;
+      view_l1[calendar].rotated      = shifted_l1[BUCKETS-1:0];
+      view_l1[calendar].spans_after  = SPANS'(spans_shifted_l1[SPANS-1:1]);
+      view_l1[calendar].blocks_after = blocks_shifted_l1[BLOCKS:1];
+      view_l1[calendar].overflow     = (|state_l1[calendar].spans) ||
+          (|state_l1[calendar].blocks);
+      view_l1[calendar].late         = state_l1[calendar].late;
+      view_l1[calendar].base         = state_l1[calendar].base;
     end
   end
 
@@ -295,6 +311,8 @@ module ccd_calendar_plan
   look_l3_t                    step_l2;
   logic      [     GROUPS-1:0] ready_group_any_l2;
   logic      [     GROUPS-1:0] wait_group_any_l2;
+  logic                        ready_map_any_l2;
+  logic                        wait_map_any_l2;
   logic                        ready_nonempty_l2;
   logic                        wait_nonempty_l2;
   logic      [     BASE_W-1:0] vtime_distance_l2;
@@ -309,6 +327,13 @@ module ccd_calendar_plan
   logic      [GROUP_IDX_W-1:0] first_group_l2;
   logic      [   MEMBER_W-1:0] first_member_l2;
   logic      [    GROUP_W-1:0] group_bits_l2;
+  logic                        norm_span_l2;
+  logic      [ SPAN_IDX_W-1:0] span_offset_l2;
+  logic      [BLOCK_IDX_W-1:0] block_offset_l2;
+  logic      [ SPAN_IDX_W-1:0] norm_span_index_l2;
+  logic      [BLOCK_NUM_W-1:0] norm_block_l2;
+  logic      [     BASE_W-1:0] norm_base_l2;
+  list_t                       norm_list_l2;
   list_t                       head_list_l2;
   logic      [LIST_ADDR_W-1:0] head_address_l2;
   logic      [LIST_ADDR_W-1:0] head_address_l3;
@@ -321,10 +346,10 @@ module ccd_calendar_plan
     end
   end
 
-  assign ready_nonempty_l2 = (|ready_group_any_l2) || look_l2.ready.overflow ||
-      look_l2.ready.late;
-  assign wait_nonempty_l2 = (|wait_group_any_l2) || look_l2.waiting.overflow ||
-      look_l2.waiting.late;
+  assign ready_map_any_l2 = |ready_group_any_l2;
+  assign wait_map_any_l2 = |wait_group_any_l2;
+  assign ready_nonempty_l2 = ready_map_any_l2 || look_l2.ready.overflow || look_l2.ready.late;
+  assign wait_nonempty_l2 = wait_map_any_l2 || look_l2.waiting.overflow || look_l2.waiting.late;
 
   // With the late list empty, every entry of the base bucket has a key in the
   // bucket of the base. A virtual time behind that bucket, by less than half
@@ -347,8 +372,7 @@ module ccd_calendar_plan
   // that entry heads the wait late list or base bucket, the select cannot
   // raise v[t] to it and the ready calendar needs no walk. A check that finds
   // the entry due cancels the pop, and plain wait moves follow.
-  assign ready_walk_l2 = !look_l2.ready.rotated[0] && look_l2.ready.overflow &&
-      !look_l2.ready.late;
+  assign ready_walk_l2 = !ready_map_any_l2 && look_l2.ready.overflow && !look_l2.ready.late;
   assign check_l2 = wait_open_l2 && (look_l2.waiting.rotated[0] || look_l2.waiting.late) &&
       !look_l2.checked &&
       !(look_l2.may_raise && !ready_nonempty_l2) && !ready_walk_l2;
@@ -381,7 +405,7 @@ module ccd_calendar_plan
       step_l2.kind       = UOP_WALK;
       step_l2.calendar   = look_l2.walk_calendar;
       step_l2.node_valid = 1'b1;
-    end else if (wait_open_l2 && !look_l2.waiting.rotated[0] && look_l2.waiting.overflow &&
+    end else if (wait_open_l2 && !wait_map_any_l2 && look_l2.waiting.overflow &&
                  !look_l2.waiting.late) begin
       step_l2.kind     = UOP_NORMALIZE;
       step_l2.calendar = CAL_SEL_WAIT;
@@ -402,20 +426,21 @@ module ccd_calendar_plan
       step_l2.from_map   = !look_l2.ready.rotated[0] && !look_l2.ready.late;
     end
 
-    // A base move is a step of its own only when it must be followed by a
-    // walk of the overflow list. Otherwise the move or pop that follows it
-    // writes the new base.
-    if (step_l2.kind == UOP_NORMALIZE) begin
-      step_l2.head_read  = norm_view_l2.overflow;
-      step_l2.node_valid = norm_view_l2.overflow;
-      step_l2.from_map   = |norm_group_any_l2;
-    end
+    // A base move is a step of its own only when it leaves the span and is
+    // followed by a walk. A move within the span is written by the move or
+    // pop that takes the first entry.
     step_l2.wait_check  = check_l2 && !look_l2.walk_active &&
         ((step_l2.kind == UOP_POP) || (step_l2.kind == UOP_EMPTY));
-    step_l2.wait_list = look_l2.waiting.late ? '{late: 1'b1, overflow: 1'b0, bucket: '0} :
-        '{late: 1'b0, overflow: 1'b0, bucket: look_l2.waiting.base[BUCKET_IDX_W-1:0]};
+    step_l2.wait_list = look_l2.waiting.late ? LATE_LIST :
+        '{kind: LIST_BUCKET, index: look_l2.waiting.base[BUCKET_IDX_W-1:0]};
     step_l2.base = norm_view_l2.base;
     step_l2.offset = {first_group_l2, first_member_l2};
+    if (step_l2.kind == UOP_NORMALIZE) begin
+      step_l2.head_read  = 1'b1;
+      step_l2.node_valid = 1'b1;
+      step_l2.base       = norm_base_l2;
+      step_l2.offset     = '0;
+    end
   end
 
   // Find-first on the calendar of the step. A move or pop whose base bucket
@@ -445,19 +470,58 @@ module ccd_calendar_plan
     end
   end
 
-  // Head of the overflow list, the late list or the first occupied bucket
+  // First occupied span list after the base span, else the first occupied
+  // block list after the base block, the base block's own index last
+  always_comb begin
+    span_offset_l2 = '0;
+    for (int span = SPANS - 2; span >= 0; span--) begin
+      if (norm_view_l2.spans_after[span]) begin
+        span_offset_l2 = SPAN_IDX_W'(span);
+      end
+    end
+  end
+
+  always_comb begin
+    block_offset_l2 = '0;
+    for (int block = BLOCKS - 1; block >= 0; block--) begin
+      if (norm_view_l2.blocks_after[block]) begin
+        block_offset_l2 = BLOCK_IDX_W'(block);
+      end
+    end
+  end
+
+  assign norm_span_l2 = |norm_view_l2.spans_after;
+
+  // The decision reads the overflow flags of both calendars directly
+  logic unused_norm_overflow_l2;
+  assign unused_norm_overflow_l2 = norm_view_l2.overflow;
+  assign norm_span_index_l2 = norm_view_l2.base[SPAN_LSB+:SPAN_IDX_W] + span_offset_l2 + 1'b1;
+  assign norm_block_l2 = norm_view_l2.base[BLOCK_LSB+:BLOCK_NUM_W] +
+      BLOCK_NUM_W'(block_offset_l2) + 1'b1;
+
+  always_comb begin
+    if (norm_span_l2) begin
+      norm_base_l2 = {norm_view_l2.base[BLOCK_LSB+:BLOCK_NUM_W], norm_span_index_l2,
+                      BUCKET_IDX_W'(0)};
+      norm_list_l2 = '{kind: LIST_SPAN, index: LIST_IDX_W'(norm_span_index_l2)};
+    end else begin
+      norm_base_l2 = {norm_block_l2, SPAN_IDX_W'(0), BUCKET_IDX_W'(0)};
+      norm_list_l2 = '{kind: LIST_BLOCK, index: LIST_IDX_W'(norm_block_l2[BLOCK_IDX_W-1:0])};
+    end
+  end
+
+  // Head of the walked list, the late list or the first occupied bucket
   // from the base. The offset of a late head is unused, because a step that
   // takes it moves no base.
   always_comb begin
     if (step_l2.kind == UOP_NORMALIZE) begin
-      head_list_l2 = '{late: 1'b0, overflow: 1'b1, bucket: '0};
+      head_list_l2 = norm_list_l2;
     end else if (norm_view_l2.late) begin
-      head_list_l2 = '{late: 1'b1, overflow: 1'b0, bucket: '0};
+      head_list_l2 = LATE_LIST;
     end else begin
       head_list_l2 = '{
-          late: 1'b0,
-          overflow: 1'b0,
-          bucket: norm_view_l2.base[BUCKET_IDX_W-1:0] + step_l2.offset
+          kind: LIST_BUCKET,
+          index: LIST_IDX_W'(norm_view_l2.base[BUCKET_IDX_W-1:0] + step_l2.offset)
       };
     end
   end

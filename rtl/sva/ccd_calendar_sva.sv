@@ -35,6 +35,8 @@ module ccd_calendar_sva
     input link_t                            next_s3,
     input cal_sel_e                         target_calendar_s3,
     input logic                             remove_s3,
+    input logic                             insert_s3,
+    input list_t                            target_list_s3,
     input logic                             valid_s4,
     input logic                             insert_s4,
     input logic                             prepend_s4,
@@ -60,9 +62,10 @@ module ccd_calendar_sva
 );
 
   localparam int Unlinked = -1;
-  localparam int ListsPerCalendar = BUCKETS + 2;
-  localparam int OverflowIndex = BUCKETS;
-  localparam int LateIndex = BUCKETS + 1;
+  localparam int ListsPerCalendar = LISTS;
+  localparam int SpanIndex = BUCKETS;
+  localparam int BlockIndex = BUCKETS + SPANS;
+  localparam int LateIndex = BUCKETS + SPANS + BLOCKS;
 
   // ===========================================================================
   // Handshake
@@ -150,8 +153,8 @@ module ccd_calendar_sva
         (step_issue_s0 || request_issue_s0));
 
   // The oldest request of a port is answered within 1 turn of the port for
-  // an update, and within 5 + 4a + 2m + w + x turns for a select with a
-  // set-aside answers, m wait moves, w overflow entries walked and x pops
+  // an update, and within 7 + 6a + 3m + w + x turns for a select with a
+  // set-aside answers, m wait moves, w span and block entries walked and x pops
   // cancelled by a due wait entry. Turns are counted from the first turn of
   // the port at or after the cycle in which the request became the oldest,
   // so a request with others ahead of it waits for their bounds too.
@@ -213,7 +216,7 @@ module ccd_calendar_sva
     select_answered_within_bound_a :
     assert property (@(posedge clk) disable iff (!rst_n)
       (answer && (cal_tcs_resp.op == CAL_SELECT)) |->
-          (head_turns[port] <= 5 + 4 * head_asides[port] + 2 * head_moves[port] +
+          (head_turns[port] <= 7 + 6 * head_asides[port] + 3 * head_moves[port] +
                                head_walks[port] + head_cancels[port]));
 
     // A cancelled pop is followed by a move of the entry that was due, once
@@ -362,7 +365,13 @@ module ccd_calendar_sva
   // ===========================================================================
 
   function automatic int list_id(logic [TENANT_W-1:0] tenant, cal_sel_e calendar, list_t list);
-    int index = list.late ? LateIndex : list.overflow ? OverflowIndex : int'(list.bucket);
+    int index;
+    unique case (list.kind)
+      LIST_SPAN:  index = SpanIndex + int'(list.index);
+      LIST_BLOCK: index = BlockIndex + int'(list.index);
+      LIST_LATE:  index = LateIndex;
+      default:    index = int'(list.index);
+    endcase
     return (int'(tenant) * CALENDARS + int'(calendar)) * ListsPerCalendar + index;
   endfunction
 
@@ -434,15 +443,10 @@ module ccd_calendar_sva
   head_has_no_prev_a :
   assert property (@(posedge clk) disable iff (!rst_n)
     (valid_s3 && ((uop_s3.kind == UOP_MOVE) || (uop_s3.kind == UOP_POP))) |->
-        (info_s3.linked && !prev_s3.valid && !info_s3.list.overflow &&
+        (info_s3.linked && !prev_s3.valid &&
+         (info_s3.list.kind inside {LIST_BUCKET, LIST_LATE}) &&
          (info_s3.tenant == uop_s3.tenant) &&
          (info_s3.calendar == ((uop_s3.kind == UOP_MOVE) ? CAL_SEL_WAIT : CAL_SEL_READY))));
-
-  walk_stays_on_overflow_list_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (valid_s3 && (uop_s3.kind == UOP_WALK)) |->
-        (info_s3.linked && info_s3.list.overflow && (info_s3.tenant == uop_s3.tenant) &&
-         (info_s3.calendar == uop_s3.calendar)));
 
   links_differ_from_node_a :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -487,7 +491,7 @@ module ccd_calendar_sva
   // calendar still sets the ready base.
   late_head_taken_first_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-    head_step_s3 |-> (info_s3.list.late == step_state_s3.late) &&
+    head_step_s3 |-> ((info_s3.list.kind == LIST_LATE) == step_state_s3.late) &&
                      !(step_state_s3.late && uop_s3.from_map));
 
   late_head_keeps_base_a :
@@ -527,15 +531,38 @@ module ccd_calendar_sva
   logic [BASE_W-1:0] filed_distance_s4;
 
   assign target_state_s4 = tenant_state[port_s4][target_tenant_s4][target_calendar_s4];
-  assign target_empty_s4 = (target_state_s4.map == '0) && !target_state_s4.late &&
-      !target_state_s4.overflow;
+  assign target_empty_s4 = (target_state_s4.map == '0) && (target_state_s4.spans == '0) &&
+      (target_state_s4.blocks == '0) && !target_state_s4.late;
   assign filed_key_s4 = filed_key(target_calendar_s4, info_s4.key_start, info_s4.key_finish);
   assign filed_distance_s4 = filed_key_s4[TAG_W-1:BUCKET_SHIFT] - target_state_s4.base;
 
   late_filed_behind_base_a :
   assert property (@(posedge clk) disable iff (!rst_n)
     (valid_s4 && insert_s4 && !prepend_s4 && !base_write_s4) |->
-        (target_list_s4.late == filed_distance_s4[BASE_W-1]));
+        ((target_list_s4.kind == LIST_LATE) == filed_distance_s4[BASE_W-1]));
+
+  // Past the late test, the key goes to its bucket in the base's span, its
+  // span list in the base's block, and its block list otherwise.
+  list_t filed_list_s4;
+
+  always_comb begin
+    if (filed_distance_s4[BASE_W-1]) begin
+      filed_list_s4 = LATE_LIST;
+    end else if (filed_key_s4[TAG_W-1:SPAN_SHIFT] == target_state_s4.base[BASE_W-1:SPAN_LSB]) begin
+      filed_list_s4 = '{kind: LIST_BUCKET,
+                        index: LIST_IDX_W'(filed_key_s4[BUCKET_SHIFT+:BUCKET_IDX_W])};
+    end else if (filed_key_s4[TAG_W-1:BLOCK_SHIFT] == target_state_s4.base[BASE_W-1:BLOCK_LSB])
+    begin
+      filed_list_s4 = '{kind: LIST_SPAN, index: LIST_IDX_W'(filed_key_s4[SPAN_SHIFT+:SPAN_IDX_W])};
+    end else begin
+      filed_list_s4 = '{kind: LIST_BLOCK,
+                        index: LIST_IDX_W'(filed_key_s4[BLOCK_SHIFT+:BLOCK_IDX_W])};
+    end
+  end
+
+  filed_by_position_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (valid_s4 && insert_s4 && !prepend_s4 && !base_write_s4) |-> (target_list_s4 == filed_list_s4));
 
   // An insert with late finds its node unlinked and puts it at the head of
   // the ready late list, setting the base only of an empty calendar. The
@@ -544,7 +571,7 @@ module ccd_calendar_sva
   assert property (@(posedge clk) disable iff (!rst_n)
     (valid_s3 && (uop_s3.kind == UOP_INSERT) && uop_s3.late) |->
         !info_s3.linked && (target_calendar_s3 == CAL_SEL_READY) ##1
-        (valid_s4 && insert_s4 && prepend_s4 && target_list_s4.late &&
+        (valid_s4 && insert_s4 && prepend_s4 && (target_list_s4.kind == LIST_LATE) &&
          (target_calendar_s4 == CAL_SEL_READY) && (base_write_s4 == target_empty_s4)) ##2
         (list_access[3].enable && list_access[3].write &&
          (list_access[3].data.head == $past(uop_s3.node, 3))));
@@ -576,7 +603,7 @@ module ccd_calendar_sva
   assign insert_calendar_s3 = (uop_s3.late || tag_le(uop_s3.key_start, uop_s3.vtime)) ?
       CAL_SEL_READY : CAL_SEL_WAIT;
   assign late_reinsert_s3 = valid_s3 && (uop_s3.kind == UOP_INSERT) && info_s3.linked &&
-      info_s3.list.late && (info_s3.tenant == uop_s3.tenant) &&
+      (info_s3.list.kind == LIST_LATE) && (info_s3.tenant == uop_s3.tenant) &&
       (info_s3.calendar == insert_calendar_s3);
 
   for (genvar port = 0; port < PORTS; port++) begin : g_late_reinsert
@@ -594,8 +621,143 @@ module ccd_calendar_sva
   filed_list_one_kind_a :
   assert property (@(posedge clk) disable iff (!rst_n)
     (valid_s4 && insert_s4) |->
-        !(target_list_s4.late && target_list_s4.overflow) &&
-        (!(target_list_s4.late || target_list_s4.overflow) || (target_list_s4.bucket == '0)));
+        ((target_list_s4.kind != LIST_LATE) || (target_list_s4.index == '0)) &&
+        ((target_list_s4.kind != LIST_SPAN) || (int'(target_list_s4.index) < SPANS)) &&
+        ((target_list_s4.kind != LIST_BLOCK) || (int'(target_list_s4.index) < BLOCKS)));
+
+  // ===========================================================================
+  // Base moves into a new span or block, and their walks
+  // ===========================================================================
+
+  // A walk runs from its NORMALIZE to the WALK of the entry without a next
+  // link, all in one calendar of the select's tenant.
+  logic     [   PORTS-1:0] walk_open;
+  logic     [TENANT_W-1:0] walk_tenant  [PORTS];
+  cal_sel_e                walk_calendar[PORTS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_open <= '0;
+    end else if (valid_s3 && (uop_s3.kind == UOP_NORMALIZE)) begin
+      walk_open[uop_s3.port] <= 1'b1;
+    end else if (valid_s3 && (uop_s3.kind == UOP_WALK) && !next_s3.valid) begin
+      walk_open[uop_s3.port] <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s3 && (uop_s3.kind == UOP_NORMALIZE)) begin
+      walk_tenant[uop_s3.port]   <= uop_s3.tenant;
+      walk_calendar[uop_s3.port] <= uop_s3.calendar;
+    end
+  end
+
+  // The base and walked list that a NORMALIZE must choose: the first
+  // occupied span above the base span, else the first occupied block list
+  // from the block after the base block, with the base block's own index last
+  logic [     BASE_W-1:0] norm_base_s3;
+  list_t                  norm_list_s3;
+
+  always_comb begin
+    logic [ SPAN_IDX_W-1:0] span;
+    logic [BLOCK_NUM_W-1:0] block;
+    logic                   found;
+    span         = step_state_s3.base[SPAN_LSB+:SPAN_IDX_W];
+    block        = step_state_s3.base[BLOCK_LSB+:BLOCK_NUM_W];
+    found        = 1'b0;
+    norm_base_s3 = '0;
+    norm_list_s3 = LATE_LIST;
+    for (int step = 1; step < SPANS; step++) begin
+      logic [SPAN_IDX_W-1:0] ahead;
+      ahead = span + SPAN_IDX_W'(step);
+      if (!found && (int'(span) + step < SPANS) && step_state_s3.spans[ahead]) begin
+        found        = 1'b1;
+        norm_base_s3 = {block, ahead, BUCKET_IDX_W'(0)};
+        norm_list_s3 = '{kind: LIST_SPAN, index: LIST_IDX_W'(ahead)};
+      end
+    end
+    for (int step = 1; step <= BLOCKS; step++) begin
+      logic [BLOCK_NUM_W-1:0] ahead;
+      ahead = block + BLOCK_NUM_W'(step);
+      if (!found && step_state_s3.blocks[ahead[BLOCK_IDX_W-1:0]]) begin
+        found        = 1'b1;
+        norm_base_s3 = {ahead, SPAN_IDX_W'(0), BUCKET_IDX_W'(0)};
+        norm_list_s3 = '{kind: LIST_BLOCK, index: LIST_IDX_W'(ahead[BLOCK_IDX_W-1:0])};
+      end
+    end
+  end
+
+  normalize_with_buckets_clear_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (valid_s3 && (uop_s3.kind == UOP_NORMALIZE)) |->
+        !step_state_s3.late && (step_state_s3.map == '0) &&
+        ((step_state_s3.spans != '0) || (step_state_s3.blocks != '0)));
+
+  normalize_to_first_list_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (valid_s3 && (uop_s3.kind == UOP_NORMALIZE)) |->
+        (uop_s3.base == norm_base_s3) && info_s3.linked && !prev_s3.valid &&
+        (info_s3.tenant == uop_s3.tenant) && (info_s3.calendar == uop_s3.calendar) &&
+        (info_s3.list == norm_list_s3));
+
+  // The entry of a WALK lies on the list of the base's span or block, which
+  // the NORMALIZE wrote, and leaves it for a finer list.
+  logic walk_list_of_base_s3;
+
+  assign walk_list_of_base_s3 =
+      ((info_s3.list.kind == LIST_SPAN) &&
+       (info_s3.list.index == LIST_IDX_W'(step_state_s3.base[SPAN_LSB+:SPAN_IDX_W])) &&
+       (step_state_s3.base[BUCKET_IDX_W-1:0] == '0)) ||
+      ((info_s3.list.kind == LIST_BLOCK) &&
+       (info_s3.list.index == LIST_IDX_W'(step_state_s3.base[BLOCK_LSB+:BLOCK_IDX_W])) &&
+       (step_state_s3.base[BLOCK_LSB-1:0] == '0));
+
+  walk_only_after_normalize_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (valid_s3 && (uop_s3.kind == UOP_WALK)) |->
+        walk_open[uop_s3.port] && (walk_tenant[uop_s3.port] == uop_s3.tenant) &&
+        (walk_calendar[uop_s3.port] == uop_s3.calendar) && info_s3.linked &&
+        (info_s3.tenant == uop_s3.tenant) && (info_s3.calendar == uop_s3.calendar) &&
+        walk_list_of_base_s3);
+
+  walk_leaves_list_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (valid_s3 && (uop_s3.kind == UOP_WALK)) |->
+        remove_s3 && insert_s3 && (target_calendar_s3 == uop_s3.calendar) &&
+        ((info_s3.list.kind == LIST_BLOCK) ?
+            (target_list_s3.kind inside {LIST_BUCKET, LIST_SPAN}) :
+            (target_list_s3.kind == LIST_BUCKET)));
+
+  // No bucket below the base bucket and no span list at or below the base
+  // span is occupied, except the walked span list while its walk runs.
+  // Checked on both calendars of the tenant of every step.
+  logic maps_behind_clear_s3;
+
+  always_comb begin
+    cal_state_t state;
+    logic       walking;
+    maps_behind_clear_s3 = 1'b1;
+    for (int calendar = 0; calendar < CALENDARS; calendar++) begin
+      state   = tenant_state[uop_s3.port][uop_s3.tenant][calendar];
+      walking = walk_open[uop_s3.port] && (walk_tenant[uop_s3.port] == uop_s3.tenant) &&
+          (walk_calendar[uop_s3.port] == cal_sel_e'(calendar));
+      for (int bucket = 0; bucket < BUCKETS; bucket++) begin
+        if (bucket < int'(state.base[BUCKET_IDX_W-1:0])) begin
+          maps_behind_clear_s3 &= !state.map[bucket];
+        end
+      end
+      for (int span = 0; span < SPANS; span++) begin
+        if (span < int'(state.base[SPAN_LSB+:SPAN_IDX_W])) begin
+          maps_behind_clear_s3 &= !state.spans[span];
+        end else if ((span == int'(state.base[SPAN_LSB+:SPAN_IDX_W])) && !walking) begin
+          maps_behind_clear_s3 &= !state.spans[span];
+        end
+      end
+    end
+  end
+
+  maps_clear_behind_base_a :
+  assert property (@(posedge clk) disable iff (!rst_n) valid_s3 |-> maps_behind_clear_s3);
 
   // ===========================================================================
   // Occupancy map bit set exactly when its list is not empty
@@ -626,19 +788,28 @@ module ccd_calendar_sva
   always_comb begin
     tenant_state_t               state;
     logic          [BUCKETS-1:0] map;
-    logic                        overflow;
+    logic          [  SPANS-1:0] spans;
+    logic          [ BLOCKS-1:0] blocks;
     int                          first;
     map_consistent_s5 = 1'b1;
     for (int side = 0; side < 2; side++) begin
       state = tenant_state[updated_port_s5][updated_tenant_s5[side]];
       map = state[updated_calendar_s5[side]].map;
-      overflow = state[updated_calendar_s5[side]].overflow;
+      spans = state[updated_calendar_s5[side]].spans;
+      blocks = state[updated_calendar_s5[side]].blocks;
       first = (int'(updated_tenant_s5[side]) * CALENDARS + int'(updated_calendar_s5[side])) *
           ListsPerCalendar;
       for (int bucket = 0; bucket < BUCKETS; bucket++) begin
         map_consistent_s5 &= map[bucket] == (list_size[updated_port_s5][first+bucket] != 0);
       end
-      map_consistent_s5 &= overflow == (list_size[updated_port_s5][first+OverflowIndex] != 0);
+      for (int span = 0; span < SPANS; span++) begin
+        map_consistent_s5 &= spans[span] ==
+            (list_size[updated_port_s5][first+SpanIndex+span] != 0);
+      end
+      for (int block = 0; block < BLOCKS; block++) begin
+        map_consistent_s5 &= blocks[block] ==
+            (list_size[updated_port_s5][first+BlockIndex+block] != 0);
+      end
       map_consistent_s5 &= state[updated_calendar_s5[side]].late ==
           (list_size[updated_port_s5][first+LateIndex] != 0);
     end
@@ -718,6 +889,8 @@ bind ccd_calendar ccd_calendar_sva u_ccd_calendar_sva (
     .next_s3              (stage_s3.next),
     .target_calendar_s3   (stage_s3.target_calendar),
     .remove_s3            (remove_s3),
+    .insert_s3            (insert_s3),
+    .target_list_s3       (target_list_s3),
     .valid_s4             (valid_s4),
     .insert_s4            (stage_s4.insert),
     .prepend_s4           (stage_s4.prepend),
