@@ -141,15 +141,20 @@ Constant                  Shipped   Proof
 ``TCONTS``                1,024     4
 ``TENANTS``               16        2
 ``TAG_W``                 32        7
-``BUCKET_SHIFT``          16        2
-``BUCKETS``               64        8
+``BUCKET_SHIFT``          16        1
+``BUCKETS``               64        4
+``SPANS``                 32        2
+``BLOCKS``                16        4
 ========================  ========  =======
 
-The widths derived from these constants are set to match. Each calendar
-has the buckets, a late list and an overflow list, which gives 10 lists per
-calendar and 40 list words per port at the proof size, against 66 and 2,112
-at the shipped size. The occupancy map is searched in eight groups at the
-shipped size and in four at the proof size. Requests are issued on port 4
+The widths derived from these constants are set to match. At both sizes the
+bucket, span and block fields fill the tag below its top bit, so the 16
+block lists of 2^27 units cover half the tag range as the 4 block lists of
+2^4 units do at the proof size. Each calendar has the buckets, the span
+lists, the block lists and a late list, which gives 11 lists per calendar
+and 44 list words per port at the proof size, against 113 and 3,616 at the
+shipped size. The occupancy map is searched in eight groups at the shipped
+size and in two at the proof size. Requests are issued on port 4
 only, and the other ports stay idle. Port 4 is chosen because the initialization sweep ends in its issue cycle.
 The memory banks of the seven idle ports are cut, and the harness asserts
 that no stage of the pipeline and no response ever names an idle port. The
@@ -185,10 +190,10 @@ checked in every cycle up to the depth.
      - the oldest insert, reinsert or remove of the port is answered in the
        turn in which it became the oldest
    * - select bound
-     - the oldest select is answered within ``5 + 2m + w + x`` turns of the
-       port, with ``m`` moves, ``w`` overflow entries walked and ``x`` stood
-       back closing steps, and ``x`` is at most one and zero when ``m`` is
-       zero
+     - the oldest select is answered within ``7 + 6a + 3m + w + x`` turns of
+       the port, with ``a`` set-aside answers, ``m`` moves, ``w`` span and
+       block entries walked and ``x`` stood back closing steps, and ``x`` is
+       at most ``a + 1`` and zero when ``m`` is zero
    * - update finds member
      - an insert, reinsert or remove finds the node exactly when it is in a
        list
@@ -210,8 +215,8 @@ checked in every cycle up to the depth.
        neither unlinks nor links it
    * - node entry matches
      - the node entry read at stage 1 is linked exactly when the node is
-       listed, and names its list, the late list told apart from the
-       buckets and the overflow list
+       listed, and names its list by kind (bucket, span, block or late) and
+       index
    * - unlink of a member
      - only a listed node is unlinked, its neighbours differ from it and are
        on its list
@@ -255,11 +260,12 @@ reinsert that keeps its node in a late list            16
 late insert ahead of an occupied late list             18
 =====================================================  =======
 
-A ``WALK`` that files an overflow entry into the late list needs an entry
-filed, two overflow entries filed out of order, the first entry taken and a
-``NORMALIZE``, which is more operations on one port than depth 33 allows.
-It is not a reach case. The calendar unit test reaches it (``calendar``),
-and so does the unit testbench's random stream.
+A walk needs an entry filed into a bucket, a second filed into a span or
+block list, the first taken and a select whose ``NORMALIZE`` starts the
+walk, which is more operations on one port than depth 33 allows. No walk
+is therefore a reach case, and the rules of the wheel are checked in
+simulation by the calendar checker (Microarchitecture, section 5.4) and the
+calendar unit test's directed cases (Test Plan, section 5).
 
 The three calendar rows of the Mutant table, which are deliberate test bugs,
 were applied by hand to copies of the calendar, and the bounded task was run
@@ -282,11 +288,14 @@ task on the M27 copy found no failure up to depth 34 in 16 min and was
 stopped there.
 
 ``make formal-deep`` runs the bounded task alone at depth 33. It is kept
-out of ``make formal`` because of its run time. On the present RTL, with
-the late list, it finds no failure within depth 33, in 12 min 16 s of wall
-time and 7 min 26 s of process time on a machine shared with other jobs.
-In the same revision the bounded task of ``make formal`` found no failure
-within depth 30 in 5 min 25 s of wall time. The hand runs of the Mutant rows
+out of ``make formal`` because of its run time. On the revision before the
+calendar wheel, with the late list, it found no failure within depth 33, in
+12 min 16 s of wall time and 7 min 26 s of process time on a machine shared
+with other jobs, and it has not been run on the wheel. On the wheel, at the
+sizes above, ``make formal-proofs`` passed all six jobs, and the bounded
+task of the calendar found no failure within depth 30 in 4 min 26 s of wall
+time and 3 min 5 s of process time on a shared machine. Its reach tasks
+failed at the frames of the table above. The hand runs of the Mutant rows
 above were made on the calendar before the late list and were not repeated.
 
 4. Packer record order

@@ -194,13 +194,12 @@ module ccd_calendar_formal
   // Membership follows the unlink at stage 3 and the link at stage 4. Every
   // node, neighbour and list end that the pipeline reads must agree with it,
   // which finds a broken link at its first use rather than at a response.
-  localparam int unsigned ListIdWidth = TENANT_W + 3 + BUCKET_IDX_W;
+  localparam int unsigned ListIdWidth = TENANT_W + 1 + $bits(list_t);
 
   typedef logic [ListIdWidth-1:0] list_id_t;
 
   function automatic list_id_t list_id(logic [TENANT_W-1:0] tenant, logic calendar, list_t list);
-    return {tenant, calendar, list.late, list.overflow,
-            (list.late || list.overflow) ? '0 : list.bucket};
+    return {tenant, calendar, list};
   endfunction
 
   logic     [ TCONTS-1:0] member;
@@ -249,7 +248,8 @@ module ccd_calendar_formal
                                                            u_dut.uop_s3.vtime)) ?
       CAL_SEL_READY : CAL_SEL_WAIT;
   assign late_reinsert_s3 = valid_s3 && (u_dut.uop_s3.kind == UOP_INSERT) && info_linked_s3 &&
-      u_dut.stage_s3.info.list.late && (u_dut.stage_s3.info.tenant == u_dut.uop_s3.tenant) &&
+      (u_dut.stage_s3.info.list.kind == LIST_LATE) &&
+      (u_dut.stage_s3.info.tenant == u_dut.uop_s3.tenant) &&
       (u_dut.stage_s3.info.calendar == insert_calendar_s3);
 
   // Pops and wait moves take the first node of a list
@@ -353,7 +353,7 @@ module ccd_calendar_formal
       // reinsert into the late list that holds its node leaves it there
       if (insert_s4 && u_dut.stage_s4.prepend) begin
         assert (target_list_s4 == list_id(u_dut.stage_s4.target_tenant, CAL_SEL_READY,
-                                          '{late: 1'b1, overflow: 1'b0, bucket: '0}));
+                                          LATE_LIST));
       end
       if (late_reinsert_s3) begin
         assert (!remove_s3 && !u_dut.insert_s3);
@@ -366,7 +366,7 @@ module ccd_calendar_formal
   // ===========================================================================
 
   // Turns of the request port since its oldest request became the oldest,
-  // with the wait moves and overflow walk steps made meanwhile
+  // with the wait moves and walk steps made meanwhile
   localparam int unsigned TurnWidth = 6;
 
   logic                 port_turn;
@@ -417,12 +417,12 @@ module ccd_calendar_formal
       end
 
       // An update is answered within one turn and a select within
-      // 5 + 4a + 2m + w + x turns of its port
+      // 7 + 6a + 3m + w + x turns of its port
       if (port_answer && (cal_tcs_resp.op != CAL_SELECT)) begin
         assert (head_turns <= 1);
       end
       if (port_answer && (cal_tcs_resp.op == CAL_SELECT)) begin
-        assert (head_turns <= 5 + 4 * head_asides + 2 * head_moves + head_walks + head_cancels);
+        assert (head_turns <= 7 + 6 * head_asides + 3 * head_moves + head_walks + head_cancels);
         assert ((head_cancels <= head_asides + 1) && ((head_cancels == 0) || (head_moves >= 1)));
       end
     end
@@ -456,8 +456,8 @@ module ccd_calendar_formal
       (u_dut.uop_s3.kind == UOP_POP) && !u_dut.check_due_s3;
   assign reach_case[7] = cal_tcs_resp_valid && cal_tcs_resp.aside;
   assign reach_case[8] = select_response && !cal_tcs_resp.found && chain_open;
-  assign reach_case[9] = insert_s4 && u_dut.stage_s4.target_list.late;
-  assign reach_case[10] = head_step_s3 && u_dut.stage_s3.info.list.late;
+  assign reach_case[9] = insert_s4 && (u_dut.stage_s4.target_list.kind == LIST_LATE);
+  assign reach_case[10] = head_step_s3 && (u_dut.stage_s3.info.list.kind == LIST_LATE);
   assign reach_case[11] = late_reinsert_s3;
   assign reach_case[12] = neighbour_valid_s5 && u_dut.u_link.stage_s5.link.prepend;
 
