@@ -8,11 +8,6 @@ module ccd_cover_calendar
 (
     input logic                              clk,
     input logic                              rst_n,
-    input logic                              step_valid,
-    input uop_e                              step_kind,
-    input logic                              step_from_map,
-    input logic           [      BASE_W-1:0] step_base,
-    input logic           [BUCKET_IDX_W-1:0] step_offset,
     input logic                              look_valid,
     input logic           [      PORT_W-1:0] look_port,
     input logic                              look_walk_active,
@@ -26,24 +21,6 @@ module ccd_cover_calendar
     input logic                              look_step_check,
     input select_update_t                    select_update
 );
-
-  // ==========================================================================
-  // Base wrap and overflow return
-  // ==========================================================================
-
-  logic [BUCKET_IDX_W:0] bucket_reached;
-
-  assign bucket_reached = {1'b0, step_base[BUCKET_IDX_W-1:0]} + {1'b0, step_offset};
-
-  // The base moves forward past bucket 63 to a lower bucket index, in the
-  // wait move or pop that takes the first entry there
-  cover_calendar_wrap: cover property (@(posedge clk)
-      rst_n && step_valid && (step_kind inside {UOP_MOVE, UOP_POP}) && step_from_map &&
-      bucket_reached[BUCKET_IDX_W]);
-
-  // Overflow entries filed back into the buckets
-  cover_calendar_overflow_return: cover property (@(posedge clk)
-      rst_n && step_valid && step_kind == UOP_WALK);
 
   // ==========================================================================
   // Wait move refused although v[t] is behind the wait base
@@ -189,7 +166,9 @@ module ccd_cover_calendar_step
     input logic       keep_s3,
     input list_t      target_list_s3,
     input list_t      head_list_s3,
-    input cal_state_t ready_state_s3,
+    input cal_state_t target_state_s3,
+    input logic       empty_insert_s3,
+    input tag_t       key_s3,
     input logic       resp_valid,
     input cal_resp_t resp
 );
@@ -217,17 +196,81 @@ module ccd_cover_calendar_step
   cover_calendar_check_cancels_pop: cover property (@(posedge clk)
       rst_n && valid_s3 && check_due_s3);
 
-  // Late lists: a walk that files behind the new base, a late head popped
-  // ahead of an occupied base bucket, and a reinsert that keeps its place
-  cover_calendar_walk_to_late: cover property (@(posedge clk)
-      rst_n && valid_s3 && (uop_s3.kind == UOP_WALK) && insert_s3 && target_list_s3.late);
-
+  // Late lists: a late head popped ahead of an occupied base bucket, and a
+  // reinsert that keeps its place
   cover_calendar_late_pop_over_bucket: cover property (@(posedge clk)
-      rst_n && valid_s3 && (uop_s3.kind == UOP_POP) && !check_due_s3 && head_list_s3.late &&
-      ready_state_s3.map[ready_state_s3.base[BUCKET_IDX_W-1:0]]);
+      rst_n && valid_s3 && (uop_s3.kind == UOP_POP) && !check_due_s3 &&
+      (head_list_s3.kind == LIST_LATE) &&
+      target_state_s3.map[target_state_s3.base[BUCKET_IDX_W-1:0]]);
 
   cover_calendar_late_reinsert: cover property (@(posedge clk)
       rst_n && keep_s3);
+
+  // Walks into finer lists
+  cover_calendar_span_walk: cover property (@(posedge clk)
+      rst_n && valid_s3 && (uop_s3.kind == UOP_WALK) && (head_list_s3.kind == LIST_SPAN) &&
+      insert_s3 && (target_list_s3.kind == LIST_BUCKET));
+
+  cover_calendar_block_walk: cover property (@(posedge clk)
+      rst_n && valid_s3 && (uop_s3.kind == UOP_WALK) && (head_list_s3.kind == LIST_BLOCK) &&
+      insert_s3 && (target_list_s3.kind == LIST_SPAN));
+
+  // A NORMALIZE into a new block lands on a block start, since a span move
+  // never reaches span 0.
+  logic [BLOCK_NUM_W-1:0] old_block_s3;
+  logic [BLOCK_NUM_W-1:0] new_block_s3;
+  logic                   normalize_s3;
+  logic                   block_move_s3;
+
+  assign normalize_s3 = valid_s3 && (uop_s3.kind == UOP_NORMALIZE);
+  assign old_block_s3 = target_state_s3.base[BLOCK_LSB+:BLOCK_NUM_W];
+  assign new_block_s3 = uop_s3.base[BLOCK_LSB+:BLOCK_NUM_W];
+  assign block_move_s3 = normalize_s3 && (uop_s3.base[BLOCK_LSB-1:0] == '0) &&
+      (new_block_s3 != old_block_s3);
+
+  // The block search passes list 15 and lands on a list index at or below
+  // that of the old block, and the own index, 16 blocks ahead
+  cover_calendar_wrap: cover property (@(posedge clk)
+      rst_n && block_move_s3 &&
+      (new_block_s3[BLOCK_IDX_W-1:0] <= old_block_s3[BLOCK_IDX_W-1:0]));
+
+  cover_calendar_own_block: cover property (@(posedge clk)
+      rst_n && block_move_s3 &&
+      (new_block_s3[BLOCK_IDX_W-1:0] == old_block_s3[BLOCK_IDX_W-1:0]));
+
+  // The block number of a base decreases across the wrap of the tag range,
+  // by a NORMALIZE or by an insertion into an empty calendar
+  logic [BLOCK_NUM_W-1:0] key_block_s3;
+
+  assign key_block_s3 = key_s3[TAG_W-1:BLOCK_SHIFT];
+
+  cover_calendar_tag_wrap: cover property (@(posedge clk)
+      rst_n && ((block_move_s3 && (new_block_s3 < old_block_s3)) ||
+                (valid_s3 && empty_insert_s3 && (key_block_s3 < old_block_s3))));
+
+  // A span NORMALIZE that follows a block walk in the same lookup
+  logic     [PORTS-1:0] after_block_walk;
+  cal_sel_e             block_walk_calendar[PORTS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      after_block_walk <= '0;
+    end else if (block_move_s3) begin
+      after_block_walk[uop_s3.port] <= 1'b1;
+    end else if (valid_s3 && !(uop_s3.kind inside {UOP_WALK, UOP_START})) begin
+      after_block_walk[uop_s3.port] <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (block_move_s3) begin
+      block_walk_calendar[uop_s3.port] <= uop_s3.calendar;
+    end
+  end
+
+  cover_calendar_normalize_twice: cover property (@(posedge clk)
+      rst_n && normalize_s3 && !block_move_s3 && after_block_walk[uop_s3.port] &&
+      (block_walk_calendar[uop_s3.port] == uop_s3.calendar));
 
   // Chains of set-asides of a select made with the budget spent
   logic [PORTS-1:0] chain_aside;
@@ -262,8 +305,10 @@ bind ccd_calendar ccd_cover_calendar_step u_ccd_cover_calendar_step (
     .insert_s3     (insert_s3),
     .keep_s3       (keep_s3),
     .target_list_s3(target_list_s3),
-    .head_list_s3  (stage_s3.info.list),
-    .ready_state_s3(stage_s3.target),
+    .head_list_s3   (stage_s3.info.list),
+    .target_state_s3(stage_s3.target),
+    .empty_insert_s3(insert_s3 && calendar_empty_s3),
+    .key_s3         (stage_s3.key),
     .resp_valid    (cal_tcs_resp_valid),
     .resp          (cal_tcs_resp)
 );

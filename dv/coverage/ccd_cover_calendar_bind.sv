@@ -5,11 +5,6 @@
 bind ccd_calendar_plan ccd_cover_calendar u_ccd_cover_calendar (
     .clk                (clk),
     .rst_n              (rst_n),
-    .step_valid         (look_valid_l3),
-    .step_kind          (look_l3.kind),
-    .step_from_map      (look_l3.from_map),
-    .step_base          (look_l3.base),
-    .step_offset        (look_l3.offset),
     .look_valid         (look_valid_l2),
     .look_port          (look_l2.port),
     .look_walk_active   (look_l2.walk_active),
