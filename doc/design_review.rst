@@ -359,8 +359,9 @@ with the model.
        ``2^28`` or more ahead shared a span with nearer ones, so a lookup
        could take over a hundred steps. An aligned wheel of buckets, span
        lists and block lists was planned later, reviewed and corrected
-       (section 13, DR-80 to DR-83), and is planned for this revision. Its
-       walk is bounded per filing and not per build (DR-82).
+       (section 13, DR-80 to DR-83), and is built in this revision. Its
+       walk is bounded per filing and not per build (DR-82), and one select
+       can still outlast the deadline (DR-88).
      - ``make test``: ``top_review_overflow_walk`` (known failure), whose
        map of frame 4 misses the deadline. ``make test-long``:
        ``model_overflow_walk``
@@ -1144,8 +1145,8 @@ blocks. A base move that leaves the span walks one span or block list, and
 every entry walked moves into a bucket or a span list, so an entry is walked
 at most twice for each filing. The revision before it walked the whole
 overflow list at every base move and left most of it in place. The wheel
-is planned for this revision with the fixes of DR-80 to DR-83 below, and
-this section will state it as built once its RTL is in.
+is built in this revision with the fixes of DR-80 to DR-83 below, and its
+walk is still not bounded within one select (DR-88).
 
 The second is a two-round look-ahead. Each tenant holds up to two T-CONTs
 chosen ahead, so that a round end no longer waits for the select that the
@@ -1233,7 +1234,7 @@ DR-88 to DR-93, and DR-88 stays open as a known issue.
        keys in span or block lists, and the corner case of the requirements
        is a calendar holding both while its base moves across spans,
        blocks and the wrap of the tag range (DR-90).
-     - ``make test``: ``top_calendar_wrap``, cover points
+     - ``make test``: ``top_calendar_wrap`` and ``calendar``, cover points
        ``cover_calendar_wrap``, ``cover_calendar_span_walk``,
        ``cover_calendar_block_walk`` and ``cover_calendar_tag_wrap``
    * - DR-84
@@ -1321,15 +1322,15 @@ DR-88 to DR-93, and DR-88 stays open as a known issue.
      - ``cover_calendar_tag_wrap`` counts a base whose block number
        (``cb >> 27``) decreases, by a ``NORMALIZE`` or by an insertion into
        an empty calendar.
-     - ``make test``: ``top_calendar_wrap``, cover point
-       ``cover_calendar_tag_wrap``
+     - ``make test``: ``calendar`` (a base near 2^32 with keys past the
+       wrap), cover point ``cover_calendar_tag_wrap``
    * - DR-91
      - minor
      - The Microarchitecture, section 5.2, gave the planner's timing
        (+232.9 ps at 3.215 ns) as met, while the wheel adds logic to L1 and
        L2 and the run was not repeated.
-     - The figure is given as that of the revision before the wheel, and
-       the run is repeated once the RTL is in.
+     - The run was repeated on the wheel's RTL, and section 5.2 gives its
+       figure, +357.9 ps at 3.215 ns.
      - ``make synth SYNTH_BUILD=calendar``
    * - DR-92
      - minor

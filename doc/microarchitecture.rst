@@ -1212,13 +1212,13 @@ the issue cycle of that step.
 
 The planner registers the late flag of each calendar at L1 beside its map.
 At L2 the flag adds one level of selection to the head address and to the
-``NORMALIZE`` decision. On the revision before the wheel,
-``make synth SYNTH_BUILD=calendar`` met 3.215 ns at the slow corner with a
-worst setup slack of +232.9 ps, on a path from the planner's port register
-through the register lookup of L1 to ``look_l2``. The wheel adds the shift
-of ``spans`` and the rotation of ``blocks`` to L1, two find-firsts to L2
-and the new base of a ``NORMALIZE`` to L2, and its timing has not been
-measured yet.
+``NORMALIZE`` decision. The wheel adds the shift of ``spans`` and the
+rotation of ``blocks`` to L1, and two find-firsts and the new base of a
+``NORMALIZE`` to L2. With them, ``make synth SYNTH_BUILD=calendar`` meets
+3.215 ns at the slow corner with a worst setup slack of +357.9 ps, on the
+path from the input ``seq_wheel_port`` to the planner's select context. The
+worst path between registers runs from the planner's port register through
+the register lookup of L1 to ``look_l2``, with +510.8 ps.
 
 One step per turn is issued. An insert with the planner's read can take
 five of the eight cycles of the list word bank, and a second step of the

@@ -430,17 +430,17 @@ Point                                      Event                                
 =========================================  ==============================================  ===========================
 ``cover_head_weight_change``               weight of the enabled tenant with the first     ``top_weight_raise``
                                            start tag changes at a flip
-``cover_calendar_wrap``                    a NORMALIZE moves a base to a block whose list  ``top_calendar_wrap``
+``cover_calendar_wrap``                    a NORMALIZE moves a base to a block whose list  ``calendar``
                                            index is at or below that of the old base
                                            block
 ``cover_calendar_span_walk``               a WALK files a span list entry into a bucket    ``top_calendar_wrap``
-``cover_calendar_block_walk``              a WALK files a block list entry into a span     ``top_review_overflow_walk``
+``cover_calendar_block_walk``              a WALK files a block list entry into a span     ``calendar``
                                            list
 ``cover_calendar_normalize_twice``         a span NORMALIZE follows a block walk in the    ``calendar``
                                            same lookup
 ``cover_calendar_own_block``               a NORMALIZE moves a base 16 blocks ahead, to    ``calendar``
                                            the block list of its own index
-``cover_calendar_tag_wrap``                a base moves to a lower block number            ``top_calendar_wrap``
+``cover_calendar_tag_wrap``                a base moves to a lower block number            ``calendar``
                                            (``cb >> 27``), across the wrap of the tag
                                            range, by a NORMALIZE or by an insertion into
                                            an empty calendar
@@ -971,6 +971,35 @@ builds) walks 12,086, 8,964 and 7,900 entries in its first three builds
 with the list, 109,833 over the 24 builds, and its lists hold 1,000 entries
 or more through every base move of its first build. These runs are of the
 rules before the wheel, and none of them has been repeated on the wheel.
+
+On the wheel, the three cases below were run once on seed 1, each with
+``make build/test/NAME/result``, against the reference model of the wheel.
+Every map that each run compared was equal to the model, and every map met
+``DEADLINE``.
+
+================================  ==========  ========================================================
+Case                              Result      Figures
+================================  ==========  ========================================================
+``top_review_overflow_walk``      fails its   latest last record 15,527 cycles (map of frame 6), of 41
+                                  own check   maps. The model walked 212 entries in one list over 6
+                                              builds, so no build walked 1,000 or more in two or more
+                                              walks, and the case's check of that fails
+``top_review_overflow_spike``     passes      longest walk of one select 1,020 entries, in the build
+                                              of the map of frame 4, whose last record came 21,644
+                                              cycles after its sync, the latest of 57 maps
+``top_calendar_wrap``             passes      5 filings into span or block lists and 3 base moves
+                                              into another span in 10 frames, no block search past
+                                              list 15 and no wrap of a start tag
+================================  ==========  ========================================================
+
+The overflow walk case still reaches its load, but the wheel walks far
+less than the 1,000 entries that its check asks for. It stays listed as a
+known failure, ending on that check instead of on the deadline. The
+calendar wrap case reaches no block search wrap and no tag wrap in its 10
+frames, so ``cover_calendar_wrap`` and ``cover_calendar_tag_wrap`` are
+planned on the calendar unit test, and ``top_calendar_wrap_long`` was not
+run on the wheel. ``top_review_overflow_mass`` is not yet in the testbench, so the
+mass move of DR-88 has not been measured.
 
 The 32-word tenant case was run on seed 1 with
 ``make build/test/top_review_r32_tenants/result``, once as listed and once
