@@ -491,10 +491,6 @@ module ccd_calendar_plan
   end
 
   assign norm_span_l2 = |norm_view_l2.spans_after;
-
-  // The decision reads the overflow flags of both calendars directly
-  logic unused_norm_overflow_l2;
-  assign unused_norm_overflow_l2 = norm_view_l2.overflow;
   assign norm_span_index_l2 = norm_view_l2.base[SPAN_LSB+:SPAN_IDX_W] + span_offset_l2 + 1'b1;
   assign norm_block_l2 = norm_view_l2.base[BLOCK_LSB+:BLOCK_NUM_W] +
       BLOCK_NUM_W'(block_offset_l2) + 1'b1;
@@ -509,6 +505,10 @@ module ccd_calendar_plan
       norm_list_l2 = '{kind: LIST_BLOCK, index: LIST_IDX_W'(norm_block_l2[BLOCK_IDX_W-1:0])};
     end
   end
+
+  // The step decision reads the overflow flags of both calendars directly
+  logic unused_norm_overflow_l2;
+  assign unused_norm_overflow_l2 = norm_view_l2.overflow;
 
   // Head of the walked list, the late list or the first occupied bucket
   // from the base. The offset of a late head is unused, because a step that
