@@ -132,9 +132,13 @@ reference model and checks the map rules, and the others are unit tests.
   occupancy maps and linked lists in a shared 8,192-node memory, a late list
   for keys behind the base and the close's put-backs, taken before every
   bucket, in which a pass reinsert keeps its place, an overflow list past
-  the horizon, and wrap-safe comparisons. Each port has its own request
-  channel and queues, so no port's calendar work waits on another port's
-  (`top_calendar_wrap`, `top_review_late_owed`, `calendar`, `tcont_sched`).
+  the horizon, and wrap-safe comparisons. The buckets hold the aligned span
+  of the base, and the overflow list is kept in order of span and block as
+  32 span lists and 16 block lists, so a base move walks one list and moves
+  every entry it walks. Each port has its own request channel and queues,
+  so no port's calendar work waits on another port's (`top_calendar_wrap`,
+  `top_review_overflow_spike`, `top_review_late_owed`, `calendar`,
+  `tcont_sched`).
 - Fixed placements every frame or every Nth frame at programmed start words,
   and cooperative placements granted from hints that arrive by their
   deadline, with late hints counted (`top_fronthaul`). Quiet windows placed
@@ -202,6 +206,23 @@ is laid out unit by unit from one config and one SDC. The wiring between the
 units is not laid out.
 
 ## 5. Measured results
+
+The calendar's span and block lists (Design Review, section 13) came after
+the figures of this section. On them, `make lint`, the six proof jobs of
+`make formal`, `make synth SYNTH_BUILD=calendar` and 19 top-level tests
+were run, the last against the reference model of the span and block lists
+(Test Plan, section 5, gives the figures of the overflow cases). The tests
+were `top_calendar_wrap`, `top_review_overflow_spike`,
+`top_review_overflow_walk`, `top_full_load`, `top_worst_case`,
+`top_move_idle`, `top_weight_raise`, `top_early_sync_surplus`,
+`top_sweep_r1024_g32`, `top_sweep_r38880_g4096` and the review cases
+`select_wait`, `select_order`, `close_take`, `chain_budget`, `late_owed`,
+`late_drain`, `spent_hold`, `move_all` and `weight_toggle`. Every one
+passed with every map equal to the model except `top_review_late_drain`,
+which ended as listed, and `top_review_overflow_walk` (section 7). The other figures below
+are of the revision before them. The layout of the calendar was not
+repeated, and its list banks now take two macros of 2,048 words a port
+where they took nine of 256.
 
 Each figure below names the make target that measured it. Figures of
 `make test`, `make coverage`, `make mutants`, `make formal`, `make synth`
@@ -312,7 +333,7 @@ unit are in Tools, section 6.
 | Unit | Build | Worst setup slack (ps) |
 | --- | --- | --- |
 | `ccd_axis_slice` | `axis_slice` | +670.9 |
-| `ccd_calendar` | `calendar` | +306.2 |
+| `ccd_calendar` | `calendar` | +357.9, with the span and block lists (+306.2 before them) |
 | `ccd_cfg_bank` | `host_cfg_bank` | +366.2, layout estimate -16 (section 7) |
 | `ccd_cfg_read_share` | `cfg_read_share` | +114.9 |
 | `ccd_frame_seq` | `frame_seq` | +86.7 |
@@ -420,7 +441,7 @@ reported as a known failure without failing CI only when it ends there.
 | --- | --- |
 | Deadline missed with one tenant draining at a 32-word round (`top_review_late_drain`) | With every T-CONT of a port in one tenant at a round and grain of 32 words, every dispatch ends a round and the tenant must wait for its next T-CONT's select, so a dispatch takes four port turns. Once a T-CONT has waited a frame it holds 64 saved words, so the 256 T-CONTs served first go back to their calendar holding an allocation, and when the budget is spent the take's select must set aside the 767 T-CONTs ahead of them, one per turn. The map of frame 4 misses 34,000 cycles on every port, latest 35,233 cycles, and later maps are on time (a run with the error limit raised; the test stops at the first failure). The allocation count, which lets a tenant with no allocation left sit out, shortens later frames (512, 256 and then no set-asides) but not this one (Design Review, DR-26, DR-45). A choice of T-CONTs two rounds ahead, which takes the select off the dispatch loop, was planned and reviewed, and is not built (Design Review, section 13). |
 | Deadline missed at a 32-word round with light T-CONTs (`top_sweep_r32_g32_mix_long`) | In the full-length sweep at a round and grain of 32 words with heavy and light T-CONTs, `build_within_deadline_a` fails on the port 0 map of frame 4, the first after the queues are primed, and the run stops there. Three quarters of the T-CONTs hold 32 to 80 words, so most dispatches end a round. A run of that build on the revision before this one, with its turns counted, found the calendar busy in 93% of port 0's surplus turns: the insert and select of round ends took 62% of them, set-asides 21% and wait moves 9%, one calendar step per port turn. The full-length run was not repeated on this revision. The other 18 settings of the full-length sweep meet the deadline (section 5). |
-| Overflow walk without a bound (Design Review, DR-27, `top_review_overflow_walk`) | A calendar base move walks the whole overflow list, one step per entry, including entries it leaves in place. With two weight-64 and 1,020 weight-1 T-CONTs of one tenant with 16 to 3,000 non-assured words a frame, queues that grow by up to 4,000 words a frame and a round of 38,880 words, the model's build of the port 0 map of frame 4 walks 32,038 entries in 39 base moves on seed 1. `build_within_deadline_a` fails on that map and the run stops there (`make test`, listed as a known failure). With the error limit raised, the maps of frames 4, 5 and 6 are cut by the next sync, each closed by an abort record, and the map of frame 7, after which no sync comes, has no last record when the run ends 84,575 cycles after its sync (`make build/test/top_review_overflow_walk/result` with `SIM_ARGS=+verilator+error+limit+10000000`). On the backlogged plan of the review the model alone walks 12,086 entries in its first build with the list (`model_overflow_walk`, `make test-long`). An aligned wheel of buckets, span lists and block lists, which walks each entry at most twice for each insertion, was planned and reviewed, and is not built (Design Review, section 13). |
+| Walk and move of one select not bounded (Design Review, DR-82, DR-88, `top_review_overflow_walk`) | The calendar's overflow list is kept as span and block lists, so a base move walks one list and moves every entry it walks, and an entry is walked at most twice for each filing. The walk is still not bounded within one select. With 1,020 equal keys in one span list a select walks 1,020 entries, and in a block list 2,040. `top_review_overflow_spike` measures the first at the top level, and its latest map ends 21,644 cycles after its sync. With 1,020 equal keys in a block list of a wait calendar, one select also moves all 1,020 entries to the ready calendar, about 3,064 port turns (24,512 cycles), and the map of that build is expected to end near 37,500 cycles. The case that measures it, `top_review_overflow_mass`, is planned in the Test Plan and is not yet in the testbench. The overflow walk case of DR-27 now meets the deadline on every map (latest 15,527 cycles of 41 maps, every map equal to the model), and fails its own check that some build walks 1,000 entries, because the wheel walked 212. Its listed ending is still the deadline check, so it is not reported as a known failure until that listing names its own check. |
 | Deadline missed at a 32-word round with few T-CONTs a tenant (`top_review_r32_tenants`) | Every port holds 30 to 60 reporting T-CONTs in 2 to 8 tenants at a round and grain of 32 words, with queues that grow by 2,000 to 4,000 words a frame, and the first syncs of the ports are 4,200 cycles apart. On seed 1, `build_within_deadline_a` fails on the port 2 map of frame 4 and the run stops there (`make test`, listed as a known failure). With the error limit raised, 8 of the 96 maps of the 12 frames are late, all on port 2 (33 T-CONTs in 6 tenants), the latest finished at 38,840 cycles and one cut by the next sync (`make build/test/top_review_r32_tenants/result` with `SIM_ARGS=+verilator+error+limit+10000000`). Runs of the same build on seeds 1 to 10 failed on 8 of them, with latest finished maps of 34,507 to 38,840 cycles, and passed on seeds 7 and 8 with 30,633 and 32,707 cycles. The two-round choice of Design Review, section 13, is planned for this case too. |
 | Wait after weight changes (Design Review, DR-40, `top_review_weight_toggle`) | A commit that changes the weights of a tenant's T-CONTs refiles each of them by its new key in the pass, in visit order. With every weight of one tenant toggled between 1 and 2 in every frame, the model's longest wait of a toggled T-CONT over 200 frames is 1 frame with the budget open and 8 frames with it spent, against 5 for a steady tenant (`model_weight_toggle`, `make test-long`). Late entries now keep their place (DR-52), which brought the spent case down from 84 frames. The specification gives no bound for this wait. |
 | Tenant lag where `max_alloc + HMAX` is below 94 words (`model_lag_soak_r32_g32_h0`, `model_lag_soak_r32_g32_h8`, `model_lag_soak_r48_g48_h0`) | The tenant lag bound of the requirements is derived for `max_alloc + HMAX` of 94 words or more (Interface Specification, section 20). Below that, a dispatch of 32 words is already more than half the bound, and a smaller dispatch limit would double the dispatches of a 32-word round. The model alone (200 frames, `make test-long`) reaches a tenant lag of 34.4 words against 32 with no overhead and 43.5 against 40 with an overhead of 8 words at a round of 32. At a round of 48 with no overhead the tenant lag holds (35.4 against 48) but the T-CONT lag reaches 2,891.1 against 1,950.3 with set-asides in every frame. The rules before the dispatch limit gave the same or larger lags at these settings. The dispatch limit brought `model_lag_soak_r1024_g4096` within the bound (609.3 words against 1,072, was 1,275.7). |
