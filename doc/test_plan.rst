@@ -815,12 +815,18 @@ case prints, for every build of port 0, the model's walk steps, its walks
 and the entries left in the span and block lists of tenant 0 at the end of
 the build (``FIGURE review_overflow_walk_build``), and the last record of
 every map as it ends (``FIGURE review_overflow_walk_map``), because a map
-past the deadline stops the run. It fails unless at least one build walked
-1,000 entries or more in two or more walks, which shows that the load still
-reaches the walks. Every map is compared with the model and held to
-``DEADLINE``. It runs 4 frames on seed 1 in ``make test``, and it is
-listed as a known failure until the wheel is built and the case passes on
-it.
+past the deadline stops the run. It fails unless the model filed 500 keys
+or more into span and block lists over the run and some build walked one
+of them, which shows that the load still reaches the overflow list. Every
+map is compared with the model and held to ``DEADLINE``. It runs 4 frames
+on seed 1 in ``make test``.
+
+Before the wheel this check asked for a build that walked 1,000 entries or
+more in two or more walks, which was the symptom of DR-27. On the wheel
+every walked entry leaves its list, so this load walks far less, and the
+old check failed while every map met the deadline (the table below). The
+check was changed for that reason, and the run that failed the old check
+is the one given below (Design Review, DR-94).
 
 The overflow spike case, ``top_review_overflow_spike``, measures the worst
 single walk of Design Review, DR-82, against the deadline. It runs the
@@ -890,7 +896,11 @@ span walk, then the first bucket         base at ``5 * 2^22 + 60 * 2^16``, no bu
 own block list last (DR-81)              base at ``0x0001_0000`` with keys ``0x8000_0000``
                                          and ``0x1000_0000``. The second is found first, in
                                          block list 2, and the first, in block list 0,
-                                         only when nothing else is left
+                                         only when nothing else is left. By then the base
+                                         is in block 2, so a second case files
+                                         ``0x8000_0000`` alone beside the base entry, in
+                                         the ready and the wait calendar, and the search
+                                         reaches it at the base block's own index
 block walk, then a span walk             one select whose first lookup walks a block list
                                          into two span lists and then the first of them
                                          into buckets
@@ -992,14 +1002,20 @@ Case                              Result      Figures
                                               list 15 and no wrap of a start tag
 ================================  ==========  ========================================================
 
-The overflow walk case still reaches its load, but the wheel walks far
-less than the 1,000 entries that its check asks for. It stays listed as a
-known failure, ending on that check instead of on the deadline. The
-calendar wrap case reaches no block search wrap and no tag wrap in its 10
+The overflow walk case still reaches its load, with 914 filings into span
+and block lists and one walk of 212 entries, but the wheel walks far less
+than the 1,000 entries that its old check asked for. The run was made
+before the check was changed, and it has not been repeated with the new
+check. The calendar wrap case reaches no block search wrap and no tag wrap in its 10
 frames, so ``cover_calendar_wrap`` and ``cover_calendar_tag_wrap`` are
 planned on the calendar unit test, and ``top_calendar_wrap_long`` was not
-run on the wheel. ``top_review_overflow_mass`` is not yet in the testbench, so the
-mass move of DR-88 has not been measured.
+run on the wheel. ``top_review_overflow_mass`` is not yet in the testbench,
+so the mass move of DR-88 has not been measured at the top level. A scratch
+testbench of the calendar alone, which is not part of the project, filed
+1,020 equal wait keys ``0x08CA_0000`` into block list 1 behind a wait base
+of ``0x0001_0000`` and measured one raising select of 24,519 cycles from
+its take to its answer, with 2,040 walk steps and ``v[t]`` raised to the
+key.
 
 The 32-word tenant case was run on seed 1 with
 ``make build/test/top_review_r32_tenants/result``, once as listed and once
