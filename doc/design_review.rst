@@ -1297,17 +1297,18 @@ check of a test case that the wheel changed.
        of a wait calendar whose base is ``0x0001_0000``. The first take is
        one select of a block walk, a span walk, 1,020 wait moves and a
        ``POP``, about 3,064 turns (24,512 cycles), and the map ends near
-       37,500 cycles after its sync. The bound of DR-82 allows it. A
-       scratch testbench of the unit alone, not part of the project,
-       measured the select at 24,519 cycles.
+       37,500 cycles after its sync. The bound of DR-82 allows it. The
+       calendar unit test answers the select over 1,000 such keys in turn
+       3,004 of its port.
      - Not fixed in this revision. The Microarchitecture, section 5.4,
        states that a single select may take more turns than a frame and
        that a build meeting a mass walk or a mass move misses the deadline.
        Walking ahead in idle turns or splicing a walked list whose keys
        share a bucket would bound it, and neither is planned yet. Listed
        as a known issue.
-     - ``make test``: ``top_review_overflow_mass`` (known failure), with
-       every map held to ``DEADLINE``
+     - ``make test``: ``calendar`` (the wait spike), and
+       ``top_review_overflow_mass`` (known failure, not yet in the
+       testbench), with every map held to ``DEADLINE``
    * - DR-89
      - minor
      - The Test Plan's unit case for DR-80 expected a key of bucket 2 of

@@ -1551,9 +1551,10 @@ and the lookup goes on to that span. When those entries are in the wait
 calendar and all due after the walks, the same select also moves each of
 them to the ready calendar, one ``MOVE`` per entry. With 1,020 such entries
 in one block list of the wait calendar, a select costs about 3,064 turns
-(24,512 cycles), within its own bound of ``7 + 3m + w + x``. A scratch
-testbench of the unit alone, not part of the project, measured such a
-select at 24,519 cycles from its take to its answer. The limits of
+(24,512 cycles), within its own bound of ``7 + 3m + w + x``. The calendar
+unit test answers such a select over 1,000 equal wait keys in turn 3,004 of
+its port, against the limit of 5,008 that the bound gives it
+(``make build/test/calendar/result``). The limits of
 this section allow a single select more turns than a frame holds, and the
 surplus phase of its port waits for it.
 

@@ -906,10 +906,12 @@ block walk, then a span walk             one select whose first lookup walks a b
                                          into buckets
 filing order through a walk              a key filed into a bucket after a span walk comes
                                          behind the walked entries of that bucket
-spike                                    1,000 equal keys in one span list and, in a second
-                                         run, in one block list. One select walks them,
-                                         and its answer comes within the bound of the
-                                         Microarchitecture, section 5.4
+spike                                    1,000 equal keys in one span list, in one block
+                                         list, and in one block list of the wait calendar
+                                         whose select raises ``v[t]`` and moves them all.
+                                         One select walks them, and its answer comes
+                                         within the bound of the Microarchitecture,
+                                         section 5.4
 walk during a chain                      a spent select whose passes walk a span list
                                          between set-asides
 =======================================  ===================================================
@@ -1010,12 +1012,20 @@ check. The calendar wrap case reaches no block search wrap and no tag wrap in it
 frames, so ``cover_calendar_wrap`` and ``cover_calendar_tag_wrap`` are
 planned on the calendar unit test, and ``top_calendar_wrap_long`` was not
 run on the wheel. ``top_review_overflow_mass`` is not yet in the testbench,
-so the mass move of DR-88 has not been measured at the top level. A scratch
-testbench of the calendar alone, which is not part of the project, filed
-1,020 equal wait keys ``0x08CA_0000`` into block list 1 behind a wait base
-of ``0x0001_0000`` and measured one raising select of 24,519 cycles from
-its take to its answer, with 2,040 walk steps and ``v[t]`` raised to the
-key.
+so the mass move of DR-88 has not been measured at the top level. The
+calendar unit test's spike cases were run with
+``make build/test/calendar/result`` and passed. Each files 1,000 equal keys
+and answers the select that walks them in the turn of its port given in
+the table below, against the limit of the Microarchitecture, section 5.4.
+
+=======================================  ==========  ======
+Spike                                    Turn        Limit
+=======================================  ==========  ======
+one span list of the ready calendar      1,002       1,007
+one block list of the ready calendar     2,003       2,007
+one block list of the wait calendar,     3,004       5,008
+every entry raised and moved
+=======================================  ==========  ======
 
 The 32-word tenant case was run on seed 1 with
 ``make build/test/top_review_r32_tenants/result``, once as listed and once
