@@ -1290,11 +1290,14 @@ check of a test case that the wheel changed.
    * - DR-88
      - major
      - One select can walk and move more than a surplus phase has turns.
-       With one tenant of weight-1 T-CONTs at a round of 38,880 words, a
-       ``max_rate`` below 16 in the first build, only T-CONT 1,023 with
-       demand in the second and T-CONTs 0 to 1,019 back in the third, the
-       third pass files 1,020 equal keys ``0x08CA_0000`` into block list 1
-       of a wait calendar whose base is ``0x0001_0000``. The first take is
+       With one tenant of weight-1 T-CONTs at a round of 38,880 words and a
+       ``max_rate`` of 0, T-CONTs 0 to 1,019 take finish tags of
+       ``0x08CA_0000`` in the first build, all T-CONTs leave in the second,
+       T-CONT 1,023 alone sets the wait base to ``0x0001_0000`` in the
+       third, and after a commit raises ``max_rate`` the fourth pass files
+       the 1,020 equal keys into block list 1 of that wait calendar (Test
+       Plan, section 5, which also says why the review's three builds do
+       not reach this state). The first take is
        one select of a block walk, a span walk, 1,020 wait moves and a
        ``POP``, about 3,064 turns (24,512 cycles), and the map ends near
        37,500 cycles after its sync. The bound of DR-82 allows it. The
@@ -1365,5 +1368,5 @@ check of a test case that the wheel changed.
        and block lists and that some build walk one of them, which the
        failing run reached (914 filings, one walk of 212). The failing run
        is kept in the Test Plan, section 5.
-     - ``make test``: ``top_review_overflow_walk``, not yet run with the new
-       check
+     - ``make test``: ``top_review_overflow_walk``, which passes with the
+       new check
