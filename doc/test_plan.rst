@@ -867,11 +867,12 @@ the four builds are given below.
    T-CONT 1,023.
 
 The first take of the fourth build is then one select with a block walk, a
-span walk and 1,020 wait moves, about 3,064 turns of the port. A shorter
-sequence does not reach this state. With the first report of T-CONT 1,023
-in the wait calendar's place, it goes to the ready calendar, and with the
-wait calendar empty when the pass files T-CONTs 0 to 1,019, the first of
-them sets its base and all go to one bucket. The case prints
+span walk and 1,020 wait moves, about 3,064 turns of the port. The three
+builds of the review do not reach this state. There, the first filing of
+T-CONT 1,023 has a start tag equal to ``v[t]`` and goes to the ready
+calendar, so the wait calendar is still empty when the pass files T-CONTs
+0 to 1,019, and the first of them sets its base, so all go to one bucket.
+The case prints
 the model's walk and move counts of that select
 (``FIGURE review_overflow_mass_select``) and the last record of every map
 (``FIGURE review_overflow_mass_map``). It fails unless a select walked 2,000
