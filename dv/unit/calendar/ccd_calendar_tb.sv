@@ -14,6 +14,9 @@ module ccd_calendar_tb #(
   localparam int InitCyclesMax = 1200;
   localparam int PoolSize = 48;
   localparam int Bucket = 1 << BUCKET_SHIFT;
+  localparam int AnswerLatency = 7;
+  localparam int SpikeNodes = 1000;
+  localparam int RandomReach = 14 * Block;
 
   logic                                clk;
   logic                                rst_n;
@@ -94,6 +97,15 @@ module ccd_calendar_tb #(
     longint    cycle;
   } answer_t;
 
+  // A taken request with the turn limit of its cost
+  typedef struct {
+    cal_op_e op;
+    longint  cycle;
+    int      wheel;
+    int      limit;
+    int      walked;
+  } taken_t;
+
   ccd_calendar_model model;
   answer_t           answers        [PORTS] [$];
   expected_t         expected       [PORTS] [$];
@@ -115,6 +127,21 @@ module ccd_calendar_tb #(
   int                random_moves;
   int                late_random;
   int                refused_offers;
+  taken_t            taken          [PORTS] [$];
+  longint            final_cycle    [PORTS];
+  int                final_wheel    [PORTS];
+  int                bound_checks;
+  int                least_margin;
+  int                most_turns;
+  int                most_walked_turns;
+  int                spike_turns    [3];
+  int                spike_limit    [3];
+  int                last_walked    [PORTS];
+  int                last_turns     [PORTS];
+  int                last_limit     [PORTS];
+  int                directed_span_walks;
+  int                directed_block_walks;
+  int                directed_block_filed;
 
   function automatic void error(string message);
     errors++;
@@ -158,12 +185,17 @@ module ccd_calendar_tb #(
     cal_req_t      request = item.request;
     int            port = int'(request.port);
     tag_t          vtime = request.vtime;
+    int            far_entries = model.far_entries(port, int'(request.tenant));
+    model.cost_walked = 0;
+    model.cost_moved  = 0;
+    model.cost_asides = 0;
     if (request.op == CAL_SELECT && request.spent) begin
       do begin
         result = model.select_spent(port, int'(request.tenant), vtime, item.may_raise);
         vtime  = result.vtime;
         expect_answer(request, result);
       end while (result.aside);
+      note_taken(request, far_entries);
       return;
     end
     unique case (request.op)
@@ -193,6 +225,69 @@ module ccd_calendar_tb #(
       end
     endcase
     expect_answer(request, result);
+    note_taken(request, far_entries);
+  endfunction
+
+  // Turn limit of the request just predicted, from the cost terms the model
+  // counted, with the cycle and wheel position in which it was taken
+  function automatic void note_taken(cal_req_t request, int far_entries);
+    taken_t entry;
+    if (request.op == CAL_SELECT && model.cost_walked > 2 * (far_entries + model.cost_moved)) begin
+      model.rule_error($sformatf("a select walked %0d entries with %0d in span and block lists and %0d moved",
+                                 model.cost_walked, far_entries, model.cost_moved));
+    end
+    entry.op     = request.op;
+    entry.cycle  = cycle;
+    entry.wheel  = int'(seq_wheel_port);
+    entry.walked = model.cost_walked;
+    entry.limit  = (request.op == CAL_SELECT) ?
+        ccd_calendar_model::select_turns(model.cost_asides, model.cost_moved, model.cost_walked) : 1;
+    taken[int'(request.port)].push_back(entry);
+  endfunction
+
+  // A final answer must come within the turn limit of its request, counted
+  // from the first turn of the port at or after the cycle in which the
+  // request was taken or the answer before it left, whichever is later
+  function automatic void check_turns(int port);
+    taken_t entry;
+    longint start;
+    int     start_wheel;
+    longint first_issue;
+    longint issue;
+    int     turns;
+    if (taken[port].size() == 0) begin
+      error($sformatf("port %0d final answer without a taken request", port));
+      return;
+    end
+    entry = taken[port].pop_front();
+    start = entry.cycle;
+    start_wheel = entry.wheel;
+    if (final_wheel[port] >= 0 && final_cycle[port] >= start) begin
+      start = final_cycle[port];
+      start_wheel = final_wheel[port];
+    end
+    first_issue = start + longint'(int'((port - start_wheel + TurnCycles) % TurnCycles));
+    issue = cycle - longint'(AnswerLatency);
+    checks++;
+    bound_checks++;
+    if (int'(seq_wheel_port) != (port + AnswerLatency) % TurnCycles || issue < first_issue) begin
+      error($sformatf("port %0d answer in cycle %0d is not %0d cycles after an issue cycle of the port",
+                      port, cycle, AnswerLatency));
+    end else begin
+      turns = int'((issue - first_issue) / longint'(TurnCycles)) + 1;
+      if (turns > entry.limit) begin
+        error($sformatf("port %0d %s answered in turn %0d, limit %0d (%0d entries walked)",
+                        port, entry.op.name(), turns, entry.limit, entry.walked));
+      end
+      if (entry.limit - turns < least_margin) least_margin = entry.limit - turns;
+      last_turns[port] = turns;
+      last_limit[port] = entry.limit;
+      last_walked[port] = entry.walked;
+      if (turns > most_turns) most_turns = turns;
+      if (entry.walked > 0 && turns > most_walked_turns) most_walked_turns = turns;
+    end
+    final_cycle[port] = cycle;
+    final_wheel[port] = int'(seq_wheel_port);
   endfunction
 
   function automatic void check_response();
@@ -222,6 +317,7 @@ module ccd_calendar_tb #(
       return;
     end
     responses_by_op[cal_tcs_resp.op]++;
+    check_turns(port);
     if (cal_tcs_resp.op == CAL_SELECT) begin
       found_selects += int'(cal_tcs_resp.found);
       empty_selects += int'(!cal_tcs_resp.found);
@@ -245,17 +341,28 @@ module ccd_calendar_tb #(
     return ($urandom_range(9, 0) < 8) ? $urandom_range(3, 0) : $urandom_range(TENANTS - 1, 0);
   endfunction
 
-  // Key offsets cluster near the virtual time and reach past the horizon
-  function automatic tag_t random_offset();
+  // Key offsets cluster near the virtual time, and reach the span lists of
+  // its block and the block lists of later blocks, with keys close to both
+  // sides of a span or block boundary
+  function automatic tag_t random_offset(tag_t vtime);
+    tag_t boundary;
     unique case ($urandom_range(
-        9, 0
+        11, 0
     ))
       0, 1, 2: return tag_t'($urandom_range(8 * Bucket, 0)) - tag_t'(2 * Bucket);
-      3, 4: return tag_t'($urandom_range(3 * Horizon, 0)) - tag_t'(Horizon);
-      5: return tag_t'($urandom_range(12 * Horizon, 0)) - tag_t'(4 * Horizon);
+      3: return tag_t'($urandom_range(3 * Horizon, 0)) - tag_t'(Horizon);
+      4: return tag_t'($urandom_range(Block, 0));
+      5: return tag_t'($urandom_range(10 * Block, 0));
       6: return tag_t'($urandom_range(Bucket, 0));
       7: return -tag_t'($urandom_range(4 * Bucket, 0));
-      default: return tag_t'($urandom_range(2 * Horizon, 0));
+      8, 9: begin
+        boundary = ((vtime >> SpanShift) + tag_t'($urandom_range(3, 1))) << SpanShift;
+        return boundary - vtime + tag_t'($urandom_range(4 * Bucket, 0)) - tag_t'(2 * Bucket);
+      end
+      default: begin
+        boundary = ((vtime >> BlockShift) + tag_t'($urandom_range(3, 1))) << BlockShift;
+        return boundary - vtime + tag_t'($urandom_range(4 * Bucket, 0)) - tag_t'(2 * Bucket);
+      end
     endcase
   endfunction
 
@@ -282,11 +389,13 @@ module ccd_calendar_tb #(
       tenant_vtime[port][request.tenant] = vtime;
     end
     request.vtime      = vtime;
-    request.key_start  = vtime + random_offset();
+    request.key_start  = vtime + random_offset(vtime);
     request.key_finish = request.key_start + tag_t'($urandom_range(4 * Bucket, 1024));
-    if ($urandom_range(9, 0) == 0) begin
-      request.key_finish = request.key_start + tag_t'($urandom_range(2 * Horizon, 0));
-    end
+    unique case ($urandom_range(19, 0))
+      0, 1:    request.key_finish = request.key_start + tag_t'($urandom_range(2 * Horizon, 0));
+      2:       request.key_finish = request.key_start + tag_t'($urandom_range(2 * Block, 0));
+      default: ;
+    endcase
     choice = $urandom_range(99, 0);
     if (choice < 32) begin
       request.op    = CAL_INSERT;
@@ -296,8 +405,12 @@ module ccd_calendar_tb #(
       request.op    = CAL_REINSERT;
       request.tcont = TCONT_W'(pick_node(port, 1'b1));
       // Keep the keys near the old ones at times, so that moves within one
-      // list, into the late list and to its end, are frequent
-      if (model.linked[port][request.tcont] && ($urandom_range(2, 0) == 0)) begin
+      // list, into the late list and to its end, are frequent. Keys of
+      // another tenant stay with it, because its virtual time can be far
+      // from this one.
+      if (model.linked[port][request.tcont] &&
+          (model.node_tenant[port][request.tcont] == int'(request.tenant)) &&
+          ($urandom_range(2, 0) == 0)) begin
         request.key_start = model.node_start[port][request.tcont] + tag_t'($urandom_range(64, 0));
         request.key_finish = model.node_finish[port][request.tcont] + tag_t'($urandom_range(64, 0));
       end
@@ -757,9 +870,9 @@ module ccd_calendar_tb #(
     expect_select(2, 9, origin + 3 * Bucket + 5, 1, 0, 0, origin + 3 * Bucket + 5);
   endtask
 
-  // A walk after the base moves to the first overflow key files the keys
-  // behind that base in the late list, in overflow list order
-  task automatic test_walk_late();
+  // Keys of the next span, filed out of order into its span list, are
+  // walked into their buckets and taken in bucket order
+  task automatic test_span_order();
     tag_t vtime = 32'h6800_0000;
     tag_t start = vtime - 32'h20;
     insert(3, 5, 460, start, vtime + 32'h10, vtime);
@@ -771,6 +884,342 @@ module ccd_calendar_tb #(
     expect_select(3, 5, vtime, 1, 1, 463, vtime);
     expect_select(3, 5, vtime, 1, 1, 461, vtime);
     expect_select(3, 5, vtime, 1, 0, 0, vtime);
+  endtask
+
+  // A span walk leaves the base bucket of the new span empty, so the lookup
+  // goes on to the first occupied bucket. In the wait calendar the walk
+  // comes with a MOVE that finds its entry not due, and a key filed behind
+  // the moved wait base is late.
+  task automatic test_span_walk();
+    int   port = 0;
+    tag_t vtime = 32'h2400_0000;
+    tag_t start = vtime - 32'h20;
+    tag_t span = vtime + Horizon;
+
+    insert(port, 1, 200, start, vtime + 32'h10, vtime);
+    insert(port, 1, 201, start, span + 5 * Bucket + 32'h20, vtime);
+    insert(port, 1, 202, start, span + 9 * Bucket, vtime);
+    insert(port, 1, 203, start, span + 5 * Bucket + 32'h30, vtime);
+    insert(port, 1, 204, start, span + Horizon + 32'h40, vtime);
+    check_registers(port, 1, "span walk, filed");
+    expect_select(port, 1, vtime, 1'b0, 1'b1, 200, vtime);
+    expect_select(port, 1, vtime, 1'b0, 1'b1, 201, vtime);
+    check_registers(port, 1, "span walk, walked");
+    expect_order(port, 1, vtime, '{203, 202, 204});
+
+    insert(port, 2, 210, vtime + 32'h100, vtime + Bucket, vtime);
+    insert(port, 2, 211, span + 3 * Bucket + 5, span + 6 * Bucket, vtime);
+    insert(port, 2, 212, start, vtime + 32'h10, vtime);
+    remove(port, 210, 1'b1);
+    expect_select(port, 2, span + Bucket, 1'b0, 1'b1, 212, span + Bucket);
+    check_registers(port, 2, "wait span walk, not due");
+    insert(port, 2, 213, span + 2 * Bucket + 5, span + 4 * Bucket, span + Bucket);
+    check_registers(port, 2, "wait span walk, late filing");
+    expect_order(port, 2, span + 3 * Bucket + 32'h10, '{213, 211});
+  endtask
+
+  // Base at bucket 60 of span 5 with no bucket occupied and span list 6
+  // holding one entry. The select takes it from bucket 3 of span 6, where
+  // the base stays, so a key of bucket 2 of span 6 filed after it is late.
+  // A key in span list 9 keeps the calendar from emptying.
+  task automatic test_span_walk_base();
+    int   port = 0;
+    int   tenant = 4;
+    tag_t vtime = 32'h0200_0000;
+    tag_t start = 32'h0100_0000;
+    insert(port, tenant, 227, start, 5 * Horizon + 60 * Bucket + 32'h10, vtime);
+    insert(port, tenant, 228, start, 6 * Horizon + 3 * Bucket + 7, vtime);
+    insert(port, tenant, 229, start, 9 * Horizon + 32'h80, vtime);
+    remove(port, 227, 1'b1);
+    check_registers(port, tenant, "span walk from bucket 60, filed");
+    expect_select(port, tenant, vtime, 1'b0, 1'b1, 228, vtime);
+    check_registers(port, tenant, "span walk from bucket 60, walked");
+    checks++;
+    if (model.base[port][tenant][Ready] != 6 * Horizon + 3 * Bucket) begin
+      error($sformatf("span walk from bucket 60: the model's base is %h",
+                      model.base[port][tenant][Ready]));
+    end
+    insert(port, tenant, 227, start, 6 * Horizon + 2 * Bucket + 32'h40, vtime);
+    check_registers(port, tenant, "span walk from bucket 60, late filing");
+    checks++;
+    if (model.late_list[port][tenant][Ready].size() != 1) error("span walk from bucket 60: no late entry");
+    expect_order(port, tenant, vtime, '{227, 229});
+  endtask
+
+  // Base at 0x0001_0000 with keys 0x8000_0000, in block list 0, which is the
+  // base block's own index, and 0x1000_0000, in block list 2
+  task automatic test_own_block_low();
+    int   port = 0;
+    int   tenant = 7;
+    tag_t vtime = 32'h0001_0000;
+    tag_t start = 32'h0000_FF00;
+    insert(port, tenant, 232, start, 32'h0001_0020, vtime);
+    insert(port, tenant, 233, start, 32'h8000_0000, vtime);
+    insert(port, tenant, 234, start, 32'h1000_0000, vtime);
+    check_registers(port, tenant, "own block index from 0x0001_0000");
+    expect_order(port, tenant, vtime, '{232, 234, 233});
+  endtask
+
+  // A key exactly 16 blocks ahead has the block index of the base, and is
+  // found after the keys of every other block list
+  task automatic test_own_block();
+    int   port = 0;
+    int   tenant = 3;
+    tag_t vtime = 32'h5700_0000;
+    tag_t start = vtime - 32'h20;
+    tag_t block = vtime & ~tag_t'(Block - 1);
+    int   order[5] = '{220, 224, 223, 225, 222};
+
+    insert(port, tenant, 220, start, vtime + 32'h10, vtime);
+    insert(port, tenant, 221, start, block + 16 * Block + 32'h10, vtime);
+    insert(port, tenant, 222, start, block + 15 * Block + 32'h20, vtime);
+    insert(port, tenant, 223, start, block + Block + 32'h30, vtime);
+    insert(port, tenant, 224, start, vtime + Horizon + 32'h40, vtime);
+    insert(port, tenant, 225, start, block + 5 * Block + 32'h50, vtime);
+    check_registers(port, tenant, "own block index, filed");
+    foreach (order[index]) expect_select(port, tenant, vtime, 1'b0, 1'b1, order[index], vtime);
+
+    // With the base in the block before, the same list is one block ahead
+    insert(port, tenant, 226, start, block + 16 * Block + 5, vtime);
+    check_registers(port, tenant, "own block index, base moved");
+    expect_order(port, tenant, vtime, '{221, 226});
+  endtask
+
+  // A thousand equal keys in one span list, or in one block list, which the
+  // block walk files into one span list, so that one select walks them all
+  // once or twice. In the wait case the keys are start keys, the ready
+  // calendar is empty, and the same select raises v[t] to them and moves
+  // them all. The walking select must come within the turn limit of its
+  // cost, and the rest are taken in filing order.
+  typedef enum int {
+    SPIKE_SPAN,
+    SPIKE_BLOCK,
+    SPIKE_WAIT
+  } spike_e;
+
+  task automatic test_walk_spike(spike_e kind, output int turns, output int limit);
+    int    port = 4;
+    int    tenant = 11;
+    tag_t  vtime = 32'h1C00_0000;
+    tag_t  start = vtime - 32'h20;
+    tag_t  key = (kind == SPIKE_SPAN) ? vtime + Horizon + 32'h40 :
+        vtime + 2 * Block + 3 * Horizon + 32'h40;
+    tag_t  taken_vtime = (kind == SPIKE_WAIT) ? key : vtime;
+    int    first;
+    string label = kind.name();
+
+    offer_gaps = 1'b0;
+    if (kind == SPIKE_WAIT) begin
+      pending[port].push_back(make(CAL_INSERT, port, tenant, 1, vtime + 32'h100, vtime + Bucket,
+                                   vtime, 1'b0));
+      for (int node = 0; node < SpikeNodes; node++) begin
+        pending[port].push_back(make(CAL_INSERT, port, tenant, 2 + node, key, key + 32'h100,
+                                     vtime, 1'b0));
+      end
+      pending[port].push_back(make(CAL_REMOVE, port, tenant, 1, '0, '0, '0, 1'b0));
+    end else begin
+      pending[port].push_back(make(CAL_INSERT, port, tenant, 1, start, vtime + 32'h10, vtime,
+                                   1'b0));
+      for (int node = 0; node < SpikeNodes; node++) begin
+        pending[port].push_back(make(CAL_INSERT, port, tenant, 2 + node, start, key, vtime, 1'b0));
+      end
+    end
+    drain();
+    check_registers(port, tenant, {label, ", filed"});
+    if (kind != SPIKE_WAIT) expect_select(port, tenant, vtime, 1'b0, 1'b1, 1, vtime);
+    drain();
+
+    expect_select(port, tenant, vtime, kind == SPIKE_WAIT, 1'b1, 2, taken_vtime);
+    turns = last_turns[port];
+    limit = last_limit[port];
+    checks++;
+    if (last_walked[port] != ((kind == SPIKE_SPAN) ? 1 : 2) * SpikeNodes) begin
+      error($sformatf("%s: the model walked %0d entries", label, last_walked[port]));
+    end
+    check_registers(port, tenant, {label, ", walked"});
+
+    first = answers[port].size();
+    for (int node = 1; node <= SpikeNodes; node++) begin
+      pending[port].push_back(make(CAL_SELECT, port, tenant, 0, '0, '0, taken_vtime, 1'b0));
+    end
+    drain();
+    offer_gaps = 1'b1;
+    checks++;
+    if (answers[port].size() - first != SpikeNodes) begin
+      error($sformatf("%s: %0d answers to %0d selects", label, answers[port].size() - first,
+                      SpikeNodes));
+    end else begin
+      for (int node = 1; node < SpikeNodes; node++) begin
+        checks++;
+        if (!answers[port][first+node-1].response.found ||
+            int'(answers[port][first+node-1].response.tcont) != 2 + node) begin
+          error($sformatf("%s: select %0d took %0d, wanted %0d", label, node,
+                          answers[port][first+node-1].response.tcont, 2 + node));
+        end
+      end
+      checks++;
+      if (answers[port][first+SpikeNodes-1].response.found) begin
+        error($sformatf("%s: a select too many found an entry", label));
+      end
+    end
+  endtask
+
+  // A block walk files its entries into two span lists, and the same lookup
+  // walks the first of them into buckets
+  task automatic test_block_then_span();
+    int   port = 0;
+    int   tenant = 8;
+    tag_t vtime = 32'h0800_0000;
+    tag_t start = vtime - 32'h20;
+    tag_t block = vtime + 2 * Block;
+
+    insert(port, tenant, 235, start, vtime + 32'h10, vtime);
+    insert(port, tenant, 236, start, block + Horizon + 5 * Bucket, vtime);
+    insert(port, tenant, 237, start, block + 2 * Horizon, vtime);
+    insert(port, tenant, 238, start, block + Horizon + 2 * Bucket, vtime);
+    check_registers(port, tenant, "block then span walk, filed");
+    expect_select(port, tenant, vtime, 1'b0, 1'b1, 235, vtime);
+    expect_select(port, tenant, vtime, 1'b0, 1'b1, 238, vtime);
+    checks++;
+    if (last_walked[port] != 5) begin
+      error($sformatf("block then span walk: the model walked %0d entries", last_walked[port]));
+    end
+    check_registers(port, tenant, "block then span walk, walked");
+    expect_order(port, tenant, vtime, '{236, 237});
+  endtask
+
+  // A key filed into a bucket after a span walk comes behind the walked
+  // entries of that bucket, whatever its key
+  task automatic test_walk_filing_order();
+    int   port = 0;
+    int   tenant = 9;
+    tag_t vtime = 32'h0C00_0000;
+    tag_t start = vtime - 32'h20;
+    tag_t span = vtime + Horizon;
+
+    insert(port, tenant, 290, start, vtime + 32'h10, vtime);
+    insert(port, tenant, 291, start, span + 3 * Bucket + 32'h50, vtime);
+    insert(port, tenant, 292, start, span + 3 * Bucket + 32'h60, vtime);
+    insert(port, tenant, 293, start, span + 5 * Bucket, vtime);
+    expect_select(port, tenant, vtime, 1'b0, 1'b1, 290, vtime);
+    expect_select(port, tenant, vtime, 1'b0, 1'b1, 291, vtime);
+    insert(port, tenant, 294, start, span + 3 * Bucket + 32'h10, vtime);
+    check_registers(port, tenant, "filing after a walk");
+    expect_order(port, tenant, vtime, '{292, 294, 293});
+  endtask
+
+  // A spent select whose passes walk a span list and a block list between
+  // its set-asides
+  task automatic test_chain_walk();
+    int   port = 7;
+    int   tenant = 12;
+    tag_t vtime = 32'h6000_0000;
+    tag_t start = vtime - 32'h20;
+    int   nodes[4] = '{770, 771, 772, 773};
+    tag_t keys[4] = '{vtime + 32'h10, vtime + Horizon + 2 * Bucket, vtime + Block + 32'h20,
+                      vtime + Block + Horizon + 32'h30};
+    foreach (nodes[index]) begin
+      insert(port, tenant, nodes[index], start, keys[index], vtime);
+      set_allocated(port, nodes[index], index == 3);
+    end
+    check_registers(port, tenant, "walks in a chain, filed");
+    spent_select(port, tenant, vtime, 1'b0, '{770, 771, 772, 773}, 1'b1,
+                 '{vtime, vtime, vtime, vtime}, 1'b0, "walks in a chain");
+    check_registers(port, tenant, "walks in a chain, taken");
+  endtask
+
+  // Keys on both sides of a span boundary and of a block boundary
+  task automatic test_boundaries();
+    int   port = 1;
+    tag_t vtime = 32'h0A7E_0000;
+    tag_t start = vtime - 32'h20;
+
+    insert(port, 3, 240, start, 32'h0A7E_0010, vtime);
+    insert(port, 3, 244, start, 32'h0AC0_0000, vtime);
+    insert(port, 3, 241, start, 32'h0A80_0000, vtime);
+    insert(port, 3, 243, start, 32'h0ABF_FFFF, vtime);
+    insert(port, 3, 242, start, 32'h0A7F_FFFF, vtime);
+    insert(port, 3, 246, start, 32'h0A7E_0000, vtime);
+    insert(port, 3, 245, start, 32'h0A80_FFFF, vtime);
+    check_registers(port, 3, "span boundary, filed");
+    expect_order(port, 3, vtime, '{240, 246, 242, 241, 245, 243, 244});
+
+    vtime = 32'h0FFE_0000;
+    start = vtime - 32'h20;
+    insert(port, 4, 250, start, 32'h0FFE_0010, vtime);
+    insert(port, 4, 256, start, 32'h1800_0000, vtime);
+    insert(port, 4, 255, start, 32'h17FF_FFFF, vtime);
+    insert(port, 4, 251, start, 32'h1000_0000, vtime);
+    insert(port, 4, 254, start, 32'h1040_0000, vtime);
+    insert(port, 4, 253, start, 32'h103F_FFFF, vtime);
+    insert(port, 4, 257, start, 32'h1000_FFFF, vtime);
+    insert(port, 4, 252, start, 32'h0FFF_FFFF, vtime);
+    check_registers(port, 4, "block boundary, filed");
+    expect_select(port, 4, vtime, 1'b0, 1'b1, 250, vtime);
+    expect_select(port, 4, vtime, 1'b0, 1'b1, 252, vtime);
+    expect_select(port, 4, vtime, 1'b0, 1'b1, 251, vtime);
+    check_registers(port, 4, "block boundary, walked");
+    expect_order(port, 4, vtime, '{257, 253, 254, 255, 256});
+  endtask
+
+  // A base just below 2^32 with keys in the blocks after the wrap, the last
+  // of them 16 blocks ahead under the base's own block index. Then wait keys
+  // across the wrap, taken by raising the virtual time.
+  task automatic test_wrap_blocks();
+    int   port = 1;
+    tag_t vtime = 32'hFFFE_0000;
+    tag_t start = vtime - 32'h20;
+
+    insert(port, 5, 260, start, 32'hFFFE_0010, vtime);
+    insert(port, 5, 261, start, 32'h7FF0_0000, vtime);
+    insert(port, 5, 262, start, 32'h0000_0010, vtime);
+    insert(port, 5, 263, start, 32'hFFFF_FFF0, vtime);
+    insert(port, 5, 264, start, 32'h0800_0000, vtime);
+    insert(port, 5, 265, start, 32'h003F_0000, vtime);
+    insert(port, 5, 266, start, 32'h0040_0000, vtime);
+    insert(port, 5, 267, start, 32'h7000_0000, vtime);
+    check_registers(port, 5, "wrap, filed");
+    expect_order(port, 5, vtime, '{260, 263, 262, 265, 266, 264, 267, 261});
+
+    vtime = 32'hFFF8_0000;
+    insert(port, 6, 270, 32'hFFFA_0000, 32'hFFFA_0100, vtime);
+    insert(port, 6, 271, 32'h0100_0000, 32'h0100_0100, vtime);
+    insert(port, 6, 272, 32'h0900_0000, 32'h0900_0100, vtime);
+    insert(port, 6, 273, 32'hFFFF_0000, 32'hFFFF_0100, vtime);
+    check_registers(port, 6, "wrap, wait filed");
+    expect_select(port, 6, vtime, 1'b1, 1'b1, 270, 32'hFFFA_0000);
+    expect_select(port, 6, 32'hFFFA_0000, 1'b1, 1'b1, 273, 32'hFFFF_0000);
+    expect_select(port, 6, 32'hFFFF_0000, 1'b1, 1'b1, 271, 32'h0100_0000);
+    expect_select(port, 6, 32'h0100_0000, 1'b1, 1'b1, 272, 32'h0900_0000);
+    expect_select(port, 6, 32'h0900_0000, 1'b1, 1'b0, 0, 32'h0900_0000);
+  endtask
+
+  // Removal of the head, a middle node, the tail and the only node of a span
+  // list and of a block list, with an entry in a bucket holding the base
+  task automatic test_far_removals();
+    int   port = 0;
+    int   tenant = 5;
+    tag_t vtime = 32'h3000_0000;
+    tag_t start = vtime - 32'h20;
+    tag_t keys[2] = '{vtime + Horizon + 3 * Bucket, vtime + 2 * Block + 3 * Bucket};
+    int   order[$];
+    int   removed;
+    foreach (keys[kind]) begin
+      for (int position = 0; position < 4; position++) begin
+        removed = 281 + ((position == 3) ? 0 : position);
+        insert(port, tenant, 280, start, vtime + 32'h10, vtime);
+        for (int node = 0; node < ((position == 3) ? 1 : 3); node++) begin
+          insert(port, tenant, 281 + node, start, keys[kind] + tag_t'(32'h10 * node), vtime);
+        end
+        remove(port, removed, 1'b1);
+        check_registers(port, tenant, $sformatf("far removal %0d of list %0d", position, kind));
+        order = '{280};
+        for (int node = 0; node < ((position == 3) ? 1 : 3); node++) begin
+          if (281 + node != removed) order.push_back(281 + node);
+        end
+        expect_order(port, tenant, vtime, order);
+      end
+    end
   endtask
 
   // Keys on both sides of the tag wrap and of the horizon
@@ -788,8 +1237,9 @@ module ccd_calendar_tb #(
     int order[7] = '{0, 1, 2, 3, 4, 5, 6};
     int filing[7] = '{0, 6, 3, 5, 1, 4, 2};
 
-    // The first key sets the base. The last three go to the overflow list, and
-    // the middle two come back when the base reaches the bucket of key 3.
+    // The first key sets the base in the last span of the tag range, so the
+    // keys after the wrap go to the block list of block 0. Its walk files two
+    // into buckets and three into span lists.
     foreach (filing[index]) begin
       insert(5, 3, 500 + filing[index], vtime, keys[filing[index]], vtime);
     end
@@ -894,7 +1344,7 @@ module ccd_calendar_tb #(
     offer_gaps = 1'b1;
   endtask
 
-  // A select of port 3 walks a long overflow list while every other port runs
+  // A select of port 3 walks a long span list while every other port runs
   // insert and select pairs. The pairs must keep their rate of two turns.
   task automatic test_independent_ports();
     int       pairs = 12;
@@ -1062,8 +1512,8 @@ module ccd_calendar_tb #(
   // Late inserts put the node at the head of the ready late list whatever
   // its keys: into an empty calendar, which takes its base from the key,
   // ahead of entries filed behind the base, with keys ahead of the base and
-  // beyond the horizon, several in a row, and beside occupied buckets and an
-  // occupied overflow list
+  // beyond the horizon, several in a row, and beside occupied buckets, span
+  // lists and block lists
   task automatic test_late_insert();
     int   port = 6;
     tag_t vtime = 32'h4800_0000;
@@ -1075,7 +1525,7 @@ module ccd_calendar_tb #(
     check_registers(port, 0, "late insert into an empty calendar");
     state = u_dut.u_state.tenant_state[port][0][ccd_calendar_pkg::CAL_SEL_READY];
     checks++;
-    if (!state.late || state.map != '0 || state.overflow ||
+    if (!state.late || state.map != '0 || state.spans != '0 || state.blocks != '0 ||
         state.base != ccd_calendar_pkg::BASE_W'((vtime + 2 * Bucket) >> BUCKET_SHIFT)) begin
       error($sformatf("late insert into an empty calendar left late %0d map %h base %h",
                       state.late, state.map, state.base));
@@ -1105,8 +1555,25 @@ module ccd_calendar_tb #(
     insert(port, 4, 997, start, vtime + Horizon + 3 * Bucket, vtime);
     insert(port, 4, 998, start, vtime - 2 * Bucket, vtime);
     late_insert(port, 4, 999, start, vtime + 4 * Bucket, vtime);
-    check_registers(port, 4, "late insert beside buckets and overflow");
+    check_registers(port, 4, "late insert beside buckets and a span list");
     expect_order(port, 4, vtime, '{999, 998, 995, 996, 997});
+
+    insert(port, 6, 1005, start, vtime + 32'h10, vtime);
+    insert(port, 6, 1006, start, vtime + Horizon + 32'h20, vtime);
+    insert(port, 6, 1007, start, vtime + 2 * Block, vtime);
+    late_insert(port, 6, 1008, start, vtime + 3 * Block, vtime);
+    check_registers(port, 6, "late insert beside span and block lists");
+    expect_order(port, 6, vtime, '{1008, 1005, 1006, 1007});
+
+    // Buckets empty, span and block lists occupied
+    insert(port, 7, 1009, start, vtime + 32'h10, vtime);
+    insert(port, 7, 1010, start, vtime + Horizon + 5 * Bucket, vtime);
+    insert(port, 7, 1011, start, vtime + Block + 32'h30, vtime);
+    remove(port, 1009, 1'b1);
+    late_insert(port, 7, 1012, start, vtime + 5 * Bucket, vtime);
+    late_insert(port, 7, 1013, start, vtime - 3 * Bucket, vtime);
+    check_registers(port, 7, "late inserts beside span and block lists alone");
+    expect_order(port, 7, vtime, '{1013, 1012, 1010, 1011});
   endtask
 
   // Reinserts of the head, a middle node and the tail of a late list keep
@@ -1139,23 +1606,20 @@ module ccd_calendar_tb #(
   // next insert.
   function automatic void check_registers(int port, int tenant, string label);
     ccd_calendar_pkg::cal_state_t state;
-    logic [BUCKETS-1:0]            map;
+    string                        name;
     for (int calendar = 0; calendar < 2; calendar++) begin
       state = u_dut.u_state.tenant_state[port][tenant][calendar];
-      for (int bucket = 0; bucket < BUCKETS; bucket++) begin
-        map[bucket] = model.bucket_list[port][tenant][calendar][bucket].size() != 0;
-      end
-      check_field($sformatf("%s tenant %0d calendar %0d map", label, tenant, calendar), port,
-                  longint'(state.map), longint'(map));
-      check_field($sformatf("%s tenant %0d calendar %0d late", label, tenant, calendar), port,
-                  longint'(state.late),
+      name  = $sformatf("%s tenant %0d calendar %0d", label, tenant, calendar);
+      check_field({name, " map"}, port, longint'(state.map),
+                  longint'(model.bucket_map(port, tenant, calendar)));
+      check_field({name, " spans"}, port, longint'(state.spans),
+                  longint'(model.span_map(port, tenant, calendar)));
+      check_field({name, " blocks"}, port, longint'(state.blocks),
+                  longint'(model.block_map(port, tenant, calendar)));
+      check_field({name, " late"}, port, longint'(state.late),
                   longint'(model.late_list[port][tenant][calendar].size() != 0));
-      check_field($sformatf("%s tenant %0d calendar %0d overflow", label, tenant, calendar), port,
-                  longint'(state.overflow),
-                  longint'(model.overflow_list[port][tenant][calendar].size() != 0));
       if (!model.empty(port, tenant, calendar)) begin
-        check_field($sformatf("%s tenant %0d calendar %0d base", label, tenant, calendar), port,
-                    longint'(state.base),
+        check_field({name, " base"}, port, longint'(state.base),
                     longint'(model.base[port][tenant][calendar][TAG_W-1:BUCKET_SHIFT]));
       end
     end
@@ -1167,7 +1631,8 @@ module ccd_calendar_tb #(
   typedef enum int {
     MOVE_BUCKET,
     MOVE_LATE,
-    MOVE_OVERFLOW
+    MOVE_SPAN,
+    MOVE_BLOCK
   } move_list_e;
 
   // Position of the moved node in its list. Alone means that the node is
@@ -1181,8 +1646,8 @@ module ccd_calendar_tb #(
   } move_position_e;
 
   // A node of tenant 14 moves to tenant 15 with one insert. Tenant 14 holds
-  // the node in a bucket, its late list or its overflow list, with or
-  // without neighbours there. Tenant 15 is empty, or holds one entry Y in
+  // the node in a bucket, its late list, a span list or a block list, with
+  // or without neighbours there. Tenant 15 is empty, or holds one entry Y in
   // the list that has the same list number as the old one, and the node is
   // keyed to follow Y there. With into_wait set the node goes to the wait
   // calendar of tenant 15, which holds Y in the same bucket in both
@@ -1202,7 +1667,8 @@ module ccd_calendar_tb #(
     tag_t start = vtime - 32'h20;
     tag_t base_key = vtime + 5 * Bucket;
     tag_t late_key = vtime + 2 * Bucket;
-    tag_t far_key = base_key + Horizon + 3 * Bucket;
+    tag_t span_key = base_key + Horizon + 3 * Bucket;
+    tag_t block_key = base_key + 2 * Block;
     tag_t list_key;
     tag_t new_start;
     tag_t new_finish;
@@ -1220,12 +1686,13 @@ module ccd_calendar_tb #(
     moved = first_node + ((position == MOVE_MIDDLE) ? 1 : (position == MOVE_TAIL) ? 2 : 0);
     unique case (kind)
       MOVE_LATE:     list_key = late_key;
-      MOVE_OVERFLOW: list_key = far_key;
+      MOVE_SPAN:     list_key = span_key;
+      MOVE_BLOCK:    list_key = block_key;
       default:       list_key = base_key;
     endcase
 
-    // Old tenant. A late or overflow list needs an entry in a bucket to hold
-    // the base, and a bucket list gets one in bucket 7 unless the node is
+    // Old tenant. A late, span or block list needs an entry in a bucket to
+    // hold the base, and a bucket list gets one in bucket 7 unless the node is
     // alone.
     if (kind != MOVE_BUCKET) begin
       insert(port, from, anchor, start, base_key + 32'h10, vtime);
@@ -1237,8 +1704,9 @@ module ccd_calendar_tb #(
       insert(port, from, anchor, start, vtime + 7 * Bucket + 32'h10, vtime);
     end
 
-    // New tenant, holding Y alone in the list that matches the old one. A late
-    // or overflow list is left alone by removing the entry that set the base.
+    // New tenant, holding Y alone in the list that matches the old one. A
+    // late, span or block list is left alone by removing the entry that set
+    // the base.
     if (!target_empty) begin
       unique case (kind)
         MOVE_LATE: begin
@@ -1246,9 +1714,9 @@ module ccd_calendar_tb #(
           insert(port, to, other, start, late_key + 32'h80, vtime);
           remove(port, blocker, 1'b1);
         end
-        MOVE_OVERFLOW: begin
+        MOVE_SPAN, MOVE_BLOCK: begin
           insert(port, to, blocker, start, base_key, vtime);
-          insert(port, to, other, start, far_key + 32'h80, vtime);
+          insert(port, to, other, start, list_key + 32'h80, vtime);
           remove(port, blocker, 1'b1);
         end
         default: begin
@@ -1280,12 +1748,14 @@ module ccd_calendar_tb #(
     check_registers(port, to, {label, ", after"});
 
     // Old tenant: late entries first, then the buckets from the base, then the
-    // overflow entries, each list in filing order
-    if (kind == MOVE_OVERFLOW) left_order.push_back(anchor);
+    // span and block lists, each list in filing order
+    if (kind inside {MOVE_SPAN, MOVE_BLOCK}) left_order.push_back(anchor);
     for (int node = 0; node < nodes; node++) begin
       if (first_node + node != moved) left_order.push_back(first_node + node);
     end
-    if (kind != MOVE_OVERFLOW && position != MOVE_ALONE) left_order.push_back(anchor);
+    if (!(kind inside {MOVE_SPAN, MOVE_BLOCK}) && position != MOVE_ALONE) begin
+      left_order.push_back(anchor);
+    end
     foreach (left_order[index]) begin
       expect_select(port, from, vtime, 1'b1, 1'b1, left_order[index], vtime);
     end
@@ -1317,7 +1787,7 @@ module ccd_calendar_tb #(
   task automatic test_moves();
     int first_checks = checks;
     int first_errors = errors;
-    move_list_e     kinds[3] = '{MOVE_BUCKET, MOVE_LATE, MOVE_OVERFLOW};
+    move_list_e     kinds[4] = '{MOVE_BUCKET, MOVE_LATE, MOVE_SPAN, MOVE_BLOCK};
     move_position_e positions[4] = '{MOVE_HEAD, MOVE_MIDDLE, MOVE_TAIL, MOVE_ONLY};
     foreach (kinds[kind]) begin
       foreach (positions[position]) begin
@@ -1329,7 +1799,7 @@ module ccd_calendar_tb #(
     test_move_case(MOVE_BUCKET, MOVE_ALONE, 1'b0);
     test_move_case(MOVE_BUCKET, MOVE_MIDDLE, 1'b0, 1'b1);
     test_move_case(MOVE_BUCKET, MOVE_ALONE, 1'b0, 1'b1);
-    $display("tenant moves: 28 cases, %0d checks, %0d errors", checks - first_checks,
+    $display("tenant moves: 36 cases, %0d checks, %0d errors", checks - first_checks,
              errors - first_errors);
   endtask
 
@@ -1348,7 +1818,7 @@ module ccd_calendar_tb #(
     $display("ccd_calendar_tb seed=%0d operations=%0d", seed, operations);
 
     model = new();
-    watchdog_cycles = 40_000 + 20 * longint'(operations);
+    watchdog_cycles = 250_000 + 20 * longint'(operations);
     random_left = 0;
     tcs_cal_req_valid = '0;
     tcs_cal_req = '0;
@@ -1356,6 +1826,8 @@ module ccd_calendar_tb #(
     pck_cal_tcont_has = '0;
     foreach (allocated_percent[port]) allocated_percent[port] = 40;
     most_queued_ports = 0;
+    least_margin = 1 << 30;
+    foreach (final_wheel[port]) final_wheel[port] = -1;
     for (int port = 0; port < PORTS; port++) begin
       for (int index = 0; index < PoolSize; index++) begin
         pool[port][index] = (index == 0) ?
@@ -1389,8 +1861,17 @@ module ccd_calendar_tb #(
     test_late_keep();
     test_moved_base();
     test_wait_late();
-    test_walk_late();
+    test_span_order();
+    test_span_walk();
+    test_span_walk_base();
+    test_own_block();
+    test_own_block_low();
+    test_block_then_span();
+    test_walk_filing_order();
+    test_boundaries();
     test_wrap();
+    test_wrap_blocks();
+    test_far_removals();
     test_throughput();
     test_select_rate(1'b0);
     test_select_rate(1'b1);
@@ -1398,14 +1879,31 @@ module ccd_calendar_tb #(
     test_chain_asides();
     test_chain_raise();
     test_chain_behind_insert();
+    test_chain_walk();
     test_moves();
+    foreach (spike_turns[kind]) test_walk_spike(spike_e'(kind), spike_turns[kind], spike_limit[kind]);
     drain();
-    $display("directed cases done, %0d checks, %0d errors, %0d late filings by a walk", checks,
-             errors, model.late_walk_filed);
+    $display("directed cases done in %0d cycles, %0d checks, %0d errors, %0d keys filed under the base's block index",
+             cycle, checks, errors, model.own_block_filed);
+    foreach (spike_turns[kind]) begin
+      $display("walk spike: %0d equal keys, %s, the walking select answered in turn %0d, limit %0d",
+               SpikeNodes, spike_e'(kind), spike_turns[kind], spike_limit[kind]);
+    end
 
+    // Keys of the random stream stay well inside half the tag range of every
+    // base, so that a key wrapped past it would show as one too far away
+    directed_span_walks   = model.span_walks;
+    directed_block_walks  = model.block_walks;
+    directed_block_filed  = model.block_filed;
+    model.farthest_key    = 0;
     flags_random = 1'b1;
     random_left = operations;
     drain();
+    checks++;
+    if (model.farthest_key >= RandomReach) begin
+      error($sformatf("a random key was filed %h from its base, at or beyond %h",
+                      model.farthest_key, RandomReach));
+    end
 
     for (int port = 0; port < PORTS; port++) begin
       for (int tenant = 0; tenant < TENANTS; tenant++) begin
@@ -1420,8 +1918,12 @@ module ccd_calendar_tb #(
              responses_by_op[CAL_INSERT], responses_by_op[CAL_REMOVE],
              responses_by_op[CAL_REINSERT], responses_by_op[CAL_SELECT], found_selects,
              empty_selects);
-    $display("model: %0d overflow filings, %0d late filings (%0d by a walk), %0d returns",
-             model.overflow_filed, model.late_filed, model.late_walk_filed, model.walk_returns);
+    $display("model: %0d span list filings, %0d block list filings, %0d late filings",
+             model.span_filed, model.block_filed, model.late_filed);
+    $display("model: %0d span walks and %0d block walks in the random stream, %0d entries walked",
+             model.span_walks - directed_span_walks, model.block_walks - directed_block_walks,
+             model.walk_returns);
+    $display("model: farthest random key %h from its base", model.farthest_key);
     $display("model: %0d wait moves, %0d raises", model.wait_moves, model.vtime_raises);
     $display("steps: %0d with a base move, %0d with a wait check, %0d cancelled by a due entry",
              based_steps, checked_steps, cancelled_steps);
@@ -1434,8 +1936,13 @@ module ccd_calendar_tb #(
     $display("tenant moves: %0d unlinked from another tenant, %0d into a list of that number,",
              cross_moves, cross_same_lists);
     $display("tenant moves: %0d in the random stream", random_moves);
-    if (errors == 0 && checks > 8 * operations && model.walk_returns > 0 && refused_offers > 0 &&
-        model.late_filed > 0 && model.late_walk_filed > 0 && late_heads > 0 && late_checks > 0 &&
+    $display("turn limits: %0d answers checked, least margin %0d, most turns %0d (%0d with a walk)",
+             bound_checks, least_margin, most_turns, most_walked_turns);
+    if (errors == 0 && model.rule_errors == 0 && checks > 8 * operations &&
+        model.walk_returns > 0 && refused_offers > 0 && model.own_block_filed > 0 &&
+        model.span_walks > directed_span_walks && model.block_walks > directed_block_walks &&
+        model.block_filed > directed_block_filed && bound_checks > 0 &&
+        model.late_filed > 0 && late_heads > 0 && late_checks > 0 &&
         late_keeps > 0 && late_prepends > 0 && late_random > 0 && model.vtime_raises > 0 && most_queued_ports > 1 &&
         based_steps > 0 && checked_steps > 0 && cancelled_steps > 0 && chains_aside > 0 &&
         chains_empty > 0 && chains_aside > chains_empty && longest_chain > 2 &&
