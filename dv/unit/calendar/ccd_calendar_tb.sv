@@ -16,7 +16,7 @@ module ccd_calendar_tb #(
   localparam int Bucket = 1 << BUCKET_SHIFT;
   localparam int AnswerLatency = 7;
   localparam int SpikeNodes = 1000;
-  localparam int RandomReach = 14 * Block;
+  localparam int RandomReach = 11 * Block;
 
   logic                                clk;
   logic                                rst_n;
@@ -343,7 +343,10 @@ module ccd_calendar_tb #(
 
   // Key offsets cluster near the virtual time, and reach the span lists of
   // its block and the block lists of later blocks, with keys close to both
-  // sides of a span or block boundary
+  // sides of a span or block boundary. Far offsets stay within 2^29, as tags
+  // do (Interface Specification, section 20). A request made before a raise
+  // can leave a base that far behind the raised virtual time, and larger
+  // offsets would then put keys half the tag range from it.
   function automatic tag_t random_offset(tag_t vtime);
     tag_t boundary;
     unique case ($urandom_range(
@@ -352,7 +355,7 @@ module ccd_calendar_tb #(
       0, 1, 2: return tag_t'($urandom_range(8 * Bucket, 0)) - tag_t'(2 * Bucket);
       3: return tag_t'($urandom_range(3 * Horizon, 0)) - tag_t'(Horizon);
       4: return tag_t'($urandom_range(Block, 0));
-      5: return tag_t'($urandom_range(10 * Block, 0));
+      5: return tag_t'($urandom_range(4 * Block, 0));
       6: return tag_t'($urandom_range(Bucket, 0));
       7: return -tag_t'($urandom_range(4 * Bucket, 0));
       8, 9: begin
@@ -393,7 +396,7 @@ module ccd_calendar_tb #(
     request.key_finish = request.key_start + tag_t'($urandom_range(4 * Bucket, 1024));
     unique case ($urandom_range(19, 0))
       0, 1:    request.key_finish = request.key_start + tag_t'($urandom_range(2 * Horizon, 0));
-      2:       request.key_finish = request.key_start + tag_t'($urandom_range(2 * Block, 0));
+      2:       request.key_finish = request.key_start + tag_t'($urandom_range(Block, 0));
       default: ;
     endcase
     choice = $urandom_range(99, 0);
@@ -548,10 +551,12 @@ module ccd_calendar_tb #(
                           (u_dut.uop_s3.kind inside {ccd_calendar_pkg::UOP_MOVE, ccd_calendar_pkg::UOP_POP}) && !u_dut.check_due_s3);
       checked_steps += int'(u_dut.uop_s3.wait_check && !u_dut.check_due_s3);
       cancelled_steps += int'(u_dut.check_due_s3);
-      late_heads += int'(u_dut.stage_s3.info.list.late && !u_dut.check_due_s3 &&
+      late_heads += int'((u_dut.stage_s3.info.list.kind == ccd_calendar_pkg::LIST_LATE) &&
+                         !u_dut.check_due_s3 &&
                          (u_dut.uop_s3.kind inside {ccd_calendar_pkg::UOP_MOVE,
                                                     ccd_calendar_pkg::UOP_POP}));
-      late_checks += int'(u_dut.uop_s3.wait_check && u_dut.uop_s3.wait_list.late);
+      late_checks += int'(u_dut.uop_s3.wait_check &&
+                          (u_dut.uop_s3.wait_list.kind == ccd_calendar_pkg::LIST_LATE));
       late_keeps += int'(u_dut.keep_s3);
       late_inserts += int'(u_dut.insert_s3 && u_dut.uop_s3.late);
       cross_moves += int'(u_dut.unlink_s3 && u_dut.insert_s3 &&
