@@ -90,6 +90,7 @@ module ccd_calendar_tb #(
   typedef struct {
     cal_resp_t          response;
     logic [TENANTS-1:0] occupied;
+    logic [TENANTS-1:0] touched;
   } expected_t;
 
   typedef struct {
@@ -142,6 +143,8 @@ module ccd_calendar_tb #(
   int                directed_span_walks;
   int                directed_block_walks;
   int                directed_block_filed;
+  logic [TENANTS-1:0] touched       [PORTS];
+  int                register_checks;
 
   function automatic void error(string message);
     errors++;
@@ -174,6 +177,7 @@ module ccd_calendar_tb #(
     for (int tenant = 0; tenant < TENANTS; tenant++) begin
       entry.occupied[tenant] = model.occupied(port, tenant);
     end
+    entry.touched = touched[port];
     expected[port].push_back(entry);
   endfunction
 
@@ -186,6 +190,11 @@ module ccd_calendar_tb #(
     int            port = int'(request.port);
     tag_t          vtime = request.vtime;
     int            far_entries = model.far_entries(port, int'(request.tenant));
+    touched[port] = '0;
+    touched[port][request.tenant] = 1'b1;
+    if (request.op != CAL_SELECT && model.linked[port][request.tcont]) begin
+      touched[port][model.node_tenant[port][request.tcont]] = 1'b1;
+    end
     model.cost_walked = 0;
     model.cost_moved  = 0;
     model.cost_asides = 0;
@@ -291,7 +300,8 @@ module ccd_calendar_tb #(
   endfunction
 
   function automatic void check_response();
-    expected_t entry;
+    expected_t          entry;
+    logic [TENANTS-1:0] later;
     int        port = int'(cal_tcs_resp.port);
     if (expected[port].size() == 0) begin
       error($sformatf("port %0d response without a request", port));
@@ -328,6 +338,18 @@ module ccd_calendar_tb #(
     end
     last_response[port] = cal_tcs_resp;
     completed[port]++;
+
+    // The last step of the request has written the registers, and no step
+    // of a request taken after it has issued, so the calendars of each tenant
+    // it touched that no later request touches must match the model
+    later = '0;
+    foreach (expected[port][index]) later |= expected[port][index].touched;
+    for (int tenant = 0; tenant < TENANTS; tenant++) begin
+      if (entry.touched[tenant] && !later[tenant]) begin
+        check_registers(port, tenant, "after the answer");
+        register_checks++;
+      end
+    end
   endfunction
 
   // ===========================================================================
@@ -1943,10 +1965,11 @@ module ccd_calendar_tb #(
     $display("tenant moves: %0d in the random stream", random_moves);
     $display("turn limits: %0d answers checked, least margin %0d, most turns %0d (%0d with a walk)",
              bound_checks, least_margin, most_turns, most_walked_turns);
+    $display("registers: %0d tenants compared after a final answer", register_checks);
     if (errors == 0 && model.rule_errors == 0 && checks > 8 * operations &&
         model.walk_returns > 0 && refused_offers > 0 && model.own_block_filed > 0 &&
         model.span_walks > directed_span_walks && model.block_walks > directed_block_walks &&
-        model.block_filed > directed_block_filed && bound_checks > 0 &&
+        model.block_filed > directed_block_filed && bound_checks > 0 && register_checks > 0 &&
         model.late_filed > 0 && late_heads > 0 && late_checks > 0 &&
         late_keeps > 0 && late_prepends > 0 && late_random > 0 && model.vtime_raises > 0 && most_queued_ports > 1 &&
         based_steps > 0 && checked_steps > 0 && cancelled_steps > 0 && chains_aside > 0 &&
