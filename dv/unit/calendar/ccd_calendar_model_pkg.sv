@@ -56,7 +56,7 @@ package ccd_calendar_model_pkg;
     // Statistics of what the stream reached
     int         span_filed;
     int         block_filed;
-    int         own_block_filed;
+    int         own_block_walks;
     int         late_filed;
     int         late_prepends;
     int         late_keeps;
@@ -240,7 +240,6 @@ package ccd_calendar_model_pkg;
         if (from_walk) rule_error($sformatf("walked key %h is beyond the block of %h", key, origin));
         link(port, tenant, calendar, tcont, LIST_BLOCK, block_of(key));
         block_filed++;
-        own_block_filed += int'(block_of(key) == block_of(origin));
       end
     endfunction
 
@@ -358,6 +357,7 @@ package ccd_calendar_model_pkg;
         for (int ahead = 1; ahead <= Blocks && !found; ahead++) begin
           if (block_list[port][tenant][calendar][(block_of(origin)+ahead)%Blocks].size() != 0) begin
             base[port][tenant][calendar] = ((origin >> BlockShift) + tag_t'(ahead)) << BlockShift;
+            own_block_walks += int'(ahead == Blocks);
             walk(port, tenant, calendar, LIST_BLOCK, (block_of(origin) + ahead) % Blocks);
             found = 1;
           end

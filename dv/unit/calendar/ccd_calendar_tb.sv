@@ -985,6 +985,18 @@ module ccd_calendar_tb #(
     insert(port, tenant, 234, start, 32'h1000_0000, vtime);
     check_registers(port, tenant, "own block index from 0x0001_0000");
     expect_order(port, tenant, vtime, '{232, 234, 233});
+
+    // Alone in the list of the base block's own index, the key is reached
+    // by a base move of 16 blocks, in the ready and in the wait calendar
+    insert(port, tenant, 232, start, 32'h0001_0020, vtime);
+    insert(port, tenant, 233, start, 32'h8000_0010, vtime);
+    check_registers(port, tenant, "own block index alone");
+    expect_order(port, tenant, vtime, '{232, 233});
+    insert(port, tenant, 235, 32'h0001_0040, 32'h0002_0000, vtime - 32'h100);
+    insert(port, tenant, 236, 32'h8000_0020, 32'h8001_0000, vtime - 32'h100);
+    check_registers(port, tenant, "own block index alone, wait");
+    expect_select(port, tenant, vtime - 32'h100, 1'b1, 1'b1, 235, 32'h0001_0040);
+    expect_select(port, tenant, 32'h0001_0040, 1'b1, 1'b1, 236, 32'h8000_0020);
   endtask
 
   // A key exactly 16 blocks ahead has the block index of the base, and is
@@ -1910,8 +1922,8 @@ module ccd_calendar_tb #(
     test_moves();
     foreach (spike_turns[kind]) test_walk_spike(spike_e'(kind), spike_turns[kind], spike_limit[kind]);
     drain();
-    $display("directed cases done in %0d cycles, %0d checks, %0d errors, %0d keys filed under the base's block index",
-             cycle, checks, errors, model.own_block_filed);
+    $display("directed cases done in %0d cycles, %0d checks, %0d errors, %0d base moves of 16 blocks",
+             cycle, checks, errors, model.own_block_walks);
     foreach (spike_turns[kind]) begin
       $display("walk spike: %0d equal keys, %s, the walking select answered in turn %0d, limit %0d",
                SpikeNodes, spike_e'(kind), spike_turns[kind], spike_limit[kind]);
@@ -1967,7 +1979,7 @@ module ccd_calendar_tb #(
              bound_checks, least_margin, most_turns, most_walked_turns);
     $display("registers: %0d tenants compared after a final answer", register_checks);
     if (errors == 0 && model.rule_errors == 0 && checks > 8 * operations &&
-        model.walk_returns > 0 && refused_offers > 0 && model.own_block_filed > 0 &&
+        model.walk_returns > 0 && refused_offers > 0 && model.own_block_walks > 1 &&
         model.span_walks > directed_span_walks && model.block_walks > directed_block_walks &&
         model.block_filed > directed_block_filed && bound_checks > 0 && register_checks > 0 &&
         model.late_filed > 0 && late_heads > 0 && late_checks > 0 &&
