@@ -143,8 +143,10 @@ module ccd_calendar_tb #(
   int                directed_span_walks;
   int                directed_block_walks;
   int                directed_block_filed;
-  logic [TENANTS-1:0] touched       [PORTS];
   int                register_checks;
+
+  // Tenants whose calendars the request last predicted on each port can change
+  logic [TENANTS-1:0] touched[PORTS];
 
   function automatic void error(string message);
     errors++;
