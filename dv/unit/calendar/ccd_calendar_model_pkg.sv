@@ -62,7 +62,7 @@ package ccd_calendar_model_pkg;
     int         late_keeps;
     int         span_walks;
     int         block_walks;
-    int         walk_returns;
+    int         walked_entries;
     int         wait_moves;
     int         vtime_raises;
     int         set_asides;
@@ -312,7 +312,7 @@ package ccd_calendar_model_pkg;
         if (kind == LIST_SPAN && node_kind[port][entries[entry]] != LIST_BUCKET) begin
           rule_error($sformatf("span walk left node %0d out of the buckets", entries[entry]));
         end
-        walk_returns++;
+        walked_entries++;
         cost_walked++;
       end
     endfunction

@@ -1963,7 +1963,7 @@ module ccd_calendar_tb #(
              model.span_filed, model.block_filed, model.late_filed);
     $display("model: %0d span walks and %0d block walks in the random stream, %0d entries walked",
              model.span_walks - directed_span_walks, model.block_walks - directed_block_walks,
-             model.walk_returns);
+             model.walked_entries);
     $display("model: farthest random key %h from its base", model.farthest_key);
     $display("model: %0d wait moves, %0d raises", model.wait_moves, model.vtime_raises);
     $display("steps: %0d with a base move, %0d with a wait check, %0d cancelled by a due entry",
@@ -1981,7 +1981,7 @@ module ccd_calendar_tb #(
              bound_checks, least_margin, most_turns, most_walked_turns);
     $display("registers: %0d tenants compared after a final answer", register_checks);
     if (errors == 0 && model.rule_errors == 0 && checks > 8 * operations &&
-        model.walk_returns > 0 && refused_offers > 0 && model.own_block_walks > 1 &&
+        model.walked_entries > 0 && refused_offers > 0 && model.own_block_walks > 1 &&
         model.span_walks > directed_span_walks && model.block_walks > directed_block_walks &&
         model.block_filed > directed_block_filed && bound_checks > 0 && register_checks > 0 &&
         model.late_filed > 0 && late_heads > 0 && late_checks > 0 &&
