@@ -232,6 +232,24 @@ package ccd_tb_plan_pkg;
     localparam int WALK_RATE_FIRST = 1088;
     localparam int WALK_STEP = 60;
 
+    // Tenant 0 with WALK_HEAVY T-CONTs of weight 64 and WALK_LIGHT of weight
+    // 1, all enabled and reporting, and no poll
+    static function ccd_port_cfg overflow_walk_common(int round);
+      ccd_port_cfg c;
+      c = common();
+      foreach (c.tenant[t]) c.tenant[t].weight = 6'd7;
+      c.port.grain       = 16'd64;
+      c.port.max_alloc   = 16'(round);
+      c.port.poll_budget = 8'd0;
+      for (int m = 0; m < WALK_HEAVY + WALK_LIGHT; m++) begin
+        c.tcont[m].enable    = 1'b1;
+        c.tcont[m].reporting = 1'b1;
+        c.tcont[m].tenant    = 4'd0;
+        c.tcont[m].weight_na = (m < WALK_HEAVY) ? 6'd63 : 6'd0;
+      end
+      return c;
+    endfunction
+
     // Tenant 0 holds two weight-64 T-CONTs with 2,048 non-assured words a
     // frame and 1,020 weight-1 T-CONTs, all backlogged. With a step, the
     // weight-1 rates rise by that many words a T-CONT from 1,088 words, and
@@ -243,23 +261,12 @@ package ccd_tb_plan_pkg;
     // step every weight-1 rate is 8,192 words and their keys are equal.
     static function ccd_port_cfg overflow_walk(int round, int step);
       ccd_port_cfg c;
-      c = common();
-      foreach (c.tenant[t]) c.tenant[t].weight = 6'd7;
-      c.port.grain       = 16'd64;
-      c.port.max_alloc   = 16'(round);
-      c.port.poll_budget = 8'd0;
+      c = overflow_walk_common(round);
       for (int m = 0; m < WALK_HEAVY + WALK_LIGHT; m++) begin
-        c.tcont[m].enable     = 1'b1;
-        c.tcont[m].reporting  = 1'b1;
-        c.tcont[m].tenant     = 4'd0;
         c.tcont[m].besteffort = 16'd0;
-        if (m < WALK_HEAVY) begin
-          c.tcont[m].weight_na  = 6'd63;
-          c.tcont[m].nonassured = 16'd2048;
-        end else begin
-          c.tcont[m].weight_na  = 6'd0;
-          c.tcont[m].nonassured = (step > 0) ? 16'(WALK_RATE_FIRST + step * (m - WALK_HEAVY)) : 16'd8192;
-        end
+        if (m < WALK_HEAVY) c.tcont[m].nonassured = 16'd2048;
+        else if (step > 0) c.tcont[m].nonassured = 16'(WALK_RATE_FIRST + step * (m - WALK_HEAVY));
+        else c.tcont[m].nonassured = 16'd8192;
       end
       return c;
     endfunction
@@ -270,18 +277,10 @@ package ccd_tb_plan_pkg;
     // overhead.
     static function ccd_port_cfg overflow_walk_spread(int round);
       ccd_port_cfg c;
-      c = common();
-      foreach (c.tenant[t]) c.tenant[t].weight = 6'd7;
+      c = overflow_walk_common(round);
       foreach (c.profile[j]) c.profile[j].overhead = 8'd32;
-      c.port.grain       = 16'd64;
-      c.port.max_alloc   = 16'(round);
-      c.port.poll_budget = 8'd0;
       for (int m = 0; m < WALK_HEAVY + WALK_LIGHT; m++) begin
-        c.tcont[m].enable     = 1'b1;
-        c.tcont[m].reporting  = 1'b1;
-        c.tcont[m].tenant     = 4'd0;
-        c.tcont[m].weight_na  = (m < WALK_HEAVY) ? 6'd63 : 6'd0;
-        c.tcont[m].weight_be  = (m < WALK_HEAVY) ? 6'd63 : 6'd0;
+        c.tcont[m].weight_be  = c.tcont[m].weight_na;
         c.tcont[m].nonassured = 16'($urandom_range(3000, 16));
         c.tcont[m].besteffort = 16'($urandom_range(1000, 0));
       end
