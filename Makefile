@@ -81,6 +81,7 @@ TEST.frame_seq       := ccd_frame_seq_tb   dv/unit/frame_seq/ccd_frame_seq_tb.f 
 TEST.model           := ccd_model_tb       dv/unit/model/ccd_model_tb.f +frames=600
 TEST.model_share     := ccd_model_tb       dv/unit/model/ccd_model_tb.f +share
 TEST.model_budget    := ccd_model_tb       dv/unit/model/ccd_model_tb.f +budget
+TEST.model_calendar  := ccd_model_calendar_tb dv/unit/model/ccd_model_calendar_tb.f
 TEST.model_lag       := ccd_model_lag_tb   dv/unit/model/ccd_model_lag_tb.f +seed=1 +frames=24
 TEST.model_lag_r32_g32 := ccd_model_lag_tb dv/unit/model/ccd_model_lag_tb.f +seed=1 +frames=24 +round=32 +grain=32
 TEST.model_lag_budget56 := ccd_model_lag_tb dv/unit/model/ccd_model_lag_tb.f +seed=1 +frames=24 +assured=200 +light=300 +overhead=24

@@ -155,6 +155,9 @@
     rw = 0;
     cut_dispatches = 0;
     cut_takes      = 0;
+    st.last_walk_moves  = 0;
+    st.last_walk_steps  = 0;
+    st.last_walk_select = 0;
 
     // -------------------------------------------------------------------------
     // Boundary: tenant clamps and tokens

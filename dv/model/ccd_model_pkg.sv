@@ -29,10 +29,18 @@ package ccd_model_pkg;
   localparam int CalReady = 0;
   localparam int CalWait = 1;
   localparam int Calendars = 2 * TENANTS;
-  localparam int CalLists = BUCKETS + 2;
-  localparam int OverflowList = BUCKETS;
-  localparam int LateList = BUCKETS + 1;
-  localparam int Horizon = BUCKETS << BUCKET_SHIFT;
+
+  // Buckets of one span, span lists of one block, block lists, late list
+  localparam int SpanShift = BUCKET_SHIFT + BUCKET_IDX_W;
+  localparam int SpanIndexBits = 5;
+  localparam int Spans = 1 << SpanIndexBits;
+  localparam int BlockShift = SpanShift + SpanIndexBits;
+  localparam int BlockIndexBits = 4;
+  localparam int Blocks = 1 << BlockIndexBits;
+  localparam int SpanList = BUCKETS;
+  localparam int BlockList = SpanList + Spans;
+  localparam int LateList = BlockList + Blocks;
+  localparam int CalLists = LateList + 1;
   localparam int TagOne = 1 << TAG_FRAC;
 
   localparam int HistSlots = 8;
@@ -225,7 +233,8 @@ package ccd_model_pkg;
 
     // scheduler events, counted for the tests that must reach them
     int ev_overflow;
-    int ev_base_wrap;
+    int ev_span_move;
+    int ev_block_wrap;
     int ev_tag_wrap;
     int ev_aside;
     int ev_dispatch;
@@ -237,6 +246,13 @@ package ccd_model_pkg;
     int ev_walk_moves;
     int ev_walk_steps;
     int ev_walk_longest;
+    int ev_walk_select;
+    int ev_block;
+
+    // walks of the last build, and the most entries one select walked in it
+    int last_walk_moves;
+    int last_walk_steps;
+    int last_walk_select;
 
     // set-asides, holds and the T-CONTs kept at the last hold, by tenant
     int aside_tenant[TENANTS];
@@ -302,7 +318,8 @@ package ccd_model_pkg;
       quiet_placed    = 0;
       quiet_deferred  = 0;
       ev_overflow     = 0;
-      ev_base_wrap    = 0;
+      ev_span_move    = 0;
+      ev_block_wrap   = 0;
       ev_tag_wrap     = 0;
       ev_aside        = 0;
       ev_dispatch     = 0;
@@ -314,6 +331,11 @@ package ccd_model_pkg;
       ev_walk_moves   = 0;
       ev_walk_steps   = 0;
       ev_walk_longest = 0;
+      ev_walk_select  = 0;
+      ev_block        = 0;
+      last_walk_moves  = 0;
+      last_walk_steps  = 0;
+      last_walk_select = 0;
       last_capacity   = 0;
       last_budget     = 0;
       last_dispatches = 0;
@@ -324,6 +346,7 @@ package ccd_model_pkg;
 
   endclass
 
+  `include "ccd_model_calendar.svh"
   `include "ccd_model_port.svh"
 
   // ===========================================================================
@@ -579,15 +602,22 @@ package ccd_model_pkg;
       be = port_model[port].st.tc[tcont].offer_be;
     endfunction
 
-    // Scheduler events since reset: overflow, base_wrap, tag_wrap, aside, dispatch, clamp,
-    // hold, sit_out, kept (a pass reinsert left in its place in a late list),
-    // walk (base moves with a non-empty overflow list) and walk_step (overflow
-    // entries those moves examined), and walk_longest, the longest list walked
+    // Scheduler events since reset: overflow (insertions into a span or a
+    // block list) and block (into a block list), span_move (base moves into
+    // another span), block_wrap (base moves to a block list whose index is at
+    // or below that of the base's block), tag_wrap, aside, dispatch, clamp, hold, sit_out, kept (a
+    // pass reinsert left in its place in a late list), walk (span and block
+    // lists walked) and walk_step (entries those walks moved), walk_longest,
+    // the longest list walked, and walk_select, the most entries walked by
+    // one select
     function int events(int port, string name);
       if (!port_ok(port)) return 0;
       case (name)
         "overflow":     return port_model[port].st.ev_overflow;
-        "base_wrap":    return port_model[port].st.ev_base_wrap;
+        "block":        return port_model[port].st.ev_block;
+        "walk_select":  return port_model[port].st.ev_walk_select;
+        "span_move":    return port_model[port].st.ev_span_move;
+        "block_wrap":   return port_model[port].st.ev_block_wrap;
         "tag_wrap":     return port_model[port].st.ev_tag_wrap;
         "aside":        return port_model[port].st.ev_aside;
         "dispatch":     return port_model[port].st.ev_dispatch;
@@ -602,6 +632,24 @@ package ccd_model_pkg;
         default:        $fatal(1, "model: no event named %s", name);
       endcase
       return 0;
+    endfunction
+
+    // Walks of the last build of a port: lists walked, entries walked and the
+    // most entries walked by one select
+    function void build_walks(int port, output int moves, output int steps, output int most);
+      moves = 0;
+      steps = 0;
+      most  = 0;
+      if (!port_ok(port)) return;
+      moves = port_model[port].st.last_walk_moves;
+      steps = port_model[port].st.last_walk_steps;
+      most  = port_model[port].st.last_walk_select;
+    endfunction
+
+    // Entries of the span and block lists of a tenant's ready or wait calendar
+    function int overflow_entries(int port, int tenant, int kind);
+      if (!port_ok(port) || tenant < 0 || tenant >= TENANTS) return 0;
+      return cal_overflow_size(port_model[port].st, 2 * tenant + kind);
     endfunction
 
     // Events of one tenant since reset: aside, hold, and held, the T-CONTs

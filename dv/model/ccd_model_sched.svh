@@ -50,129 +50,12 @@
   endfunction
 
   // ===========================================================================
-  // Calendar
-  // ===========================================================================
-
-  local function int bucket_index(tag_t key);
-    return int'(key[BUCKET_SHIFT+:BUCKET_IDX_W]);
-  endfunction
-
-  // A key behind the base goes to the end of the late list, which comes
-  // before every bucket
-  local function void cal_file(int c, int i);
-    tag_t key;
-    int   list;
-    key          = st.tc[i].cal_key;
-    st.tc[i].cal = c;
-    if (!tag_le(st.cal_base[c], key)) list = LateList;
-    else if (key - st.cal_base[c] >= tag_t'(Horizon)) begin
-      list = OverflowList;
-      st.ev_overflow++;
-    end else list = bucket_index(key);
-    st.cal_q[c*CalLists+list].push_back(i);
-    st.tc[i].cal_list = list;
-  endfunction
-
-  local function void cal_insert(int c, int i, tag_t key);
-    if (st.cal_count[c] == 0) st.cal_base[c] = key & ~tag_t'((1 << BUCKET_SHIFT) - 1);
-    st.tc[i].cal_key = key;
-    cal_file(c, i);
-    st.cal_count[c]++;
-    st.tc[i].place = ((c % 2) == CalReady) ? PLACE_READY : PLACE_WAIT;
-  endfunction
-
-  // Close put-back: head of the ready late list whatever the key, with the
-  // base set first when the calendar is empty
-  local function void cal_put_head(int t, int i);
-    int c;
-    c = 2 * t + CalReady;
-    if (st.cal_count[c] == 0) st.cal_base[c] = st.tc[i].f & ~tag_t'((1 << BUCKET_SHIFT) - 1);
-    st.tc[i].cal_key = st.tc[i].f;
-    st.tc[i].cal = c;
-    st.cal_q[c*CalLists+LateList].push_front(i);
-    st.tc[i].cal_list = LateList;
-    st.cal_count[c]++;
-    st.tc[i].place = PLACE_READY;
-  endfunction
-
-  local function void cal_remove(int i);
-    int c;
-    int q;
-    c = st.tc[i].cal;
-    if (c < 0) return;
-    q = c * CalLists + st.tc[i].cal_list;
-    for (int n = 0; n < st.cal_q[q].size(); n++) begin
-      if (st.cal_q[q][n] == i) begin
-        st.cal_q[q].delete(n);
-        break;
-      end
-    end
-    st.cal_count[c]--;
-    st.tc[i].cal      = -1;
-    st.tc[i].cal_list = -1;
-    st.tc[i].place    = PLACE_NONE;
-  endfunction
-
-  // Moves the base to the first occupied bucket, or to the first overflow key
-  // when every bucket is empty, and then pulls in overflow entries that the
-  // new horizon covers.
-  local function void cal_find_first(int c);
-    int b;
-    int step;
-    int keep[$];
-    int moving[$];
-
-    if (st.cal_count[c] == 0) return;
-    if (st.cal_q[c*CalLists+LateList].size() > 0) return;
-    b = bucket_index(st.cal_base[c]);
-    if (st.cal_q[c*CalLists+b].size() > 0) return;
-
-    step = 0;
-    for (int d = 1; d < BUCKETS; d++) begin
-      if (st.cal_q[c*CalLists+(b+d)%BUCKETS].size() > 0) begin
-        step = d;
-        break;
-      end
-    end
-    if (step > 0) begin
-      if (b + step >= BUCKETS) st.ev_base_wrap++;
-      st.cal_base[c] = st.cal_base[c] + (tag_t'(step) << BUCKET_SHIFT);
-    end else begin
-      st.cal_base[c] = st.tc[st.cal_q[c*CalLists+OverflowList][0]].cal_key &
-                       ~tag_t'((1 << BUCKET_SHIFT) - 1);
-    end
-
-    // overflow walk
-    moving = st.cal_q[c*CalLists+OverflowList];
-    if (moving.size() > 0) begin
-      st.ev_walk_moves++;
-      st.ev_walk_steps += moving.size();
-      if (moving.size() > st.ev_walk_longest) st.ev_walk_longest = moving.size();
-    end
-    st.cal_q[c*CalLists+OverflowList].delete();
-    foreach (moving[n]) begin
-      tag_t diff;
-      diff = st.tc[moving[n]].cal_key - st.cal_base[c];
-      if ($signed(diff) < Horizon) cal_file(c, moving[n]);
-      else keep.push_back(moving[n]);
-    end
-    st.cal_q[c*CalLists+OverflowList] = keep;
-  endfunction
-
-  local function int cal_head(int c);
-    cal_find_first(c);
-    if (st.cal_count[c] == 0) return -1;
-    if (st.cal_q[c*CalLists+LateList].size() > 0) return st.cal_q[c*CalLists+LateList][0];
-    return st.cal_q[c*CalLists+bucket_index(st.cal_base[c])][0];
-  endfunction
-
-  // ===========================================================================
   // Insertion by tags
   // ===========================================================================
 
   local function void insert_tcont(int t, int i);
-    if (tag_le(st.tc[i].s, st.tenant_vtime[t])) cal_insert(2 * t + CalReady, i, st.tc[i].f);
-    else cal_insert(2 * t + CalWait, i, st.tc[i].s);
+    if (tag_le(st.tc[i].s, st.tenant_vtime[t])) cal_insert(st, 2 * t + CalReady, i, st.tc[i].f);
+    else cal_insert(st, 2 * t + CalWait, i, st.tc[i].s);
   endfunction
 
   // A pass reinsert into the calendar whose late list already holds the
@@ -185,7 +68,7 @@
       st.ev_kept++;
       return;
     end
-    cal_remove(i);
+    cal_remove(st, i);
     insert_tcont(t, i);
   endfunction
 
@@ -205,16 +88,18 @@
     int wait_cal;
     int head;
     bit may_raise;
+    int steps;
+    steps     = st.ev_walk_steps;
     ready     = 2 * t + CalReady;
     wait_cal  = 2 * t + CalWait;
     may_raise = st.current[t] < 0;
 
     forever begin
-      head = cal_head(wait_cal);
+      head = cal_head(st, wait_cal);
       while (head >= 0 && tag_le(st.tc[head].cal_key, st.tenant_vtime[t])) begin
-        cal_remove(head);
-        cal_insert(ready, head, st.tc[head].f);
-        head = cal_head(wait_cal);
+        cal_remove(st, head);
+        cal_insert(st, ready, head, st.tc[head].f);
+        head = cal_head(st, wait_cal);
       end
       if (may_raise && st.cal_count[ready] == 0 && head >= 0) begin
         st.tenant_vtime[t] = tag_max(st.tenant_vtime[t], st.tc[head].cal_key);
@@ -223,8 +108,13 @@
       break;
     end
 
-    head = cal_head(ready);
-    if (head >= 0) cal_remove(head);
+    head = cal_head(st, ready);
+    if (head >= 0) cal_remove(st, head);
+
+    // walk of this select
+    steps = st.ev_walk_steps - steps;
+    if (steps > st.last_walk_select) st.last_walk_select = steps;
+    if (steps > st.ev_walk_select) st.ev_walk_select = steps;
     return head;
   endfunction
 
@@ -380,7 +270,7 @@
     c = st.tc[i].cal;
     if (c >= 0) begin
       st.weight_sum[c/2] -= st.tc[i].weight_in;
-      cal_remove(i);
+      cal_remove(st, i);
     end
     st.tc[i].weight_in = 0;
     st.tc[i].na = 0;
@@ -426,7 +316,7 @@
     if (leave && t != st.tc[i].rec_tenant) begin
       if (in_cal) begin
         st.weight_sum[st.tc[i].cal/2] -= st.tc[i].weight_in;
-        cal_remove(i);
+        cal_remove(st, i);
         st.tc[i].weight_in = 0;
       end
       st.tc[i].s = st.tenant_vtime[t];
@@ -437,7 +327,7 @@
     end else if (in_cal) begin
       if (!leave) begin
         st.weight_sum[st.tc[i].cal/2] -= st.tc[i].weight_in;
-        cal_remove(i);
+        cal_remove(st, i);
         st.tc[i].weight_in = 0;
       end else if (int'(c.weight_na) != st.tc[i].rec_weight_na ||
                    int'(c.weight_be) != st.tc[i].rec_weight_be) begin
@@ -591,12 +481,12 @@
       st.filed_late[t].delete();
       st.filed_aside[t] = st.aside[t].size();
       if (st.next[t] >= 0) begin
-        cal_put_head(t, st.next[t]);
+        cal_put_head(st, t, st.next[t]);
         st.filed_late[t].push_front(st.next[t]);
         st.next[t] = -1;
       end
       if (unserved >= 0) begin
-        cal_put_head(t, unserved);
+        cal_put_head(st, t, unserved);
         st.filed_late[t].push_front(unserved);
       end
       for (int n = st.aside[t].size() - 1; n >= 0; n--) begin
@@ -604,7 +494,7 @@
         int wc;
         x  = st.aside[t][n];
         wc = round_weight_of(x);
-        cal_put_head(t, x);
+        cal_put_head(st, t, x);
         st.weight_sum[t] += wc;
         st.tc[x].weight_in = wc;
         st.filed_late[t].push_front(x);

@@ -1588,46 +1588,41 @@
 
   localparam int WalkLongest = 1000;
 
-  // Overflow walks of the model in the build of each map of port 0, sampled
-  // when the checker queues the map, with the overflow lists of tenant 0's
-  // ready and wait calendars at the end of that build
+  // Walks of the model in the build of each map of port 0, sampled when the
+  // checker queues the map, with the overflow lists of tenant 0's ready and
+  // wait calendars at the end of that build
   int review_walk_moves   [int];
   int review_walk_steps   [int];
+  int review_walk_select  [int];
   int review_walk_ready   [int];
   int review_walk_wait    [int];
 
-  task automatic review_walk_watch();
+  task automatic review_walk_watch(string figure);
     fork
-      begin
-        int moves, steps;
-        moves = 0;
-        steps = 0;
-        forever begin
-          ccd_expect e;
-          @(posedge ccd_tb_top.clk);
-          if (ccd_tb_top.u_checker.expq[0].size() == 0) continue;
-          e = ccd_tb_top.u_checker.expq[0][$];
-          if (review_walk_moves.exists(e.frame)) continue;
-          review_walk_moves[e.frame] = model.events(0, "walk") - moves;
-          review_walk_steps[e.frame] = model.events(0, "walk_step") - steps;
-          review_walk_ready[e.frame] =
-              model.port_model[0].st.cal_q[CalReady*CalLists+OverflowList].size();
-          review_walk_wait[e.frame] =
-              model.port_model[0].st.cal_q[CalWait*CalLists+OverflowList].size();
-          moves = model.events(0, "walk");
-          steps = model.events(0, "walk_step");
-          $display(
-              "FIGURE review_overflow_walk_build: model's build of the port 0 map of frame %0d walked %0d overflow entries in %0d base moves, overflow lists %0d ready and %0d wait at its end",
-              e.frame, review_walk_steps[e.frame], review_walk_moves[e.frame],
-              review_walk_ready[e.frame], review_walk_wait[e.frame]);
-        end
+      forever begin
+        ccd_expect e;
+        int moves, steps, most;
+        @(posedge ccd_tb_top.clk);
+        if (ccd_tb_top.u_checker.expq[0].size() == 0) continue;
+        e = ccd_tb_top.u_checker.expq[0][$];
+        if (review_walk_moves.exists(e.frame)) continue;
+        model.build_walks(0, moves, steps, most);
+        review_walk_moves[e.frame]  = moves;
+        review_walk_steps[e.frame]  = steps;
+        review_walk_select[e.frame] = most;
+        review_walk_ready[e.frame]  = model.overflow_entries(0, 0, CalReady);
+        review_walk_wait[e.frame]   = model.overflow_entries(0, 0, CalWait);
+        $display(
+            "FIGURE %s_build: model's build of the port 0 map of frame %0d walked %0d entries in %0d lists, at most %0d in one select, overflow lists %0d ready and %0d wait at its end",
+            figure, e.frame, steps, moves, most, review_walk_ready[e.frame],
+            review_walk_wait[e.frame]);
       end
     join_none
   endtask
 
   // Last record of every map of port 0 as it ends, printed at once because a
   // map past the deadline stops the run
-  task automatic review_walk_record_watch();
+  task automatic review_walk_record_watch(string figure);
     fork
       begin
         int done, cut;
@@ -1640,11 +1635,10 @@
           done = ccd_tb_top.u_checker.maps_done[0];
           f    = ccd_tb_top.u_checker.last_done_frame[0];
           if (ccd_tb_top.u_checker.aborts[0] != cut)
-            $display("FIGURE review_overflow_walk_map: port 0 map of frame %0d cut by the next sync",
-                     f);
+            $display("FIGURE %s_map: port 0 map of frame %0d cut by the next sync", figure, f);
           else
-            $display("FIGURE review_overflow_walk_map: port 0 map of frame %0d, last record %0d cycles after its sync",
-                     f, ccd_tb_top.u_checker.last_build_cycles[0]);
+            $display("FIGURE %s_map: port 0 map of frame %0d, last record %0d cycles after its sync",
+                     figure, f, ccd_tb_top.u_checker.last_build_cycles[0]);
           cut = ccd_tb_top.u_checker.aborts[0];
         end
       end
@@ -1666,8 +1660,8 @@
     review_fill(0, c, 0, 4000);
     configure(0, c);
     review_watch();
-    review_walk_watch();
-    review_walk_record_watch();
+    review_walk_watch("review_overflow_walk");
+    review_walk_record_watch("review_overflow_walk");
     start(8'h01, 1'b1);
     check_guaranteed = 1'b1;
     from = count(0);
@@ -1688,13 +1682,61 @@
     end
     longest = model.events(0, "walk_longest");
     $display(
-        "FIGURE review_overflow_walk: model walked %0d overflow entries in %0d base moves over %0d builds, at most %0d in one build, longest list walked %0d entries, %0d builds that walked %0d entries or more in two or more moves (round %0d words)",
-        steps, moves, review_walk_moves.size(), big, longest, full_builds, WalkLongest, round);
+        "FIGURE review_overflow_walk: model walked %0d entries in %0d lists over %0d builds, at most %0d in one build and %0d in one select, longest list walked %0d entries, %0d insertions into the overflow lists, %0d builds that walked %0d entries or more in two or more lists (round %0d words)",
+        steps, moves, review_walk_moves.size(), big, model.events(0, "walk_select"), longest,
+        model.events(0, "overflow"), full_builds, WalkLongest, round);
     if (build_figure("review_overflow_walk_last_record", round) > DEADLINE)
       fail("a map of the run missed the deadline");
     if (full_builds == 0)
-      fail($sformatf("no build walked %0d overflow entries or more in two or more base moves",
-                     WalkLongest));
+      fail($sformatf("no build walked %0d entries or more in two or more lists", WalkLongest));
+    final_checks();
+    min_maps = n;
+  endtask
+
+  // ==========================================================================
+  // review_overflow_spike
+  // ==========================================================================
+
+  localparam int SpikeRound = 2048;
+
+  // Port 0 runs the backlogged plan of the review at a round of 2,048 words,
+  // with every weight-1 T-CONT at 8,192 words a frame. Their finish keys are
+  // then equal and 2^23 past their start tags, so the pass files all 1,020
+  // into one span or block list and a single select walks them. Every map is
+  // held to the deadline and compared with the model.
+  task automatic review_overflow_spike(output int min_maps);
+    ccd_port_cfg c;
+    int n, from, most, most_frame;
+    n = frames(6, 3);
+    watchdog(longint'(n + 40) * FRAME_CYCLES);
+    bring_up();
+    c = ccd_plan::overflow_walk(SpikeRound, 0);
+    ccd_plan::populate(0, c, 1'b1);
+    configure(0, c);
+    review_walk_watch("review_overflow_spike");
+    review_walk_record_watch("review_overflow_spike");
+    start(8'h01, 1'b1);
+    check_guaranteed = 1'b1;
+    from = count(0);
+    ccd_tb_top.u_checker.max_build_cycles[0] = -1;
+    wait_all_frames(from + n, 8'h01);
+    quiesce();
+
+    most       = 0;
+    most_frame = -1;
+    foreach (review_walk_select[f])
+    if (review_walk_select[f] > most) begin
+      most       = review_walk_select[f];
+      most_frame = f;
+    end
+    $display(
+        "FIGURE review_overflow_spike_walk: longest walk of one select %0d entries, in the build of the port 0 map of frame %0d, %0d insertions into the overflow lists over %0d builds",
+        most, most_frame, model.events(0, "overflow"), review_walk_select.size());
+    if (build_figure("review_overflow_spike_last_record", SpikeRound) > DEADLINE)
+      fail("a map of the run missed the deadline");
+    if (most < WalkLongest)
+      fail($sformatf("no select walked %0d entries or more, the longest walked %0d", WalkLongest,
+                     most));
     final_checks();
     min_maps = n;
   endtask
@@ -1793,6 +1835,7 @@
       "review_move_all":     review_move_all(min_maps);
       "review_weight_toggle": review_weight_toggle(min_maps);
       "review_overflow_walk": review_overflow_walk(min_maps);
+      "review_overflow_spike": review_overflow_spike(min_maps);
       "review_r32_tenants":  review_r32_tenants(min_maps);
       default:               fail($sformatf("no test named %s", name));
     endcase

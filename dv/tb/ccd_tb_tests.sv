@@ -1635,10 +1635,11 @@ module ccd_tb_tests;
 
     // Events of the model, whose maps matched the design's bit for bit
     $display(
-        "FIGURE calendar_wrap: %0d overflow insertions, %0d bucket wheel wraps, %0d start tag wraps in %0d frames",
-        model.events(0, "overflow"), model.events(0, "base_wrap"), model.events(0, "tag_wrap"), n);
+        "FIGURE calendar_wrap: %0d overflow insertions, %0d base moves into another span, %0d block list wraps, %0d start tag wraps in %0d frames",
+        model.events(0, "overflow"), model.events(0, "span_move"), model.events(0, "block_wrap"),
+        model.events(0, "tag_wrap"), n);
     if (model.events(0, "overflow") == 0) fail("no T-CONT was filed in an overflow list");
-    if (model.events(0, "base_wrap") == 0) fail("no calendar base wrapped past its last bucket");
+    if (model.events(0, "span_move") == 0) fail("no calendar base moved into another span");
     if (n >= WRAP_FRAMES && model.events(0, "tag_wrap") == 0) fail("no tenant start tag wrapped");
     final_checks();
     min_maps = PORTS * (n - 4);
@@ -2493,7 +2494,8 @@ module ccd_tb_tests;
       "sync_last_record":     test_sync_last_record(min_maps);
       "review_select_wait", "review_select_order", "review_close_take", "review_chain_budget",
           "review_late_drain", "review_late_owed", "review_spent_hold", "review_move_all",
-          "review_weight_toggle", "review_overflow_walk", "review_r32_tenants":
+          "review_weight_toggle", "review_overflow_walk", "review_overflow_spike",
+          "review_r32_tenants":
       run_review_case(name, min_maps);
       default:                run_coverage_case(name, min_maps);
     endcase

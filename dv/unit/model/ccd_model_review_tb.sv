@@ -200,33 +200,35 @@ module ccd_model_review_tb;
   // ===========================================================================
 
   function automatic void overflow_walk(int frames, int round, int step);
-    int steps_total, longest_build;
+    int steps_total, longest_build, select_most;
     plan[0] = ccd_plan::overflow_walk(round, step);
     for (int p = 1; p < PORTS; p++) plan[p] = new();
     bring_up(8'h01);
     steps_total   = 0;
     longest_build = 0;
+    select_most   = 0;
     for (int n = 0; n < frames; n++) begin
-      int frame, map, moves, steps;
-      moves = model.events(0, "walk");
-      steps = model.events(0, "walk_step");
+      int frame, map, moves, steps, most;
       for (int p = 0; p < PORTS; p++) begin
         sync_port(p);
         build(p, frame);
-        if (p == 0) map = frame;
+        if (p == 0) begin
+          map = frame;
+          model.build_walks(0, moves, steps, most);
+        end
       end
-      moves = model.events(0, "walk") - moves;
-      steps = model.events(0, "walk_step") - steps;
       steps_total += steps;
       if (steps > longest_build) longest_build = steps;
+      if (most > select_most) select_most = most;
       $display(
-          "walk: build of the map of frame %0d walked %0d overflow entries in %0d base moves, overflow lists %0d ready and %0d wait at its end, %0d dispatches so far",
-          map, steps, moves, model.port_model[0].st.cal_q[CalReady*CalLists+OverflowList].size(),
-          model.port_model[0].st.cal_q[CalWait*CalLists+OverflowList].size(), model.events(0, "dispatch"));
+          "walk: build of the map of frame %0d walked %0d entries in %0d lists, at most %0d in one select, overflow lists %0d ready and %0d wait at its end, %0d dispatches so far",
+          map, steps, moves, most, model.overflow_entries(0, 0, CalReady),
+          model.overflow_entries(0, 0, CalWait), model.events(0, "dispatch"));
     end
     $display(
-        "FIGURE model_overflow_walk: %0d overflow entries walked in %0d builds, at most %0d in one build, longest list walked %0d entries (round %0d words, rate step %0d words)",
-        steps_total, frames, longest_build, model.events(0, "walk_longest"), round, step);
+        "FIGURE model_overflow_walk: %0d entries walked in %0d builds, at most %0d in one build and %0d in one select, longest list walked %0d entries, %0d insertions into the overflow lists (round %0d words, rate step %0d words)",
+        steps_total, frames, longest_build, select_most, model.events(0, "walk_longest"),
+        model.events(0, "overflow"), round, step);
   endfunction
 
   // ===========================================================================

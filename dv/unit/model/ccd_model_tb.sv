@@ -424,12 +424,12 @@ module ccd_model_tb;
   //   T-CONT 2  weight 1,  1,050 words  f = INC(1050, 1)  = 4,300,800
   //
   // T-CONT 0 is inserted first and sets cb = 0.  T-CONT 1 goes to bucket 10.
-  // T-CONT 2 is 4,300,800 past cb, beyond the horizon of 4,194,304, so it
-  // goes to the overflow list.  Taking T-CONT 0 empties bucket 0, and the
-  // look-ahead moves cb to bucket 10 (655,360).  T-CONT 2 is now 3,645,440
-  // past cb and moves to bucket 65 mod 64 = 1, which counts as 55 buckets
-  // after cb.  T-CONT 1 is next.  When T-CONT 1 is taken, cb moves on to
-  // bucket 1 and T-CONT 2 becomes next.  The allocations are created in the
+  // T-CONT 2 lies in span 1, past the horizon of 4,194,304, so it goes to
+  // span list 1.  Taking T-CONT 0 empties bucket 0, and the look-ahead moves
+  // cb to bucket 10 (655,360).  T-CONT 1 is next.  When T-CONT 1 is taken no
+  // bucket of span 0 is occupied, so cb moves to the start of span 1, the
+  // walk files T-CONT 2 into bucket 65 mod 64 = 1, cb moves on to that
+  // bucket and T-CONT 2 becomes next.  The allocations are created in the
   // order 0, 1, 2 and packed as one burst of ONU 0.
   function automatic void case_overflow();
     grant_rec_t expected[$];
