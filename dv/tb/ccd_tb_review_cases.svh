@@ -1812,6 +1812,11 @@
     check_guaranteed = 1'b1;
     wait_all_frames(n, '1);
     quiesce();
+    for (int p = 0; p < PORTS; p++)
+      $display(
+          "FIGURE review_r32_tenants_port: port %0d latest finished map %0d cycles after its sync, %0d maps, %0d late or cut",
+          p, ccd_tb_top.u_checker.max_build_cycles[p], ccd_tb_top.u_checker.maps_done[p],
+          ccd_tb_top.u_checker.maps_late[p]);
     if (build_figure("review_r32_tenants_last_record", MAX_ALLOC_MIN) > DEADLINE)
       fail("a map of the run missed the deadline");
     final_checks();
