@@ -136,8 +136,6 @@ LONG_TEST.top_sweep_r1024_g64_mix_long := ccd_tb_top dv/tb/ccd_tb.f +test=sweep 
 # KNOWN_ENDING.test-name  := checker, port P, frame F[; also checker ...]
 # -----------------------------------------------------------------------------
 
-KNOWN_FAILURE.top_review_overflow_walk := every base move of a calendar walks its whole overflow list (Design Review, DR-27); with spread demand on two weight-64 and 1,020 weight-1 T-CONTs of one tenant at a round of 38,880 words, the model's build of the port 0 map of frame 4 walks 32,038 entries in 39 base moves, and build_within_deadline_a fails on that map 34,000 cycles after its sync, at 452,734 ns, where the run stops
-KNOWN_ENDING.top_review_overflow_walk  := build_within_deadline_a, port 0, frame 4
 KNOWN_FAILURE.top_review_late_drain := with 1,024 T-CONTs of one tenant at a round and grain of 32 words, the 256 T-CONTs served first go back to their calendar holding an allocation, so a select with the budget spent still sets aside the 767 T-CONTs ahead of them, and a dispatch that ends a round takes four port turns; build_within_deadline_a fails on the port 0 map of frame 4, and the run stops there
 KNOWN_ENDING.top_review_late_drain  := build_within_deadline_a, port 0, frame 4
 KNOWN_FAILURE.top_review_r32_tenants := with 30 to 60 reporting T-CONTs in 2 to 8 tenants on every port at a round and grain of 32 words and queues that grow by 2,000 to 4,000 words a frame, the port 2 map of frame 4 ends 38,840 cycles after its sync; build_within_deadline_a fails on it 34,000 cycles after the sync, and the run stops there
