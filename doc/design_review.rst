@@ -1157,7 +1157,18 @@ the project, found the calendar idle in a large part of the surplus turns
 while the tenant waited for its select, so faster calendar steps alone do
 not meet the deadline there.
 
-The table lists the faults that the review found in the plan. Each fix is
+A revised look-ahead plan answered DR-84 to DR-87. A round continued only
+while its finish tag was before that of every T-CONT chosen ahead, the
+queued insert and select of a round end carried ``v[t]`` as it stood at the
+round end, selects still open completed before the put-backs of the close,
+and the selects of a round start stopped at two or at the first that found
+none. A second review of that plan found DR-95 to DR-97. The plan was then
+built and run, and it made the case that it was meant for later (DR-98).
+It is therefore not part of this revision, whose Interface Specification
+keeps one next T-CONT, and DR-84 to DR-87 and DR-95 to DR-98 stay open
+with it.
+
+The table lists the faults that the reviews found in the plans. Each fix is
 to be made in the plan before its RTL, and those of DR-80 to DR-83 are now
 in the documents. A second review, of the documents of the wheel, found
 DR-88 to DR-93, and DR-88 stays open as a known issue. DR-94 records a
@@ -1370,3 +1381,60 @@ check of a test case that the wheel changed.
        is kept in the Test Plan, section 5.
      - ``make test``: ``top_review_overflow_walk``, which passes with the
        new check
+   * - DR-95
+     - major
+     - A round start of the revised plan selected a second T-CONT only
+       after a take by a select. With 64 T-CONTs of weight 64 in one tenant
+       at a round of 32 words, the selects of round ends 62 and 63 of each
+       cycle of 2,048 tag units find none, the round at ``v[t] = 2,048``
+       continues with one select, and the tenant then holds one T-CONT
+       chosen ahead for good, so its round ends wait for their selects as
+       with one next T-CONT. A script of the T-CONT level found one T-CONT
+       held at 83% of the round ends with 1,024 T-CONTs of weight 64 in one
+       tenant.
+     - Every round start selects while fewer than two are held and stops
+       at the first select that finds none. Not in this revision.
+     - None, the look-ahead is not in this revision
+   * - DR-96
+     - major
+     - No budget showed that a round of 32 words meets 34,000 cycles with
+       the look-ahead. At ``C = 38,880`` and ``A = 256`` the 1,471 round
+       ends need 2,942 calendar steps, 23,536 cycles at one step per port
+       turn, which with the pass, the capacity step, the statistics turns
+       and the packing phase ends after 34,000 cycles. Selects that find
+       none add a step each, and a tenant of two equal T-CONTs has one at
+       about every second round end.
+     - Open. With the look-ahead working as planned the calendar's one step
+       per port turn becomes the limit, so the deadline at a round of 32
+       words at the largest capacity needs more calendar steps per turn
+       as well.
+     - None, the look-ahead is not in this revision
+   * - DR-97
+     - minor
+     - The revised plan said that a T-CONT that became eligible during a
+       round is served at most two rounds late. With ``j`` of weight 64 owed
+       131,072 tag units, ``h1`` and ``h2`` of weight 1 chosen ahead and
+       ``x`` of weight 64 eligible after the first dispatch, ``j`` continues
+       for about 64 rounds while two are held and no select is made, and
+       ``x`` waits about 62 rounds.
+     - The exception is to be stated with the rule, and the T-CONT bound of
+       the Test Plan, section 2.3, lists it as outside its conditions.
+     - None, wording of a plan that is not in this revision
+   * - DR-98
+     - major
+     - The look-ahead as built made ``top_review_r32_tenants`` later on
+       seed 1, not earlier. With the error limit raised, every port 2 build
+       of frames 4 to 12 was cut by the next sync and the map of frame 13
+       ended 40,368 cycles after its sync, where one next T-CONT leaves 8 of
+       96 maps late with the latest at 38,840 cycles. The other seven ports
+       met 34,000 cycles, and all 87 maps compared with the model of the
+       look-ahead were equal to it. Port 2 holds 33 T-CONTs in 6 tenants.
+       The cause was not measured. Suspected are the look-ahead selects,
+       which may not raise ``v[t]`` and so find none more often in small
+       tenants, each at the cost of a calendar step, and round ends that
+       hold the port until every queued look-ahead select is answered.
+     - Open. The look-ahead is not in this revision. A count of calendar
+       steps, selects that find none and turns held by round ends on port 2
+       is needed before the next plan.
+     - ``make test``: ``top_review_r32_tenants`` (known failure, with one
+       next T-CONT)

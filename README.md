@@ -440,10 +440,10 @@ reported as a known failure without failing CI only when it ends there.
 
 | Issue | Reason and best figure |
 | --- | --- |
-| Deadline missed with one tenant draining at a 32-word round (`top_review_late_drain`) | With every T-CONT of a port in one tenant at a round and grain of 32 words, every dispatch ends a round and the tenant must wait for its next T-CONT's select, so a dispatch takes four port turns. Once a T-CONT has waited a frame it holds 64 saved words, so the 256 T-CONTs served first go back to their calendar holding an allocation, and when the budget is spent the take's select must set aside the 767 T-CONTs ahead of them, one per turn. The map of frame 4 misses 34,000 cycles on every port, latest 35,233 cycles, and later maps are on time (a run with the error limit raised; the test stops at the first failure). The allocation count, which lets a tenant with no allocation left sit out, shortens later frames (512, 256 and then no set-asides) but not this one (Design Review, DR-26, DR-45). A choice of T-CONTs two rounds ahead, which takes the select off the dispatch loop, was planned and reviewed, and is not built (Design Review, section 13). |
+| Deadline missed with one tenant draining at a 32-word round (`top_review_late_drain`) | With every T-CONT of a port in one tenant at a round and grain of 32 words, every dispatch ends a round and the tenant must wait for its next T-CONT's select, so a dispatch takes four port turns. Once a T-CONT has waited a frame it holds 64 saved words, so the 256 T-CONTs served first go back to their calendar holding an allocation, and when the budget is spent the take's select must set aside the 767 T-CONTs ahead of them, one per turn. The map of frame 4 misses 34,000 cycles on every port, latest 35,233 cycles, and later maps are on time (a run with the error limit raised; the test stops at the first failure). The allocation count, which lets a tenant with no allocation left sit out, shortens later frames (512, 256 and then no set-asides) but not this one (Design Review, DR-26, DR-45). A choice of two T-CONTs ahead, which takes the select off the dispatch loop, was built and made `top_review_r32_tenants` later, so it is not in this revision and this case was not run on it (Design Review, DR-98). |
 | Deadline missed at a 32-word round with light T-CONTs (`top_sweep_r32_g32_mix_long`) | In the full-length sweep at a round and grain of 32 words with heavy and light T-CONTs, `build_within_deadline_a` fails on the port 0 map of frame 4, the first after the queues are primed, and the run stops there. Three quarters of the T-CONTs hold 32 to 80 words, so most dispatches end a round. A run of that build on the revision before this one, with its turns counted, found the calendar busy in 93% of port 0's surplus turns: the insert and select of round ends took 62% of them, set-asides 21% and wait moves 9%, one calendar step per port turn. The full-length run was not repeated on this revision. The other 18 settings of the full-length sweep meet the deadline (section 5). |
 | Walk and move of one select not bounded (Design Review, DR-82, DR-88, `top_review_overflow_walk`) | The calendar's overflow list is kept as span and block lists, so a base move walks one list and moves every entry it walks, and an entry is walked at most twice for each filing. The walk is still not bounded within one select. With 1,020 equal keys in one span list a select walks 1,020 entries, and in a block list 2,040. `top_review_overflow_spike` measures the first at the top level, and its latest map ends 21,644 cycles after its sync. With 1,020 equal keys in a block list of a wait calendar, one select also moves all 1,020 entries to the ready calendar, about 3,064 port turns (24,512 cycles), and the map of that build is expected to end near 37,500 cycles. The calendar unit test answers that select over 1,000 such keys in turn 3,004 of its port, about 24,000 cycles (`make build/test/calendar/result`). The top-level case that measures the map, `top_review_overflow_mass`, is planned in the Test Plan and is not yet in the testbench. The overflow walk case of DR-27 now meets the deadline on every map (latest 15,527 cycles of 41 maps, every map equal to the model). It failed its old check that some build walks 1,000 entries, the symptom of DR-27, because the wheel walked 212. The Test Plan now asks instead for 500 filings into span and block lists and one walk (Design Review, DR-94), and with that check the case passes (914 filings, one walk of 212). |
-| Deadline missed at a 32-word round with few T-CONTs a tenant (`top_review_r32_tenants`) | Every port holds 30 to 60 reporting T-CONTs in 2 to 8 tenants at a round and grain of 32 words, with queues that grow by 2,000 to 4,000 words a frame, and the first syncs of the ports are 4,200 cycles apart. On seed 1, `build_within_deadline_a` fails on the port 2 map of frame 4 and the run stops there (`make test`, listed as a known failure). With the error limit raised, 8 of the 96 maps of the 12 frames are late, all on port 2 (33 T-CONTs in 6 tenants), the latest finished at 38,840 cycles and one cut by the next sync (`make build/test/top_review_r32_tenants/result` with `SIM_ARGS=+verilator+error+limit+10000000`). Runs of the same build on seeds 1 to 10 failed on 8 of them, with latest finished maps of 34,507 to 38,840 cycles, and passed on seeds 7 and 8 with 30,633 and 32,707 cycles. The two-round choice of Design Review, section 13, is planned for this case too. |
+| Deadline missed at a 32-word round with few T-CONTs a tenant (`top_review_r32_tenants`) | Every port holds 30 to 60 reporting T-CONTs in 2 to 8 tenants at a round and grain of 32 words, with queues that grow by 2,000 to 4,000 words a frame, and the first syncs of the ports are 4,200 cycles apart. On seed 1, `build_within_deadline_a` fails on the port 2 map of frame 4 and the run stops there (`make test`, listed as a known failure). With the error limit raised, 8 of the 96 maps of the 12 frames are late, all on port 2 (33 T-CONTs in 6 tenants), the latest finished at 38,840 cycles and one cut by the next sync (`make build/test/top_review_r32_tenants/result` with `SIM_ARGS=+verilator+error+limit+10000000`). Runs of the same build on seeds 1 to 10 failed on 8 of them, with latest finished maps of 34,507 to 38,840 cycles, and passed on seeds 7 and 8 with 30,633 and 32,707 cycles. A choice of two T-CONTs ahead was built for this case and made it later (every port 2 build of frames 4 to 12 cut, the map of frame 13 at 40,368 cycles), so it is not in this revision (Design Review, DR-98). |
 | Wait after weight changes (Design Review, DR-40, `top_review_weight_toggle`) | A commit that changes the weights of a tenant's T-CONTs refiles each of them by its new key in the pass, in visit order. With every weight of one tenant toggled between 1 and 2 in every frame, the model's longest wait of a toggled T-CONT over 200 frames is 1 frame with the budget open and 8 frames with it spent, against 5 for a steady tenant (`model_weight_toggle`, `make test-long`). Late entries now keep their place (DR-52), which brought the spent case down from 84 frames. The specification gives no bound for this wait. |
 | Tenant lag where `max_alloc + HMAX` is below 94 words (`model_lag_soak_r32_g32_h0`, `model_lag_soak_r32_g32_h8`, `model_lag_soak_r48_g48_h0`) | The tenant lag bound of the requirements is derived for `max_alloc + HMAX` of 94 words or more (Interface Specification, section 20). Below that, a dispatch of 32 words is already more than half the bound, and a smaller dispatch limit would double the dispatches of a 32-word round. The model alone (200 frames, `make test-long`) reaches a tenant lag of 34.4 words against 32 with no overhead and 43.5 against 40 with an overhead of 8 words at a round of 32. At a round of 48 with no overhead the tenant lag holds (35.4 against 48) but the T-CONT lag reaches 2,891.1 against 1,950.3 with set-asides in every frame. The rules before the dispatch limit gave the same or larger lags at these settings. The dispatch limit brought `model_lag_soak_r1024_g4096` within the bound (609.3 words against 1,072, was 1,275.7). |
 | T-CONT lag with heavy and light T-CONTs at a 32-word round (`model_lag_soak_r32_g32_mix`) | The allocation budget is spent in every frame and T-CONTs are set aside, which is outside the conditions of the Test Plan's T-CONT bound. The model alone exceeds that bound from frame 112 and reaches 4,482.5 words against 2,331.8 for T-CONT 393 (`make test-long`). Its tenant lag stays at 41.1 words against 80. |
