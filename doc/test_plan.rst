@@ -280,6 +280,60 @@ The replay itself is checked against the model in the model's self-test
 dispatches and takes of the whole phase, must give the same next map and
 statistics as the plain rerun with the corrected grant history.
 
+2.6 Directed cases of the model
+-------------------------------
+
+A model-only test checks the calendar rules of the Changchun-DBA Interface
+Specification, section 13.3, on the model's own functions, with every
+expected value worked out by hand from the rules.
+``model_calendar`` files keys into one calendar and takes its first entries
+one by one, and checks for each the list it was filed to, the entry found,
+the base after the lookup and the entries the lookup walked. It runs in
+``make test``, and its cases are given in the table below.
+
+=====================================  =========================================================
+Case                                   Content
+=====================================  =========================================================
+``model_calendar``, span walk into an  base at ``5 * 2^22 + 60 * 2^16`` and one key in span list
+empty bucket (Design Review, DR-80)    6. The lookup walks the list and goes on to bucket 3, and
+                                       keys of buckets 1 and 2 of span 6 filed next, with the
+                                       calendar not empty, go to the late list
+``model_calendar``, block walk then    one key of block 2, span 3 and bucket 1, found with two
+span walk                              walk steps
+``model_calendar``, key 16 blocks      base at ``0x0001_0000`` with keys ``0x8000_0000``,
+ahead (DR-81)                          ``0x7800_0005`` and ``0x1800_0000``, found in the order
+                                       of their blocks with the list of the base's own index
+                                       last, and the same with a base inside block 3 and a
+                                       second key of block 19 filed after the base moved
+``model_calendar``, boundaries         keys one unit on each side of the end of span 0 and of
+                                       block 0
+``model_calendar``, tag wrap           base ``0xFFFF_0000`` with keys behind it, in its bucket and
+                                       past ``2^32`` in blocks 0 and 1
+``model_calendar``, spike (DR-82)      1,020 equal keys in one span list, all walked by one
+                                       lookup and then found in filing order
+``model_calendar``, removal and        removal of the head, a middle entry, the tail and the
+put-back                               only entry of span and block lists, and put-backs at the
+                                       head of the late list beside occupied span and block lists
+=====================================  =========================================================
+
+The figures of the model's overflow walk runs were printed on this
+revision by ``make build/test/model_overflow_walk/result`` and
+``make build/test/model_overflow_walk_equal/result``, and are given in the
+table below. ``model_overflow_walk`` and ``model_overflow_walk_equal`` run
+the backlogged plans of section 5 on the model alone for 24 builds.
+
+===============================  ==================================================================
+Run                              Figure
+===============================  ==================================================================
+``model_overflow_walk``          119 entries walked in 24 builds, at most 16 in one build and 9 in
+                                 one select, 1,107 insertions into span and block lists
+``model_overflow_walk_equal``    1,036 entries walked in the first build and none after, 1,020 of
+                                 them in one select
+===============================  ==================================================================
+
+On the revision before the wheel ``model_overflow_walk`` walked 109,833
+entries over the same 24 builds and 12,086 in its first build with the list.
+
 3. Line and branch coverage
 ===========================
 
