@@ -1438,7 +1438,9 @@ Specification, sections 13.2 to 13.5, with the dispatch limit ``D``, the
 finish tag over the first dispatch of a full round, the budget reserve for
 the tenants marked as needy and the ``BUDGET_SHORT`` flag. The limits are
 the bounds of section 2.3. The sit-outs count the backlogged tenants that
-sat out, and in these runs each of them was a hold that kept a T-CONT.
+sat out, and in these runs each of them was a hold that kept a T-CONT. The
+runs were repeated with the calendar's span and block lists, and every
+figure of the table was the same.
 
 =================================  =====  ================  ===================  =========================  ===========  ========  =============
 Run                                Maps   Tenant lag        T-CONT lag           T-CONT with the            Set-asides   Sit-outs  Window moves
