@@ -1433,8 +1433,12 @@ check of a test case that the wheel changed.
        which may not raise ``v[t]`` and so find none more often in small
        tenants, each at the cost of a calendar step, and round ends that
        hold the port until every queued look-ahead select is answered.
-     - Open. The look-ahead is not in this revision. A count of calendar
-       steps, selects that find none and turns held by round ends on port 2
-       is needed before the next plan.
+     - Open. The look-ahead is not in this revision. A count of port 2's
+       builds on an instrumented copy of the testbench, not part of the
+       project, found round ends held for a select down from about 1,500 to
+       about 150 a build, but turns in which the tenant scheduler sends
+       nothing up from 440 to 1,190 to about 2,350 of about 3,750, and
+       selects that find none up from about 100 to about 330. Those turns
+       are still to be split by cause before the next plan.
      - ``make test``: ``top_review_r32_tenants`` (known failure, with one
        next T-CONT)
