@@ -207,23 +207,17 @@ units is not laid out.
 
 ## 5. Measured results
 
-The calendar's span and block lists (Design Review, section 13) came after
-the figures of this section. On them, `make lint`, the six proof jobs of
-`make formal`, `make synth SYNTH_BUILD=calendar` and 19 top-level tests
-were run, the last against the reference model of the span and block lists
-(Test Plan, section 5, gives the figures of the overflow cases). The tests
-were `top_calendar_wrap`, `top_review_overflow_spike`,
-`top_review_overflow_walk`, `top_full_load`, `top_worst_case`,
-`top_move_idle`, `top_weight_raise`, `top_early_sync_surplus`,
-`top_sweep_r1024_g32`, `top_sweep_r38880_g4096` and the review cases
-`select_wait`, `select_order`, `close_take`, `chain_budget`, `late_owed`,
-`late_drain`, `spent_hold`, `move_all` and `weight_toggle`. Every one
-passed with every map equal to the model except `top_review_late_drain`,
-which ended as listed, and `top_review_overflow_walk`, which failed its old
-load check and passes with the new one (section 7). The other figures below
-are of the revision before them. The layout of the calendar was not
-repeated, and its list banks now take two macros of 2,048 words a port
-where they took nine of 256.
+This revision keeps the calendar's overflow list as span and block lists
+(Design Review, section 13). `make test`, `make mutants`, `make formal`,
+`make lint`, `make coverage` and CI ran on it, with the model lag runs and
+the two overflow walk runs of `make test-long`, whose figures were the
+same as before except those of the walks (Test Plan, sections 2.6 and 6.3).
+The calendar was laid out again (`make pnr.calendar`, two macros of 2,048
+words a port for its list banks where it took nine of 256), and the whole
+block was synthesized and run as a netlist (`make synth`, `make gate-sim`,
+`make gate-reset`). The other units' layouts are of the revision before,
+whose RTL of those units is unchanged. The other `make test-long` runs
+were not repeated.
 
 Each figure below names the make target that measured it. Figures of
 `make test`, `make coverage`, `make mutants`, `make formal`, `make synth`
@@ -238,9 +232,7 @@ details of the T-CONT scheduler, the calendar and the tenant scheduler, the
 unit builds and port budgets, the seeding of the top-level tests and the
 reference model's pass update of a T-CONT without surplus demand. The
 `FIGURE` lines of the use-case tests below were not compared with those of
-the revision before. No `make test-long` run was repeated. Every unit was
-laid out again (`make pnr.<build>`), and the netlist runs were repeated on
-the netlist of this revision. The tests print their
+the revision before. The tests print their
 figures on lines that start with `FIGURE`. The first table gives the
 figures of the use cases of the requirements.
 
@@ -313,8 +305,8 @@ The second table gives the checks of the whole design.
 | Mutants (deliberate test bugs) killed | every one, at most two waived | 28 of 30, M07 and M25 waived | `make mutants` |
 | Proof jobs | every job passes | 6 of 6. FIFO, stream slice and tenant selection are proved unbounded. The calendar lists with their late lists, its per-port queue and progress bound, and the packer record order have no failure within depth 30, and the allocation budget and dispatch size none within depth 46. | `make formal` |
 | Second simulator, `top_guaranteed` with every checker | pass | passed in the CI run | `make formal` (runs `make test-sim2`) |
-| Worst setup slack of the whole block, 3.215 ns, slow corner | 0 ps or more | +163.8 ps (1,160,584 cells, 249,503 registers), worst recovery slack +2,777.3 ps, layout estimate met with 33 ps | `make synth SYNTH_BUILD=top` |
-| Layout of the units | every module that `ccd_top` instantiates | 14 of 14 under the present constraints, each with every net routed, no router violation, no negative setup, hold, recovery or removal slack at the slow and the fast corner, and its routed netlist proved equal to its RTL (Tools, section 6) | `make pnr.<build>` |
+| Worst setup slack of the whole block, 3.215 ns, slow corner | 0 ps or more | +102.1 ps (1,221,955 cells, 261,705 registers), worst recovery slack +2,766.7 ps, layout estimate met with 13 ps | `make synth SYNTH_BUILD=top` |
+| Layout of the units | every module that `ccd_top` instantiates | 14 of 14 under the present constraints (the calendar on this revision, the other 13 on the revision before, whose RTL of them is unchanged), each with every net routed, no router violation, no negative setup, hold, recovery or removal slack at the slow and the fast corner, and its routed netlist proved equal to its RTL (Tools, section 6) | `make pnr.<build>` |
 | Netlist from an unknown state leaves reset with every control output known | pass | passed, 20,014 cycles, on the netlist of this revision | `make gate-reset` |
 | Top-level test on the synthesized block netlist | pass | passed on the netlist of this revision, `top_merge_frame_end` on port 0 over six frames, 41 maps equal to the model | `make gate-sim` |
 | CI, `bash .ci/run` on eight cores | about 30 minutes | 49 min 47 s and 236 CPU-minutes, exit 0, in a clean clone with an empty home folder, on eight cores shared with layout and equivalence runs for its first minutes | `.ci/run` |
