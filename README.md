@@ -298,10 +298,10 @@ The second table gives the checks of the whole design.
 
 | Check | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Line coverage of the shipped RTL | at least 90% | 98.96% (5,236 of 5,291 lines) | `make coverage` |
-| Branch coverage of the shipped RTL | at least 90% | 98.54% (2,090 of 2,121 arms) | `make coverage` |
-| Cover points of the Test Plan | every one | 68 of 68 | `make coverage` |
-| Tests | every one passes | 73 of 77 pass, and `top_review_late_drain`, `top_review_overflow_walk`, `top_review_r32_tenants` and `model_lag_budget56` fail as listed in section 7, each ending as listed | `make test` |
+| Line coverage of the shipped RTL | at least 90% | 98.97% (5,273 of 5,328 lines) | `make coverage` |
+| Branch coverage of the shipped RTL | at least 90% | 98.55% (2,104 of 2,135 arms) | `make coverage` |
+| Cover points of the Test Plan | every one | 71 of 71 | `make coverage` |
+| Tests | every one passes | 76 of 79 pass, and `top_review_late_drain`, `top_review_r32_tenants` and `model_lag_budget56` fail as listed in section 7, each ending as listed | `make test` |
 | Mutants (deliberate test bugs) killed | every one, at most two waived | 28 of 30, M07 and M25 waived | `make mutants` |
 | Proof jobs | every job passes | 6 of 6. FIFO, stream slice and tenant selection are proved unbounded. The calendar lists with their late lists, its per-port queue and progress bound, and the packer record order have no failure within depth 30, and the allocation budget and dispatch size none within depth 46. | `make formal` |
 | Second simulator, `top_guaranteed` with every checker | pass | passed in the CI run | `make formal` (runs `make test-sim2`) |
@@ -309,8 +309,8 @@ The second table gives the checks of the whole design.
 | Layout of the units | every module that `ccd_top` instantiates | 14 of 14 under the present constraints (the calendar on this revision, the other 13 on the revision before, whose RTL of them is unchanged), each with every net routed, no router violation, no negative setup, hold, recovery or removal slack at the slow and the fast corner, and its routed netlist proved equal to its RTL (Tools, section 6) | `make pnr.<build>` |
 | Netlist from an unknown state leaves reset with every control output known | pass | passed, 20,014 cycles, on the netlist of this revision | `make gate-reset` |
 | Top-level test on the synthesized block netlist | pass | passed on the netlist of this revision, `top_merge_frame_end` on port 0 over six frames, 41 maps equal to the model | `make gate-sim` |
-| CI, `bash .ci/run` on eight cores | about 30 minutes | 49 min 47 s and 236 CPU-minutes, exit 0, in a clean clone with an empty home folder, on eight cores shared with layout and equivalence runs for its first minutes | `.ci/run` |
-| CI, `bash .ci/run` on two cores | well within 120 minutes | not measured. From the eight-core run's 236 CPU-minutes it needs at least about 118 minutes on two cores, an estimate only, so the target is not met as far as is known (section 7) | `.ci/run` |
+| CI, `bash .ci/run` on eight cores | about 30 minutes | 48 min 33 s and 219 CPU-minutes, exit 0, in a clean clone with an empty home folder, on eight cores shared with the netlist runs for its first minutes | `.ci/run` |
+| CI, `bash .ci/run` on two cores | well within 120 minutes | not measured. From the eight-core run's 219 CPU-minutes it needs at least about 110 minutes on two cores, an estimate only, so the target is not met as far as is known (section 7) | `.ci/run` |
 
 The eight-core CI time was measured in a clean clone with an empty home
 folder with GNU time (`/usr/bin/time -v bash .ci/run`).
@@ -448,7 +448,7 @@ reported as a known failure without failing CI only when it ends there.
 | Wiring between units | The units are laid out one by one, and the wiring between them is not laid out. See Tools, section 6. |
 | Netlist test | The synthesized block simulates at 60 to 150 cycles a second in the second simulator, so the netlist test is one port over six frames (`top_merge_frame_end`), not a full eight-port test. |
 | FIFO ready in reset | `ccd_fifo` raises its upstream ready whenever it is not full, in reset too, unlike the stream slice, whose ready is a register that reset clears. Every FIFO of the block is written only by logic under the same reset, so no entry is lost, but a FIFO placed behind a port of another reset domain would take a transfer in reset. |
-| CI time on two cores | The suite took 236 CPU-minutes in its last run on eight cores, so on two cores it would need about 118 minutes at best, not well within the 120 minutes allowed. It was not measured on two cores, and no test was taken out of it. |
+| CI time on two cores | The suite took 219 CPU-minutes in its last run on eight cores, so on two cores it would need about 110 minutes at best, not well within the 120 minutes allowed. It was not measured on two cores, and no test was taken out of it. |
 | Unit synthesis estimates | `make synth SYNTH_BUILD=host_cfg_bank` and `make synth SYNTH_BUILD=sla_engine` meet the clock in their netlist timing (+366.2 and +176.2 ps), but the synthesis tool's layout estimate misses by 16 ps (from `u_small.placement_active_q` to `cfg_all_placement`) and by 4 ps (the register of `sla_pck_alloc` to its port), so both runs fail. Their routed layouts meet setup with +218.22 and +249.09 ps at the slow corner (`make pnr.host_cfg_bank`, `make pnr.sla_engine`). The pass engine's estimate met before its operation output took 0.30 of the period instead of 0.35. |
 | Memory area | An ingest entry is 350 bits, so each port needs eight 256x256 macros for it. |
 | Module size | `ccd_top` is about 810 lines of wiring, past the guide of about 600 lines, and is left whole. |
