@@ -1283,96 +1283,95 @@ the target, and no point is waived.
 
 The figures below were measured by ``make coverage`` in one run of
 ``.ci/run`` on the present revision, over the data of every test of
-``make test``. The one test that ended in a failure, ``top_review_late_drain``
-(a listed known failure), wrote no coverage data and is not counted.
+``make test``. The three tests that ended in a listed known failure,
+``top_review_late_drain``, ``top_review_r32_tenants`` and
+``model_lag_budget56``, wrote no coverage data and are not counted.
 
 =====================  ===========  ==========================================
 Measure                Target       Measured
 =====================  ===========  ==========================================
-Line coverage          90% or more  99.00% (5,047 of 5,098 lines)
-Branch coverage        90% or more  98.12% (1,984 of 2,022 arms)
-Cover points           every one    67 of 67 hit
+Line coverage          90% or more  98.97% (5,273 of 5,328 lines)
+Branch coverage        90% or more  98.55% (2,104 of 2,135 arms)
+Cover points           every one    71 of 71 hit
 =====================  ===========  ==========================================
 
 The hits of each cover point in the same ``make coverage`` run, summed over
-the tests, are given in the table below. That run was of the revision
-before the calendar wheel (Design Review, section 13). The wheel removed
-``cover_calendar_overflow_return`` and ``cover_calendar_walk_to_late``,
-changed the event of ``cover_calendar_wrap``, and added
-``cover_calendar_span_walk``, ``cover_calendar_block_walk``,
-``cover_calendar_normalize_twice``, ``cover_calendar_own_block`` and
-``cover_calendar_tag_wrap``, none of which has been counted.
+the tests, are given in the table below.
 
 =======================================  ============
 Point                                            Hits
 =======================================  ============
-``cover_set_aside``                           366,907
-``cover_calendar_wrap``                         2,044
-``cover_calendar_overflow_return``             10,502
-``cover_calendar_raise_refuses_skip``          13,474
-``cover_calendar_raise_to_wait``               13,474
-``cover_calendar_late_refuses_skip``          114,636
-``cover_calendar_late_entry_due``              10,701
-``cover_calendar_several_ports_queued``     1,987,498
-``cover_calendar_every_port_queued``          361,230
-``cover_calendar_queue_full``               2,904,427
-``cover_calendar_several_ports_taken``         39,165
-``cover_calendar_move_with_base``               5,575
-``cover_calendar_pop_with_base``                5,872
-``cover_calendar_check_and_pop``              268,376
-``cover_calendar_check_and_empty``             17,573
-``cover_calendar_check_cancels_pop``           20,344
-``cover_calendar_walk_to_late``                   640
-``cover_calendar_late_pop_over_bucket``       328,241
-``cover_calendar_late_reinsert``                  988
-``cover_calendar_chain_found``                 14,816
-``cover_calendar_chain_empty``                  5,992
-``cover_calendar_chain_aside_again``          347,209
+``cover_set_aside``                           519,501
+``cover_calendar_raise_refuses_skip``          13,353
+``cover_calendar_raise_to_wait``               13,353
+``cover_calendar_late_refuses_skip``           55,133
+``cover_calendar_late_entry_due``              10,402
+``cover_calendar_several_ports_queued``     2,851,569
+``cover_calendar_every_port_queued``          358,368
+``cover_calendar_queue_full``               3,813,917
+``cover_calendar_several_ports_taken``         53,760
+``cover_calendar_move_with_base``               6,384
+``cover_calendar_pop_with_base``                4,892
+``cover_calendar_check_and_pop``              210,109
+``cover_calendar_check_and_empty``             18,972
+``cover_calendar_check_cancels_pop``           19,114
+``cover_calendar_late_pop_over_bucket``       566,007
+``cover_calendar_late_reinsert``                2,590
+``cover_calendar_span_walk``                   13,183
+``cover_calendar_block_walk``                   5,187
+``cover_calendar_wrap``                           478
+``cover_calendar_own_block``                        4
+``cover_calendar_tag_wrap``                     9,628
+``cover_calendar_normalize_twice``                640
+``cover_calendar_chain_found``                 20,815
+``cover_calendar_chain_empty``                  5,453
+``cover_calendar_chain_aside_again``          487,403
 ``cover_hint_timely``                              70
 ``cover_hint_far_ahead``                            6
-``cover_report_stale``                          8,580
-``cover_report_moved``                             23
+``cover_report_stale``                         11,696
+``cover_report_moved``                             17
 ``cover_pack_split``                               75
-``cover_pack_frame_end``                          416
-``cover_poll``                                     49
+``cover_pack_frame_end``                          329
+``cover_poll``                                    165
 ``cover_meet_stats_snapshot``                       9
-``cover_close_take_queued``                       504
-``cover_close_after_take``                        784
-``cover_zero_count_next_kept``                    120
-``cover_zero_count_no_next``                       18
-``cover_head_weight_change``                       24
-``cover_result_ok``                           277,792
+``cover_close_take_queued``                       618
+``cover_abort_take_queued``                         2
+``cover_close_after_take``                        793
+``cover_zero_count_next_kept``                     48
+``cover_zero_count_no_next``                       74
+``cover_head_weight_change``                       25
+``cover_result_ok``                           346,252
 ``cover_result_busy``                              42
 ``cover_result_bad_table``                          2
 ``cover_result_bad_index``                          1
 ``cover_result_bad_value``                          2
 ``cover_result_slverr``                             2
-``cover_commit_accepted``                         633
+``cover_commit_accepted``                         769
 ``cover_commit_rejected``                           8
 ``cover_commit_discarded``                          8
 ``cover_meet_commit_sync``                          1
 ``cover_meet_hint_sync``                            1
-``cover_meet_report_pass``                        509
+``cover_meet_report_pass``                        561
 ``cover_meet_report_sync``                          1
 ``cover_meet_report_repeat``                        5
 ``cover_meet_write_commit``                        40
-``cover_meet_cmd_ind_cmd``                        690
+``cover_meet_cmd_ind_cmd``                        826
 ``cover_meet_sync_init``                            1
-``cover_meet_read_reset``                          40
+``cover_meet_read_reset``                          57
 ``cover_meet_ind_init``                             1
 ``cover_meet_stream_reset``                         4
 ``cover_meet_quiet_pending``                        1
-``cover_meet_ports_interleave``                51,620
+``cover_meet_ports_interleave``                57,084
 ``cover_hint_late``                                48
 ``cover_quiet_placed``                              9
 ``cover_quiet_deferred``                            9
-``cover_grant_backpressure``                   97,207
-``cover_overrun``                                  24
-``cover_reset_boundary``                            1
-``cover_reset_pass``                                5
+``cover_grant_backpressure``                  327,852
+``cover_overrun``                                  80
+``cover_reset_boundary``                            3
+``cover_reset_pass``                               10
 ``cover_reset_capacity``                            1
-``cover_reset_surplus``                             1
-``cover_reset_packing``                             2
+``cover_reset_surplus``                             4
+``cover_reset_packing``                             3
 =======================================  ============
 
 The directed cases took the wall times below in that run, on an eight-core
