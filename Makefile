@@ -85,6 +85,7 @@ TEST.model_calendar  := ccd_model_calendar_tb dv/unit/model/ccd_model_calendar_t
 TEST.model_lag       := ccd_model_lag_tb   dv/unit/model/ccd_model_lag_tb.f +seed=1 +frames=24
 TEST.model_lag_r32_g32 := ccd_model_lag_tb dv/unit/model/ccd_model_lag_tb.f +seed=1 +frames=24 +round=32 +grain=32
 TEST.model_lag_budget56 := ccd_model_lag_tb dv/unit/model/ccd_model_lag_tb.f +seed=1 +frames=24 +assured=200 +light=300 +overhead=24
+TEST.model_overflow_mass := ccd_model_review_tb dv/unit/model/ccd_model_review_tb.f +case=overflow_mass +frames=7
 
 # The model's T-CONT lag over the 200 frames of the full-load soak, without the RTL
 LONG_TEST.model_lag_soak         := ccd_model_lag_tb dv/unit/model/ccd_model_lag_tb.f +seed=1 +frames=200

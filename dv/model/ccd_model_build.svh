@@ -158,6 +158,8 @@
     st.last_walk_moves  = 0;
     st.last_walk_steps  = 0;
     st.last_walk_select = 0;
+    st.last_move_select = 0;
+    st.last_move_walk   = 0;
 
     // -------------------------------------------------------------------------
     // Boundary: tenant clamps and tokens

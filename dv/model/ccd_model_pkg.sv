@@ -247,12 +247,18 @@ package ccd_model_pkg;
     int ev_walk_steps;
     int ev_walk_longest;
     int ev_walk_select;
+    int ev_move_select;
     int ev_block;
 
     // walks of the last build, and the most entries one select walked in it
     int last_walk_moves;
     int last_walk_steps;
     int last_walk_select;
+
+    // most wait-to-ready moves of one select in the last build, and the
+    // entries that select walked
+    int last_move_select;
+    int last_move_walk;
 
     // set-asides, holds and the T-CONTs kept at the last hold, by tenant
     int aside_tenant[TENANTS];
@@ -332,10 +338,13 @@ package ccd_model_pkg;
       ev_walk_steps   = 0;
       ev_walk_longest = 0;
       ev_walk_select  = 0;
+      ev_move_select  = 0;
       ev_block        = 0;
       last_walk_moves  = 0;
       last_walk_steps  = 0;
       last_walk_select = 0;
+      last_move_select = 0;
+      last_move_walk   = 0;
       last_capacity   = 0;
       last_budget     = 0;
       last_dispatches = 0;
@@ -608,14 +617,16 @@ package ccd_model_pkg;
     // or below that of the base's block), tag_wrap, aside, dispatch, clamp, hold, sit_out, kept (a
     // pass reinsert left in its place in a late list), walk (span and block
     // lists walked) and walk_step (entries those walks moved), walk_longest,
-    // the longest list walked, and walk_select, the most entries walked by
-    // one select
+    // the longest list walked, walk_select, the most entries walked by one
+    // select, and move_select, the most entries one select moved from the
+    // wait calendar to the ready calendar
     function int events(int port, string name);
       if (!port_ok(port)) return 0;
       case (name)
         "overflow":     return port_model[port].st.ev_overflow;
         "block":        return port_model[port].st.ev_block;
         "walk_select":  return port_model[port].st.ev_walk_select;
+        "move_select":  return port_model[port].st.ev_move_select;
         "span_move":    return port_model[port].st.ev_span_move;
         "block_wrap":   return port_model[port].st.ev_block_wrap;
         "tag_wrap":     return port_model[port].st.ev_tag_wrap;
@@ -644,6 +655,16 @@ package ccd_model_pkg;
       moves = port_model[port].st.last_walk_moves;
       steps = port_model[port].st.last_walk_steps;
       most  = port_model[port].st.last_walk_select;
+    endfunction
+
+    // Wait-to-ready moves of the last build of a port: the most entries one
+    // select moved, and the entries walked by the first select that moved them
+    function void build_moves(int port, output int most, output int walked);
+      most   = 0;
+      walked = 0;
+      if (!port_ok(port)) return;
+      most   = port_model[port].st.last_move_select;
+      walked = port_model[port].st.last_move_walk;
     endfunction
 
     // Entries of the span and block lists of a tenant's ready or wait calendar

@@ -89,7 +89,9 @@
     int head;
     bit may_raise;
     int steps;
+    int moves;
     steps     = st.ev_walk_steps;
+    moves     = 0;
     ready     = 2 * t + CalReady;
     wait_cal  = 2 * t + CalWait;
     may_raise = st.current[t] < 0;
@@ -99,6 +101,7 @@
       while (head >= 0 && tag_le(st.tc[head].cal_key, st.tenant_vtime[t])) begin
         cal_remove(st, head);
         cal_insert(st, ready, head, st.tc[head].f);
+        moves++;
         head = cal_head(st, wait_cal);
       end
       if (may_raise && st.cal_count[ready] == 0 && head >= 0) begin
@@ -111,10 +114,15 @@
     head = cal_head(st, ready);
     if (head >= 0) cal_remove(st, head);
 
-    // walk of this select
+    // walk and moves of this select
     steps = st.ev_walk_steps - steps;
     if (steps > st.last_walk_select) st.last_walk_select = steps;
     if (steps > st.ev_walk_select) st.ev_walk_select = steps;
+    if (moves > st.last_move_select) begin
+      st.last_move_select = moves;
+      st.last_move_walk   = steps;
+    end
+    if (moves > st.ev_move_select) st.ev_move_select = moves;
     return head;
   endfunction
 

@@ -287,6 +287,53 @@ package ccd_tb_plan_pkg;
       return c;
     endfunction
 
+    localparam int MASS_MEMBERS = 1020;
+    localparam int MASS_SETTER = TCONTS - 1;
+    localparam int MASS_WORDS = 36000;
+    localparam int MASS_SMALL = 16;
+    localparam int MASS_STEPS = 4;
+
+    // Tenant 0 alone is enabled, with a max_rate of 0, and holds T-CONTs 0 to
+    // 1,019 and 1,023, all reporting and of weight 1, at a round of 38,880
+    // words and a grain of 4,096 words, with no poll
+    static function ccd_port_cfg overflow_mass();
+      ccd_port_cfg c;
+      c = common();
+      c.port.grain       = 16'd4096;
+      c.port.max_alloc   = 16'(FRAME_WORDS);
+      c.port.poll_budget = 8'd0;
+      foreach (c.tenant[t]) c.tenant[t].enable = (t == 0);
+      c.tenant[0].max_rate = 16'd0;
+      for (int i = 0; i < TCONTS; i++) begin
+        if (i >= MASS_MEMBERS && i != MASS_SETTER) continue;
+        c.tcont[i].enable     = 1'b1;
+        c.tcont[i].reporting  = 1'b1;
+        c.tcont[i].tenant     = 4'd0;
+        c.tcont[i].weight_na  = 6'd0;
+        c.tcont[i].weight_be  = 6'd0;
+        c.tcont[i].nonassured = 16'(MASS_WORDS);
+        c.tcont[i].besteffort = 16'd0;
+      end
+      return c;
+    endfunction
+
+    // Occupancy that T-CONT i reports ahead of build step (0 to 3) of the
+    // mass move, or -1 for no report. The words leave every tag of the first
+    // build in place until the last, when T-CONT 1,023 has set the base of
+    // the wait calendar in block 0 and the others are filed into block list 1.
+    static function int overflow_mass_report(int step, int i);
+      bit member;
+      member = i < MASS_MEMBERS;
+      if (!member && i != MASS_SETTER) return -1;
+      case (step)
+        0:       return member ? MASS_WORDS : MASS_SMALL;
+        1:       return 0;
+        2:       return member ? -1 : MASS_SMALL;
+        3:       return member ? MASS_WORDS : 0;
+        default: return -1;
+      endcase
+    endfunction
+
     // Queues of the framer for a plan
     static function void populate(int p, ccd_port_cfg c, bit backlog_all);
       for (int i = 0; i < TCONTS; i++) begin

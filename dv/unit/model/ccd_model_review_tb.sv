@@ -1,6 +1,6 @@
 // =============================================================================
 // ccd_model_review_tb.sv
-// Weight toggle and overflow walk cases on the reference model alone
+// Weight toggle, overflow walk and mass move cases on the model alone
 // =============================================================================
 
 module ccd_model_review_tb;
@@ -83,7 +83,7 @@ module ccd_model_review_tb;
     end
   endfunction
 
-  function automatic void bring_up(logic [PORTS-1:0] ports);
+  function automatic void bring_up(logic [PORTS-1:0] ports, bit prime = 1'b1);
     ccd_port_cfg reset_cfg;
     reset_cfg = new();
     model     = new();
@@ -93,7 +93,7 @@ module ccd_model_review_tb;
     for (int p = 0; p < PORTS; p++) if (ports[p]) program_port(p, plan[p], reset_cfg);
     for (int n = 0; n < 2; n++) for (int p = 0; p < PORTS; p++) sync_port(p);
     for (int p = 0; p < PORTS; p++)
-    if (ports[p])
+    if (ports[p] && prime)
       for (int i = 0; i < TCONTS; i++)
       if (plan[p].serves(i) && plan[p].tcont[i].reporting) model.report(p, occupancy(count[p], i), count[p]);
   endfunction
@@ -232,6 +232,69 @@ module ccd_model_review_tb;
   endfunction
 
   // ===========================================================================
+  // Mass move
+  // ===========================================================================
+
+  localparam int MassStep = ccd_plan::MASS_STEPS - 1;
+  localparam int MassMoved = ccd_plan::MASS_MEMBERS;
+  localparam int MassWalked = 2 * ccd_plan::MASS_MEMBERS;
+
+  // One report set before each of the four builds of the plan and the raise
+  // of max_rate committed before the last, with no answer to any map. The
+  // first take of the fourth build walks block list 1 into a span list and
+  // that span list into a bucket, then moves all 1,020 entries to the ready
+  // calendar, and no other select moves any.
+  function automatic void overflow_mass(int frames);
+    int moved_total;
+    plan[0] = ccd_plan::overflow_mass();
+    for (int p = 1; p < PORTS; p++) plan[p] = new();
+    bring_up(8'h01, 1'b0);
+    moved_total = 0;
+    for (int n = 0; n < frames; n++) begin
+      int frame, map, moved, walked, moves, steps, most;
+      if (n == MassStep) begin
+        ccd_port_cfg raised;
+        raised = plan[0].copy();
+        raised.tenant[0].max_rate = 16'hFFFF;
+        program_port(0, raised, plan[0]);
+        plan[0] = raised;
+      end
+      for (int i = 0; i < TCONTS; i++) begin
+        int occupancy_words;
+        occupancy_words = (n < ccd_plan::MASS_STEPS) ? ccd_plan::overflow_mass_report(n, i) : -1;
+        if (occupancy_words >= 0)
+          model.report(0, {4'(KIND_OCCUPANCY), 16'(count[0]), 12'(i), 8'd0, 24'(occupancy_words)},
+                       count[0]);
+      end
+      for (int p = 0; p < PORTS; p++) begin
+        sync_port(p);
+        build(p, frame);
+        if (p == 0) begin
+          map = frame;
+          model.build_moves(0, moved, walked);
+          model.build_walks(0, moves, steps, most);
+        end
+      end
+      pending[0].delete();
+      moved_total += moved;
+      $display(
+          "FIGURE model_overflow_mass: build of the map of frame %0d, the select that moved most moved %0d entries and walked %0d, the build walked %0d entries in %0d lists, overflow lists %0d ready and %0d wait at its end, %0d dispatches so far",
+          map, moved, walked, steps, moves, model.overflow_entries(0, 0, CalReady),
+          model.overflow_entries(0, 0, CalWait), model.events(0, "dispatch"));
+      if (n == MassStep && (moved != MassMoved || walked != MassWalked))
+        fail($sformatf("build %0d: the select that moved most moved %0d and walked %0d, expected %0d and %0d",
+                       n, moved, walked, MassMoved, MassWalked));
+      if (n < MassStep && (moved != 0 || model.events(0, "dispatch") != 0))
+        fail($sformatf("build %0d before the raise moved %0d entries and made %0d dispatches", n,
+                       moved, model.events(0, "dispatch")));
+    end
+    if (frames <= MassStep) fail($sformatf("%0d frames do not reach the mass move", frames));
+    if (model.events(0, "move_select") != MassMoved)
+      fail($sformatf("most entries moved by one select over the run %0d, expected %0d",
+                     model.events(0, "move_select"), MassMoved));
+  endfunction
+
+  // ===========================================================================
   // Run
   // ===========================================================================
 
@@ -246,6 +309,7 @@ module ccd_model_review_tb;
     case (name)
       "weight_toggle": weight_toggle(frames);
       "overflow_walk": overflow_walk(frames, round, step);
+      "overflow_mass": overflow_mass(frames);
       default:         fail($sformatf("no case named %s", name));
     endcase
     if (model.errors() != 0) fail($sformatf("%0d model errors", model.errors()));
