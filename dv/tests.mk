@@ -52,6 +52,7 @@ TEST.top_review_move_all      := ccd_tb_top dv/tb/ccd_tb.f +test=review_move_all
 TEST.top_review_weight_toggle := ccd_tb_top dv/tb/ccd_tb.f +test=review_weight_toggle +seed=1 +frames=3
 TEST.top_review_overflow_walk := ccd_tb_top dv/tb/ccd_tb.f +test=review_overflow_walk +seed=1 +frames=4
 TEST.top_review_overflow_spike := ccd_tb_top dv/tb/ccd_tb.f +test=review_overflow_spike +seed=1 +frames=6
+TEST.top_review_overflow_mass := ccd_tb_top dv/tb/ccd_tb.f +test=review_overflow_mass +seed=1 +frames=7
 TEST.top_review_r32_tenants   := ccd_tb_top dv/tb/ccd_tb.f +test=review_r32_tenants +seed=1 +frames=12
 
 # Full load at six settings of the sweep, a commit in every frame. The other

@@ -1746,6 +1746,131 @@
   endtask
 
   // ==========================================================================
+  // review_overflow_mass
+  // ==========================================================================
+
+  localparam int MassWalk = 2000;
+  localparam int MassMoves = 1000;
+
+  // Wait-to-ready moves of the model in the build of each map of port 0,
+  // sampled when the checker queues the map: the most entries one select
+  // moved and the entries that select walked. They are printed at once
+  // because the map of the mass move can stop the run.
+  int review_mass_moves [int];
+  int review_mass_walked[int];
+
+  task automatic review_mass_watch();
+    fork
+      forever begin
+        ccd_expect e;
+        int moved, walked, moves, steps, most;
+        @(posedge ccd_tb_top.clk);
+        if (ccd_tb_top.u_checker.expq[0].size() == 0) continue;
+        e = ccd_tb_top.u_checker.expq[0][$];
+        if (review_mass_moves.exists(e.frame)) continue;
+        model.build_moves(0, moved, walked);
+        model.build_walks(0, moves, steps, most);
+        review_mass_moves[e.frame]  = moved;
+        review_mass_walked[e.frame] = walked;
+        $display(
+            "FIGURE review_overflow_mass_select: model's build of the port 0 map of frame %0d, the select that moved most moved %0d entries to the ready calendar and walked %0d, the build walked %0d entries in %0d lists, at most %0d in one select, overflow lists %0d ready and %0d wait at its end",
+            e.frame, moved, walked, steps, moves, most, model.overflow_entries(0, 0, CalReady),
+            model.overflow_entries(0, 0, CalWait));
+      end
+    join_none
+  endtask
+
+  // Occupancy reports of one step of the mass move, sent at the start of a
+  // frame so that all are stamped with it and read by the next build
+  task automatic review_mass_reports(input int step);
+    int frame, stamp, last;
+    frame = count(0);
+    last  = -1;
+    stamp = frame;
+    for (int i = 0; i < TCONTS; i++) if (ccd_plan::overflow_mass_report(step, i) >= 0) last = i;
+    for (int i = 0; i < TCONTS; i++) begin
+      int words;
+      words = ccd_plan::overflow_mass_report(step, i);
+      if (words < 0) continue;
+      if (i == last)
+        ccd_tb_top.u_framer.send(0, ccd_tb_top.u_framer.occupancy(frame, i, words), stamp);
+      else void'(ccd_tb_top.u_framer.post(0, ccd_tb_top.u_framer.occupancy(frame, i, words)));
+    end
+    if (stamp != frame)
+      fail($sformatf("reports of step %0d of the mass move stamped up to %0d, not in frame %0d",
+                     step, stamp, frame));
+  endtask
+
+  // Port 0 runs the mass move plan and no queue of the framer answers a map.
+  // The reports of four builds leave T-CONTs 0 to 1,019 with equal start
+  // tags in block list 1 of the wait calendar, whose base T-CONT 1,023 set
+  // in block 0 and then left, and a commit before the fourth build raises
+  // max_rate. The first take of that build walks the block list and then the
+  // span list and moves all 1,020 to the ready calendar in one select. Every
+  // map is held to the deadline and compared with the model.
+  task automatic review_overflow_mass(output int min_maps);
+    ccd_port_cfg c, raised;
+    int n, from, stamp, writes, most, most_frame, most_walked;
+    bit admits;
+    n = frames(7, ccd_plan::MASS_STEPS + 2);
+    watchdog(longint'(n + 40) * FRAME_CYCLES);
+    bring_up();
+    c = ccd_plan::overflow_mass();
+    ccd_plan::populate(0, c, 1'b0);
+    for (int i = 0; i < TCONTS; i++) begin
+      population.mode[0][i]    = QUEUE_IDLE;
+      population.respond[0][i] = 1'b0;
+    end
+    configure(0, c);
+    review_mass_watch();
+    review_walk_record_watch("review_overflow_mass");
+    start(8'h01, 1'b0);
+    check_guaranteed = 1'b1;
+    from = count(0);
+    ccd_tb_top.u_checker.max_build_cycles[0] = -1;
+
+    // One step a frame, the raise committed in the frame of the last
+    for (int step = 0; step < ccd_plan::MASS_STEPS; step++) begin
+      if (step == ccd_plan::MASS_STEPS - 1) begin
+        host.settle(0);
+        raised = c.copy();
+        raised.tenant[0].max_rate = 16'hFFFF;
+        host.program_port(0, raised, writes);
+        host.commit(0, admits, stamp);
+        if (!admits) fail("the plan with max_rate raised fails admission");
+        if (stamp != from + step)
+          fail($sformatf("max_rate commit stamped %0d, not in frame %0d", stamp, from + step));
+      end
+      review_mass_reports(step);
+      if (count(0) != from + step)
+        fail($sformatf("step %0d of the mass move ran into frame %0d", step, count(0)));
+      wait_frames(0, 1);
+    end
+    note($sformatf("mass move planned in the build of the port 0 map of frame %0d",
+                   from + ccd_plan::MASS_STEPS + 1));
+    wait_all_frames(from + n, 8'h01);
+    quiesce();
+
+    most        = -1;
+    most_frame  = -1;
+    most_walked = 0;
+    foreach (review_mass_moves[f])
+    if (review_mass_moves[f] > most) begin
+      most        = review_mass_moves[f];
+      most_frame  = f;
+      most_walked = review_mass_walked[f];
+    end
+    if (build_figure("review_overflow_mass_last_record", int'(c.port.max_alloc)) > DEADLINE)
+      fail("a map of the run missed the deadline");
+    if (most_walked < MassWalk || most < MassMoves)
+      fail($sformatf(
+           "no select walked %0d entries or more and moved %0d or more, the select that moved most (map of frame %0d) walked %0d and moved %0d",
+           MassWalk, MassMoves, most_frame, most_walked, most));
+    final_checks();
+    min_maps = n;
+  endtask
+
+  // ==========================================================================
   // review_r32_tenants
   // ==========================================================================
 
@@ -1845,6 +1970,7 @@
       "review_weight_toggle": review_weight_toggle(min_maps);
       "review_overflow_walk": review_overflow_walk(min_maps);
       "review_overflow_spike": review_overflow_spike(min_maps);
+      "review_overflow_mass": review_overflow_mass(min_maps);
       "review_r32_tenants":  review_r32_tenants(min_maps);
       default:               fail($sformatf("no test named %s", name));
     endcase

@@ -2495,7 +2495,7 @@ module ccd_tb_tests;
       "review_select_wait", "review_select_order", "review_close_take", "review_chain_budget",
           "review_late_drain", "review_late_owed", "review_spent_hold", "review_move_all",
           "review_weight_toggle", "review_overflow_walk", "review_overflow_spike",
-          "review_r32_tenants":
+          "review_overflow_mass", "review_r32_tenants":
       run_review_case(name, min_maps);
       default:                run_coverage_case(name, min_maps);
     endcase
