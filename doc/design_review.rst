@@ -1320,9 +1320,9 @@ check of a test case that the wheel changed.
        Walking ahead in idle turns or splicing a walked list whose keys
        share a bucket would bound it, and neither is planned yet. Listed
        as a known issue.
-     - ``make test``: ``calendar`` (the wait spike), and
-       ``top_review_overflow_mass`` (known failure, not yet in the
-       testbench), with every map held to ``DEADLINE``
+     - ``make test``: ``calendar`` (the wait spike),
+       ``model_overflow_mass``, and ``top_review_overflow_mass``, with every
+       map held to ``DEADLINE``
    * - DR-89
      - minor
      - The Test Plan's unit case for DR-80 expected a key of bucket 2 of

@@ -931,10 +931,14 @@ the model's walk and move counts of that select
 (``FIGURE review_overflow_mass_select``) and the last record of every map
 (``FIGURE review_overflow_mass_map``). It fails unless a select walked 2,000
 entries or more and moved 1,000 or more, and every map is compared with the
-model and held to ``DEADLINE``. It runs 7 frames on seed 1 in ``make test``
-and is listed as a known failure, because the select alone takes about
-24,500 cycles and the map of that build is expected to end past the
-deadline. The case is planned and is not yet in the testbench.
+model and held to ``DEADLINE``. It runs 7 frames on seed 1 in ``make test``.
+The select alone was expected to take about 24,500 cycles and the map of
+that build to end past the deadline, but on the present revision the case
+passes and is not listed as a known failure (the results on the wheel are
+given below).
+``model_overflow_mass`` in ``make test`` runs the same four builds on the
+model alone and requires the select of the fourth build to walk 2,040
+entries and move 1,020.
 
 ``ccd_model_review_tb`` runs the model alone on the backlogged plan of the
 review (``model_overflow_walk`` in ``make test-long``). Its two weight-64
@@ -1077,8 +1081,14 @@ than the 1,000 entries that its old check asked for. With the new check
 the case passes on the same figures, with every map equal to the model. The calendar wrap case reaches no block search wrap and no tag wrap in its 10
 frames, so ``cover_calendar_wrap`` and ``cover_calendar_tag_wrap`` are
 planned on the calendar unit test, and ``top_calendar_wrap_long`` was not
-run on the wheel. ``top_review_overflow_mass`` is not yet in the testbench,
-so the mass move of DR-88 has not been measured at the top level. The
+run on the wheel. ``top_review_overflow_mass`` was run on seed 1 with the
+plusargs of its ``make test`` entry, once as listed and once with the error
+limit raised, with the same figures. The model's select in the build
+of the map of frame 7 walked 2,040 entries in two lists and moved 1,020
+entries to the ready calendar, no other build walked or moved any, and that
+map ended 33,181 cycles after its sync, the latest of 65 maps, all equal to
+the model and within ``DEADLINE``. The other maps of port 0 ended 8,541 to
+8,677 cycles after their syncs. The
 calendar unit test's spike cases were run with
 ``make build/test/calendar/result`` and passed. Each files 1,000 equal keys
 and answers the select that walks them in the turn of its port given in
