@@ -115,6 +115,20 @@ package ccd_calendar_pkg;
     return (|map) || (|spans) || (|blocks) || late;
   endfunction
 
+  // Index of the lowest set bit, zero when none is set. Every list index fits
+  // a bucket index, so narrower vectors are passed zero-extended and their
+  // index is truncated.
+  function automatic logic [BUCKET_IDX_W-1:0] first_set(logic [BUCKETS-1:0] bits);
+    logic [BUCKET_IDX_W-1:0] index;
+    index = '0;
+    for (int position = BUCKETS - 1; position >= 0; position--) begin
+      if (bits[position]) begin
+        index = BUCKET_IDX_W'(position);
+      end
+    end
+    return index;
+  endfunction
+
   // Key by which a node is filed in a calendar
   function automatic tag_t filed_key(cal_sel_e calendar, tag_t key_start, tag_t key_finish);
     return (calendar == CAL_SEL_READY) ? key_finish : key_start;

@@ -450,45 +450,16 @@ module ccd_calendar_plan
   assign norm_group_any_l2 = (step_calendar_l2 == CAL_SEL_WAIT) ? wait_group_any_l2 :
       ready_group_any_l2;
 
-  always_comb begin
-    first_group_l2 = '0;
-    for (int group = GROUPS - 1; group >= 0; group--) begin
-      if (norm_group_any_l2[group]) begin
-        first_group_l2 = GROUP_IDX_W'(group);
-      end
-    end
-  end
+  assign first_group_l2 = GROUP_IDX_W'(first_set(BUCKETS'(norm_group_any_l2)));
 
   assign group_bits_l2 = norm_view_l2.rotated[first_group_l2*GROUP_W+:GROUP_W];
 
-  always_comb begin
-    first_member_l2 = '0;
-    for (int member = GROUP_W - 1; member >= 0; member--) begin
-      if (group_bits_l2[member]) begin
-        first_member_l2 = MEMBER_W'(member);
-      end
-    end
-  end
+  assign first_member_l2 = MEMBER_W'(first_set(BUCKETS'(group_bits_l2)));
 
   // First occupied span list after the base span, else the first occupied
   // block list after the base block, the base block's own index last
-  always_comb begin
-    span_offset_l2 = '0;
-    for (int span = SPANS - 2; span >= 0; span--) begin
-      if (norm_view_l2.spans_after[span]) begin
-        span_offset_l2 = SPAN_IDX_W'(span);
-      end
-    end
-  end
-
-  always_comb begin
-    block_offset_l2 = '0;
-    for (int block = BLOCKS - 1; block >= 0; block--) begin
-      if (norm_view_l2.blocks_after[block]) begin
-        block_offset_l2 = BLOCK_IDX_W'(block);
-      end
-    end
-  end
+  assign span_offset_l2 = SPAN_IDX_W'(first_set(BUCKETS'(norm_view_l2.spans_after[SPANS-2:0])));
+  assign block_offset_l2 = BLOCK_IDX_W'(first_set(BUCKETS'(norm_view_l2.blocks_after)));
 
   assign norm_span_l2 = |norm_view_l2.spans_after;
   assign norm_span_index_l2 = norm_view_l2.base[SPAN_LSB+:SPAN_IDX_W] + span_offset_l2 + 1'b1;
