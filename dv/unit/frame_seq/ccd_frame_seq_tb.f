@@ -1,4 +1,5 @@
 // Overrun testbench of the frame sequencer and the configuration bank
++incdir+dv/unit
 -f rtl/ccd_macros_sim.f
 -f rtl/ccd_host.f
 rtl/backend/ccd_frame_seq.sv

@@ -249,16 +249,11 @@ module ccd_frame_seq_tb;
   // Checks
   // ---------------------------------------------------------------------------
 
-  int errors;
-  int checks;
-
-  function automatic void check(bit condition, string message);
-    checks++;
-    if (!condition) begin
-      errors++;
-      $display("ERROR: cycle %0d: %s", cycle, message);
-    end
+  function automatic string check_context();
+    return $sformatf("cycle %0d: ", cycle);
   endfunction
+
+  `include "ccd_unit_check.svh"
 
   // Events of the port under test, from the first sync of a case on
   int          watch_port;

@@ -1,4 +1,5 @@
 // Register header test of the host units
++incdir+dv/unit
 -f rtl/ccd_macros_sim.f
 -f rtl/ccd_host.f
 -f rtl/ccd_common_sva.f

@@ -414,16 +414,11 @@ module ccd_host_tb;
   // Checks
   // ---------------------------------------------------------------------------
 
-  int errors;
-  int checks;
-
-  function automatic void check(bit condition, string message);
-    checks++;
-    if (!condition) begin
-      errors++;
-      $display("ERROR: cycle %0d: %s", cycle, message);
-    end
+  function automatic string check_context();
+    return $sformatf("cycle %0d: ", cycle);
   endfunction
+
+  `include "ccd_unit_check.svh"
 
   function automatic void check_value(logic [31:0] actual, logic [31:0] expected, string what);
     check(actual === expected, $sformatf("%s: read %h, expected %h", what, actual, expected));

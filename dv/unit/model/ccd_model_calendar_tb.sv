@@ -15,17 +15,13 @@ module ccd_model_calendar_tb;
   localparam tag_t Block = tag_t'(1) << 27;
 
   ccd_model_state st;
-  int             errors;
-  int             checks;
   string          name;
 
-  function automatic void check(bit condition, string text);
-    checks++;
-    if (!condition) begin
-      errors++;
-      $display("ERROR: %s: %s", name, text);
-    end
+  function automatic string check_context();
+    return {name, ": "};
   endfunction
+
+  `include "ccd_unit_check.svh"
 
   // ===========================================================================
   // Calendar access

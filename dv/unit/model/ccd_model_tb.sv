@@ -8,8 +8,6 @@ module ccd_model_tb;
   import ccd_pkg::*;
   import ccd_model_pkg::*;
 
-  int errors;
-  int checks;
   int soak_frames;
   int seed;
   int cuts;
@@ -25,13 +23,11 @@ module ccd_model_tb;
   // Checks
   // ===========================================================================
 
-  function automatic void check(bit condition, string text);
-    checks++;
-    if (!condition) begin
-      errors++;
-      $display("ERROR: %s", text);
-    end
+  function automatic string check_context();
+    return "";
   endfunction
+
+  `include "ccd_unit_check.svh"
 
   function automatic grant_rec_t grant(int port, int profile, int tcont, int alloc_id, int start,
                                        int size, bit first);
