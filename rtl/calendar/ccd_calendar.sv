@@ -259,13 +259,8 @@ module ccd_calendar
   logic                             same_calendar_s3;
   logic                             keep_s3;
   logic                             old_emptied_s3;
-  logic           [    BUCKETS-1:0] old_bucket_mask_s3;
-  logic           [      SPANS-1:0] old_span_mask_s3;
-  logic           [     BLOCKS-1:0] old_block_mask_s3;
-  logic           [    BUCKETS-1:0] map_after_s3;
-  logic           [      SPANS-1:0] spans_after_s3;
-  logic           [     BLOCKS-1:0] blocks_after_s3;
-  logic                             late_after_s3;
+  list_mask_t                       old_mask_s3;
+  cal_state_t                       target_after_s3;
   logic                             calendar_empty_s3;
   list_t                            bucket_list_s3;
   list_t                            span_list_s3;
@@ -294,9 +289,7 @@ module ccd_calendar
 
   // The first wait entry moves when its key is due, or when the ready calendar
   // is empty and the request allows the virtual time to rise to that key.
-  assign ready_empty_s3 = !calendar_occupied(
-      stage_s3.target.map, stage_s3.target.spans, stage_s3.target.blocks, stage_s3.target.late
-  );
+  assign ready_empty_s3 = !calendar_occupied(stage_s3.target);
   assign move_taken_s3 = (uop_s3.kind == UOP_MOVE) &&
       (stage_s3.due || (uop_s3.may_raise && ready_empty_s3));
 
@@ -339,28 +332,17 @@ module ccd_calendar
   // Lists of the target calendar once the node has left its own
   assign old_emptied_s3 = emptied_s3 && same_calendar_s3;
 
+  assign old_mask_s3 = old_emptied_s3 ? list_mask(old_list_s3) : '0;
+
   always_comb begin
-    old_bucket_mask_s3 = '0;
-    old_span_mask_s3   = '0;
-    old_block_mask_s3  = '0;
-    if (old_emptied_s3) begin
-      unique case (old_list_s3.kind)
-        LIST_BUCKET: old_bucket_mask_s3[old_list_s3.index[BUCKET_IDX_W-1:0]] = 1'b1;
-        LIST_SPAN:   old_span_mask_s3[old_list_s3.index[SPAN_IDX_W-1:0]] = 1'b1;
-        LIST_BLOCK:  old_block_mask_s3[old_list_s3.index[BLOCK_IDX_W-1:0]] = 1'b1;
-        default: begin
-        end
-      endcase
-    end
+    target_after_s3        = stage_s3.target;
+    target_after_s3.map    = stage_s3.target.map & ~old_mask_s3.map;
+    target_after_s3.spans  = stage_s3.target.spans & ~old_mask_s3.spans;
+    target_after_s3.blocks = stage_s3.target.blocks & ~old_mask_s3.blocks;
+    target_after_s3.late   = stage_s3.target.late && !old_mask_s3.late;
   end
 
-  assign map_after_s3 = stage_s3.target.map & ~old_bucket_mask_s3;
-  assign spans_after_s3 = stage_s3.target.spans & ~old_span_mask_s3;
-  assign blocks_after_s3 = stage_s3.target.blocks & ~old_block_mask_s3;
-  assign late_after_s3 = stage_s3.target.late && !(old_emptied_s3 &&
-      (old_list_s3.kind == LIST_LATE));
-  assign calendar_empty_s3 = !(|map_after_s3) && !(|spans_after_s3) && !(|blocks_after_s3) &&
-      !late_after_s3;
+  assign calendar_empty_s3 = !calendar_occupied(target_after_s3);
 
   assign bucket_list_s3 = '{
           kind: LIST_BUCKET,
@@ -394,12 +376,16 @@ module ccd_calendar
 
   always_comb begin
     unique case (target_list_s3.kind)
-      LIST_SPAN:  target_occupied_s3 = spans_after_s3[target_list_s3.index[SPAN_IDX_W-1:0]];
-      LIST_BLOCK: target_occupied_s3 = blocks_after_s3[target_list_s3.index[BLOCK_IDX_W-1:0]];
-      LIST_LATE:  target_occupied_s3 = late_after_s3;
+      LIST_SPAN: begin
+        target_occupied_s3 = target_after_s3.spans[target_list_s3.index[SPAN_IDX_W-1:0]];
+      end
+      LIST_BLOCK: begin
+        target_occupied_s3 = target_after_s3.blocks[target_list_s3.index[BLOCK_IDX_W-1:0]];
+      end
+      LIST_LATE: target_occupied_s3 = target_after_s3.late;
       default: begin
         target_occupied_s3 = !calendar_empty_s3 &&
-            map_after_s3[target_list_s3.index[BUCKET_IDX_W-1:0]];
+            target_after_s3.map[target_list_s3.index[BUCKET_IDX_W-1:0]];
       end
     endcase
   end

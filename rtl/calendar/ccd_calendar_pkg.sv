@@ -83,6 +83,14 @@ package ccd_calendar_pkg;
 
   typedef cal_state_t [CALENDARS-1:0] tenant_state_t;
 
+  // Occupancy bits of the lists of one calendar
+  typedef struct packed {
+    logic [BUCKETS-1:0] map;
+    logic [SPANS-1:0]   spans;
+    logic [BLOCKS-1:0]  blocks;
+    logic               late;
+  } list_mask_t;
+
   // Bucket lists first, then the span, block and late lists
   function automatic logic [LIST_ADDR_W-1:0] list_address(logic [TENANT_W-1:0] tenant,
                                                           cal_sel_e calendar, list_t list);
@@ -109,10 +117,24 @@ package ccd_calendar_pkg;
 
   localparam list_t LATE_LIST = '{kind: LIST_LATE, index: '0};
 
+  // Occupancy bit of one list
+  function automatic list_mask_t list_mask(list_t list);
+    list_mask_t mask;
+    mask = '0;
+    unique case (list.kind)
+      LIST_SPAN:  mask.spans[list.index[SPAN_IDX_W-1:0]] = 1'b1;
+      LIST_BLOCK: mask.blocks[list.index[BLOCK_IDX_W-1:0]] = 1'b1;
+      LIST_LATE:  mask.late = 1'b1;
+      default:    mask.map[list.index[BUCKET_IDX_W-1:0]] = 1'b1;
+    endcase
+    return mask;
+  endfunction
+
   // Occupancy of any list of a calendar
-  function automatic logic calendar_occupied(logic [BUCKETS-1:0] map, logic [SPANS-1:0] spans,
-                                             logic [BLOCKS-1:0] blocks, logic late);
-    return (|map) || (|spans) || (|blocks) || late;
+  function automatic logic calendar_occupied(cal_state_t state);
+    logic unused_base;
+    unused_base = ^state.base;
+    return (|state.map) || (|state.spans) || (|state.blocks) || state.late;
   endfunction
 
   // Index of the lowest set bit, zero when none is set. Every list index fits

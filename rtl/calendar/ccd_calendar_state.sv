@@ -35,51 +35,17 @@ module ccd_calendar_state
   // Update masks
   // ---------------------------------------------------------------------------
 
-  logic [BUCKETS-1:0] clear_map_s4;
-  logic [BUCKETS-1:0] set_map_s4;
-  logic [  SPANS-1:0] clear_spans_s4;
-  logic [  SPANS-1:0] set_spans_s4;
-  logic [ BLOCKS-1:0] clear_blocks_s4;
-  logic [ BLOCKS-1:0] set_blocks_s4;
-  logic               clear_late_s4;
-  logic               set_late_s4;
+  list_mask_t clear_mask_s4;
+  list_mask_t set_mask_s4;
 
   always_comb begin
-    clear_map_s4    = '0;
-    set_map_s4      = '0;
-    clear_spans_s4  = '0;
-    set_spans_s4    = '0;
-    clear_blocks_s4 = '0;
-    set_blocks_s4   = '0;
-    clear_late_s4   = 1'b0;
-    set_late_s4     = 1'b0;
+    clear_mask_s4 = '0;
+    set_mask_s4   = '0;
     if (pipe_state_update_s4.clear) begin
-      unique case (pipe_state_update_s4.clear_list.kind)
-        LIST_SPAN: begin
-          clear_spans_s4[pipe_state_update_s4.clear_list.index[SPAN_IDX_W-1:0]] = 1'b1;
-        end
-        LIST_BLOCK: begin
-          clear_blocks_s4[pipe_state_update_s4.clear_list.index[BLOCK_IDX_W-1:0]] = 1'b1;
-        end
-        LIST_LATE: clear_late_s4 = 1'b1;
-        default: begin
-          clear_map_s4[pipe_state_update_s4.clear_list.index[BUCKET_IDX_W-1:0]] = 1'b1;
-        end
-      endcase
+      clear_mask_s4 = list_mask(pipe_state_update_s4.clear_list);
     end
     if (pipe_state_update_s4.set) begin
-      unique case (pipe_state_update_s4.target_list.kind)
-        LIST_SPAN: begin
-          set_spans_s4[pipe_state_update_s4.target_list.index[SPAN_IDX_W-1:0]] = 1'b1;
-        end
-        LIST_BLOCK: begin
-          set_blocks_s4[pipe_state_update_s4.target_list.index[BLOCK_IDX_W-1:0]] = 1'b1;
-        end
-        LIST_LATE: set_late_s4 = 1'b1;
-        default: begin
-          set_map_s4[pipe_state_update_s4.target_list.index[BUCKET_IDX_W-1:0]] = 1'b1;
-        end
-      endcase
+      set_mask_s4 = list_mask(pipe_state_update_s4.target_list);
     end
   end
 
@@ -122,16 +88,16 @@ module ccd_calendar_state
             state_next_s4.base = pipe_state_update_s4.rebase_base;
           end
           if (clear_hit_s4) begin
-            state_next_s4.map    = state_next_s4.map & ~clear_map_s4;
-            state_next_s4.spans  = state_next_s4.spans & ~clear_spans_s4;
-            state_next_s4.blocks = state_next_s4.blocks & ~clear_blocks_s4;
-            state_next_s4.late   = state_next_s4.late && !clear_late_s4;
+            state_next_s4.map    = state_next_s4.map & ~clear_mask_s4.map;
+            state_next_s4.spans  = state_next_s4.spans & ~clear_mask_s4.spans;
+            state_next_s4.blocks = state_next_s4.blocks & ~clear_mask_s4.blocks;
+            state_next_s4.late   = state_next_s4.late && !clear_mask_s4.late;
           end
           if (target_hit_s4) begin
-            state_next_s4.map    = state_next_s4.map | set_map_s4;
-            state_next_s4.spans  = state_next_s4.spans | set_spans_s4;
-            state_next_s4.blocks = state_next_s4.blocks | set_blocks_s4;
-            state_next_s4.late   = state_next_s4.late || set_late_s4;
+            state_next_s4.map    = state_next_s4.map | set_mask_s4.map;
+            state_next_s4.spans  = state_next_s4.spans | set_mask_s4.spans;
+            state_next_s4.blocks = state_next_s4.blocks | set_mask_s4.blocks;
+            state_next_s4.late   = state_next_s4.late || set_mask_s4.late;
             if (pipe_state_update_s4.base_write) begin
               state_next_s4.base = pipe_state_update_s4.target_base;
             end
@@ -151,15 +117,9 @@ module ccd_calendar_state
       logic occupied_next;
 
       assign occupied_next = calendar_occupied(
-          tenant_state[port][tenant][CAL_SEL_READY].map,
-          tenant_state[port][tenant][CAL_SEL_READY].spans,
-          tenant_state[port][tenant][CAL_SEL_READY].blocks,
-          tenant_state[port][tenant][CAL_SEL_READY].late
+          tenant_state[port][tenant][CAL_SEL_READY]
       ) || calendar_occupied(
-          tenant_state[port][tenant][CAL_SEL_WAIT].map,
-          tenant_state[port][tenant][CAL_SEL_WAIT].spans,
-          tenant_state[port][tenant][CAL_SEL_WAIT].blocks,
-          tenant_state[port][tenant][CAL_SEL_WAIT].late
+          tenant_state[port][tenant][CAL_SEL_WAIT]
       );
 
       always_ff @(posedge clk or negedge rst_n) begin
