@@ -1198,7 +1198,7 @@ RAM          Reads                               Writes
 ===========  ==================================  ===================
 node entry   1, and 2 for a wait check           6
 prev link    1                                   3 or 4, 6
-next link    1                                   3, 4, 6
+next link    1, and 2 for a wait check           3, 4, 6
 list word    0 for a wait check, 3, 4, and 7     5, 6
              for the planner
 ===========  ==================================  ===================
@@ -1219,6 +1219,45 @@ rotation of ``blocks`` to L1, and two find-firsts and the new base of a
 path from the input ``seq_wheel_port`` to the planner's select context. The
 worst path between registers runs from the planner's port register through
 the register lookup of L1 to ``look_l2``, with +510.8 ps.
+
+A ``POP`` or ``EMPTY`` that carries the check of the first wait entry
+``W`` compares the start key of ``W`` with ``v[t]`` in cycle 3, and from
+cycle 4 on it is either its own step or the ``MOVE`` of ``W``. The choice
+is registered at the end of cycle 3, and no RAM enable or address of
+cycles 0 to 3 depends on it. The accesses of such a step are listed below,
+with ``n`` the node of the ``POP``, ``X`` the entry behind the unlinked
+node, ``T`` the tail of the ready list that ``W`` is filed into and ``L``
+the first wait list.
+
+=====  ==========================================  ==========================================
+Cycle  ``W`` not due (``POP`` or ``EMPTY``)         ``W`` due (``MOVE`` of ``W``)
+=====  ==========================================  ==========================================
+0      list word of ``L`` read                      same read
+1      entry and links of ``n`` read, registers     same reads
+       read
+2      entry and next link of ``W`` read            same reads
+3      old list word of ``n`` read, comparison      same read, comparison, and the filing
+                                                    position of ``W`` against the ready base
+4      prev link of ``X`` written, ready base       prev link of the entry behind ``W`` and
+       move and map bit written (``POP``)           next link of ``W`` written, target list
+                                                    word read, wait and ready registers
+                                                    written
+5      old list word of ``n`` written               list word of ``L`` written
+6      entry of ``n`` written                       entry of ``W``, prev link of ``W``, next
+                                                    link of ``T`` and target list word written
+=====  ==========================================  ==========================================
+
+``W`` heads ``L``, so it has no prev link, and its next link is read in
+cycle 2, when the next link bank is otherwise idle. The old word of ``L``
+is the word read in cycle 0, held with the step, because the list word read
+of cycle 3 names the list of ``n`` before the comparison is known. Nothing
+else of port ``p`` writes that word between cycles 0 and 5. The ride
+conditions of section 5.3 leave ``L`` occupied, so the move of ``W`` carries
+no wait base move, and it files ``W`` against the ready registers read in
+cycle 1, which the step does not change when ``W`` is due. The filing
+position of ``W`` is therefore formed in cycle 3 from the node entry read
+in cycle 2, in parallel with the comparison, where a ``MOVE`` forms it in
+cycle 2.
 
 One step per turn is issued. An insert with the planner's read can take
 five of the eight cycles of the list word bank, and a second step of the
@@ -1341,8 +1380,8 @@ the wait checks, with its raise flag and its ``v[t]``, raised if a ``MOVE``
 raised it. The ``POP`` writes the restart into the select context in cycle 3,
 before the planner reads the context in cycle 5, so the first step of the
 next pass issues in the next turn of the port. A set-aside thus ends one pass
-and begins the next without a ``START``, and a ``POP`` that stands back for a
-due wait entry sets nothing aside.
+and begins the next without a ``START``, and a ``POP`` whose wait check
+finds its entry due moves that entry and sets nothing aside.
 
 A ``MOVE`` moves the entry when its start key is due, or when the select may
 raise ``v[t]`` and the ready calendar is empty, in which case ``v[t]`` rises
@@ -1397,9 +1436,9 @@ wait calendar still writes the new base. For example, with the wait base at
 0, bucket 0 empty and one wait entry at ``3 * 2^16``, a select with
 ``v[t] = 2^16`` issues a ``MOVE`` that leaves the entry and moves the base
 to ``3 * 2^16``. Keys ``2 * 2^16 + 5`` and ``2^16 + 5`` filed after it go to
-the late list in that order. A ``POP`` or ``EMPTY`` that stands back for a
-due wait entry has not yet looked at the ready calendar, so it writes no
-base.
+the late list in that order. A ``POP`` whose wait check finds its entry due
+carries the ``MOVE`` of that entry instead of its own lookup, so it writes
+no ready base move.
 
 Each ``WALK`` files its entry against the base that the ``NORMALIZE``
 wrote, by the filing table above. An entry of a span list has the base's
@@ -1411,28 +1450,32 @@ being walked. Every ``WALK`` therefore unlinks its entry, and a walk of
 
 A ``POP`` or ``EMPTY`` can also carry the check of the first wait entry. The
 step then reads the head of the first wait list in its issue cycle and that
-node's entry in cycle 2, and compares its start key with ``v[t]`` in cycle 3.
-The planner names that list in the step, so the address of the list word
-does not wait for the registers in the issue cycle. If the entry is not due, the step completes as a ``POP`` or ``EMPTY`` and
-the wait checks end. If it is due, the step stands back. It writes nothing,
-gives no answer and leaves the base where it was, and the select continues
-with ``MOVE`` steps. A ``POP`` that carries a check unlinks its node in
-cycle 4 instead of cycle 3, so that no RAM enable depends on the comparison.
+node's entry and next link in cycle 2, and compares its start key with
+``v[t]`` in cycle 3. The planner names that list in the step, so the address
+of the list word does not wait for the registers in the issue cycle. If the
+entry is not due, the step completes as a ``POP`` or ``EMPTY`` and the wait
+checks end. If it is due, the step becomes the ``MOVE`` of that entry. It
+unlinks the entry from its wait list, files it into the ready calendar by
+its key, gives no answer and leaves the ready base where it was, and the
+select continues as it would after that ``MOVE``. A step that carries a
+check unlinks its node in cycle 4 instead of cycle 3, so that no RAM enable
+depends on the comparison (section 5.2).
 
 The planner chooses the steps of a select in the order of the selection
 rules. A walk under way continues first. While the wait checks are open,
 the wait calendar gets a ``NORMALIZE`` when its late list and every bucket
 are empty and a span or block list is occupied, and a ``MOVE`` otherwise,
-unless the check can ride on the closing step. The ready calendar then gets a
-``NORMALIZE`` under the same condition, and the select ends with a ``POP``,
-or with an ``EMPTY`` when the ready calendar is empty.
+unless the check can ride on the closing step. The ready calendar then
+gets a ``NORMALIZE`` under the same condition, and the select ends with a
+``POP``, or with an ``EMPTY`` when the ready calendar is empty. After a
+check that moved its entry, the planner looks at both calendars again, so
+the next check rides again while the conditions below hold.
 
 The wait check rides on the closing ``POP`` or ``EMPTY`` when all of the
 following hold:
 
 * the first list of the wait calendar is occupied, which is the late list
   when ``late`` is set and the base bucket otherwise;
-* no check of this select has yet found its entry due;
 * the select cannot raise ``v[t]`` to the entry, because it may not raise it
   or the ready calendar is not empty;
 * the ready calendar needs no ``NORMALIZE``.
@@ -1457,7 +1500,7 @@ base, so an occupied wait late list always keeps the checks.
 
 An insert, reinsert or remove costs one step. A select costs
 
-``k = s + n + w + m + c + x + 1``
+``k = s + n + w + m + c + 1``
 
 steps, with the terms given in the table below.
 
@@ -1467,10 +1510,9 @@ Term    Steps
 ``s``   1 for the ``START``, 0 when the select was planned ahead
 ``n``   ``NORMALIZE`` steps, at most ``2m + 4``
 ``w``   span and block list entries walked, over every walk of the select
-``m``   wait entries moved to the ready calendar, each raise included
+``m``   wait entries moved to the ready calendar by a ``MOVE`` or by a
+        riding check, each raise included
 ``c``   1 when a ``MOVE`` finds the first wait entry not due, else 0
-``x``   1 when a ``POP`` or ``EMPTY`` stood back for a due wait entry,
-        else 0
 ``1``   the closing ``POP`` or ``EMPTY``
 ======  ==================================================================
 
@@ -1479,10 +1521,8 @@ steps, one for a block and one for a span of that block, since after a span
 walk a bucket is occupied. The wait calendar is looked up at the start of
 the wait checks and after each move, and the ready calendar once, which
 gives the limit on ``n``. Every ``NORMALIZE`` starts the walk of an
-occupied list, so ``n`` is also at most ``w``. A step stands back at most
-once in a select, and only for an entry that the next step moves, so ``x``
-is 0 when ``m`` is 0. A select therefore costs at most ``7 + 3m + w + x``
-steps.
+occupied list, so ``n`` is also at most ``w``. A select therefore costs at
+most ``7 + 3m + w`` steps.
 
 A select that needs no walk, moves no wait entry and finds the first wait
 list occupied, or the wait calendar empty, costs two steps, the ``START``
@@ -1491,7 +1531,9 @@ behind the insert of a round end by cycle 5 of the insert's turn is planned
 ahead, so the pair then takes two turns of the port, whether or not the
 ready base moves and whether or not the first wait entry is checked. A wait
 calendar whose first list is empty costs a ``MOVE`` with the base move, and
-``c`` is then 1 when that entry is not due.
+``c`` is then 1 when that entry is not due. A due entry whose check rides
+costs one step, so a select with ``k`` due moves whose checks all ride and
+no walk costs ``k + 1`` steps after its ``START``.
 
 The late list adds no step and no term. Its head is taken by the ``MOVE`` or
 ``POP`` that would otherwise take the head of the base bucket, and a filing
@@ -1502,14 +1544,14 @@ A select with ``spent`` set that sets ``a`` T-CONTs aside makes ``a + 1``
 passes over the calendars, each a select without its ``START``. Its cost is
 the sum of the costs of its passes and one ``START``,
 
-``k = s + n + w + m + c + x + a + 1``
+``k = s + n + w + m + c + a + 1``
 
-with ``n``, ``w``, ``m``, ``c`` and ``x`` now summed over the passes. The
+with ``n``, ``w``, ``m`` and ``c`` now summed over the passes. The
 limits above hold for each pass, so ``n`` is at most ``2m + 4a + 4``,
-``c`` and ``x`` are at most ``a + 1``, and a spent select costs at most
-``7 + 6a + 3m + w + x`` steps. A pass that
+``c`` is at most ``a + 1``, and a spent select costs at most
+``7 + 6a + 3m + w`` steps. A pass that
 needs no walk and no ``NORMALIZE``, and whose wait checks are skipped or
-ride on its closing step without standing back, is its ``POP`` or ``EMPTY``
+ride on its closing step and find no due entry, is its ``POP`` or ``EMPTY``
 alone. A chain whose passes are all of this kind costs one turn per
 set-aside and one for the final answer, after the ``START`` or without it
 when the select was planned ahead, and its answers leave the unit exactly
@@ -1551,7 +1593,7 @@ and the lookup goes on to that span. When those entries are in the wait
 calendar and all due after the walks, the same select also moves each of
 them to the ready calendar, one ``MOVE`` per entry. With 1,020 such entries
 in one block list of the wait calendar, a select costs about 3,064 turns
-(24,512 cycles), within its own bound of ``7 + 3m + w + x``. The calendar
+(24,512 cycles), within its own bound of ``7 + 3m + w``. The calendar
 unit test answers such a select over 1,000 equal wait keys in turn 3,004 of
 its port, against the limit of 5,008 that the bound gives it
 (``make build/test/calendar/result``). The limits of
@@ -1570,8 +1612,8 @@ sustained walk load meet the deadline is measured at the top level by
 
 The calendar checker asserts this bound for the oldest request of each port,
 with turns counted from the cycle in which it became the oldest, up to its
-final answer. The assertions are listed below, with ``a``, ``m``, ``w`` and
-``x`` counted from the answers and the steps.
+final answer. The assertions are listed below, with ``a``, ``m`` and ``w``
+counted from the answers and the steps.
 
 ==================================  ===========================================
 Assertion                           Rule
@@ -1579,9 +1621,14 @@ Assertion                           Rule
 ``update_answered_in_one_turn_a``   an insert, reinsert or remove is answered
                                     within one turn
 ``select_answered_within_bound_a``  a select is answered within
-                                    ``7 + 6a + 3m + w + x`` turns
-``select_cancels_once_a``           ``x`` is at most ``a + 1``, and is 0 when
-                                    ``m`` is 0
+                                    ``7 + 6a + 3m + w`` turns
+``check_due_moves_entry_a``         a ``POP`` or ``EMPTY`` whose check finds
+                                    its entry due unlinks exactly that entry
+                                    from its wait list, files it into the
+                                    ready calendar, writes no ready base move
+                                    and gives no answer
+``check_step_completes_a``          a ``POP`` or ``EMPTY`` that carries a check
+                                    either answers or moves the checked entry
 ``aside_planned_ahead_a``           the select is still under way in the cycle
                                     of a set-aside answer, so its next step is
                                     planned in that turn
@@ -1663,8 +1710,9 @@ Assertion                            Rule
                                      base
 ``base_move_written_a``              a ``MOVE`` or ``POP`` that carries a base
                                      move writes it at the end of cycle 4,
-                                     whether or not its entry moves, unless a
-                                     due wait check stood it back
+                                     whether or not its entry moves, unless
+                                     the ``POP`` became the ``MOVE`` of a due
+                                     wait entry
 ===================================  ============================================
 
 The calendar proof harness carries the bound, the planned next step and the
@@ -1685,6 +1733,9 @@ selects that take them in order. A late node whose new start key is after
 ``v[t]`` moves to the wait calendar. The directed cases also check a wait
 late head both not due and due while ``v[t]`` is behind the wait base, and
 leave a wait entry not due after a base move, with later keys filed behind
-the moved base. The random stream sends inserts with ``late`` for nodes
-that are in no list. The cases of the span and block walks are listed in
+the moved base. Further directed cases move due wait entries by riding checks, on a
+``POP`` and on an ``EMPTY``, from a bucket and from the late list, and in
+the second pass of a spent select, and count the steps of the select
+against ``m + a + 1`` after its ``START``, with ``a`` its set-asides. The random stream sends inserts with
+``late`` for nodes that are in no list. The cases of the span and block walks are listed in
 the Test Plan, section 5.

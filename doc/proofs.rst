@@ -190,10 +190,9 @@ checked in every cycle up to the depth.
      - the oldest insert, reinsert or remove of the port is answered in the
        turn in which it became the oldest
    * - select bound
-     - the oldest select is answered within ``7 + 6a + 3m + w + x`` turns of
-       the port, with ``a`` set-aside answers, ``m`` moves, ``w`` span and
-       block entries walked and ``x`` stood back closing steps, and ``x`` is
-       at most ``a + 1`` and zero when ``m`` is zero
+     - the oldest select is answered within ``7 + 6a + 3m + w`` turns of
+       the port, with ``a`` set-aside answers, ``m`` moves, those of riding
+       wait checks included, and ``w`` span and block entries walked
    * - update finds member
      - an insert, reinsert or remove finds the node exactly when it is in a
        list
@@ -250,7 +249,7 @@ remove that finds a node                               20
 select that may raise and finds nothing                20
 reinsert of a listed node                              20
 insert that moves a node to another tenant             20
-wait check that finds its entry due                    16
+wait check that finds its entry due and moves it       16
 pop that carries a wait check of an entry not due      24
 set-aside answer of a spent select                     20
 spent select that sets one aside and ends empty        28

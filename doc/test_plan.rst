@@ -532,8 +532,11 @@ Point                                      Event                                
 ``cover_calendar_check_and_pop``           a POP that carries the check of the first wait  ``top_full_load``
                                            entry, which is not due
 ``cover_calendar_check_and_empty``         an EMPTY answer that carries that check         ``top_review_close_take``
-``cover_calendar_check_cancels_pop``       a checked POP that stands back for a due wait   ``top_full_load``
-                                           entry
+``cover_calendar_check_moves``             a POP or EMPTY whose wait check finds its       ``top_full_load``
+                                           entry due and moves it in its place
+``cover_calendar_check_rides_again``       a wait check that rides on the closing step     ``calendar``
+                                           after a riding check of the same select
+                                           moved its entry
 ``cover_close_take_queued``                a surplus phase ends while a take of the last   ``top_full_load``
                                            dispatch is queued
 ``cover_close_after_take``                 the close puts back the T-CONT that such a      ``top_full_load``
@@ -981,6 +984,17 @@ spike                                    1,000 equal keys in one span list, in o
                                          section 5.4
 walk during a chain                      a spent select whose passes walk a span list
                                          between set-asides
+riding wait moves                        three due entries in the wait base bucket behind
+                                         an occupied ready calendar, answered in the fourth
+                                         step after the ``START``. One due wait entry with
+                                         the ready calendar empty and a select that may
+                                         not raise ``v[t]``, which the ``EMPTY`` moves and
+                                         the ``POP`` after it answers. A due head of the
+                                         wait late list while ``v[t]`` is behind the wait
+                                         base. A spent select whose second pass moves a
+                                         due entry by its riding check. Each case counts
+                                         the steps of its port from the ``START`` to the
+                                         final answer against ``m + a + 1``
 =======================================  ===================================================
 
 The 32-word tenant case, ``top_review_r32_tenants``, loads all eight ports
@@ -1282,8 +1296,11 @@ lines and arms into its report. Every cover point that no test hits fails
 the target, and no point is waived.
 
 The figures below were measured by ``make coverage`` in one run of
-``.ci/run`` on the present revision, over the data of every test of
-``make test``. The three tests that ended in a listed known failure,
+``.ci/run`` on the revision before the riding wait move (Microarchitecture,
+section 5.3), over the data of every test of ``make test``. That revision's
+``cover_calendar_check_cancels_pop`` is replaced by
+``cover_calendar_check_moves``             a POP or EMPTY whose wait check finds its       ``top_full_load``
+which ``make coverage`` has not yet counted. The three tests that ended in a listed known failure,
 ``top_review_late_drain``, ``top_review_r32_tenants`` and
 ``model_lag_budget56``, wrote no coverage data and are not counted.
 
