@@ -1172,7 +1172,8 @@ The table lists the faults that the reviews found in the plans. Each fix is
 to be made in the plan before its RTL, and those of DR-80 to DR-83 are now
 in the documents. A second review, of the documents of the wheel, found
 DR-88 to DR-93, and DR-88 stays open as a known issue. DR-94 records a
-check of a test case that the wheel changed.
+check of a test case that the wheel changed. A review of the documents of the
+riding wait move found DR-99 to DR-104.
 
 .. list-table::
    :header-rows: 1
@@ -1313,7 +1314,7 @@ check of a test case that the wheel changed.
        ``POP``, about 3,064 turns (24,512 cycles), and the map ends near
        37,500 cycles after its sync. The bound of DR-82 allows it. The
        calendar unit test answers the select over 1,000 such keys in turn
-       3,004 of its port.
+       3,003 of its port.
      - Not fixed in this revision. The Microarchitecture, section 5.4,
        states that a single select may take more turns than a frame and
        that a build meeting a mass walk or a mass move misses the deadline.
@@ -1442,3 +1443,71 @@ check of a test case that the wheel changed.
        are still to be split by cause before the next plan.
      - ``make test``: ``top_review_r32_tenants`` (known failure, with one
        next T-CONT)
+   * - DR-99
+     - minor
+     - The plan of the riding wait move kept the spike figures of the
+       revision before it. The select over 1,000 equal keys in a block list
+       of the wait calendar stood back once after its raise, so it answered
+       in turn 3,004 against a limit of 5,008, and the plan gave both
+       figures beside the new bound ``7 + 3m + w``, which gives 5,007.
+     - The spike was run again on the riding move, and the Microarchitecture,
+       section 5.4, the Test Plan and DR-88 give turn 3,003 and limit
+       5,007.
+     - ``make build/test/calendar/result`` (spike, wait calendar)
+   * - DR-100
+     - minor
+     - The plan said that a due riding check leaves the ready base where it
+       was. With the ready calendar empty, a select that may not raise and
+       due wait entries ``W1`` at ``3 * 2^22 + 5 * 2^16`` and then ``W2``
+       at ``3 * 2^22 + 2 * 2^16``, the check rides on an ``EMPTY``. Taken
+       literally, the text leaves the base at 0 and files ``W1`` into span
+       list 3, where the Interface Specification, section 13.3, sets the
+       base to the bucket of ``W1`` and files ``W2`` late.
+     - The step writes no base move of a ready lookup and sets the ready
+       base as any filing into an empty calendar does (Microarchitecture,
+       sections 5.3 and 5.4, ``check_due_moves_entry_a``).
+     - ``make build/test/calendar/result`` (riding wait moves, two due
+       entries behind an ``EMPTY``)
+   * - DR-101
+     - minor
+     - Two checker rows read a riding ``POP`` as a ``POP`` after it became
+       a ``MOVE``. With the ready late list ``[A]`` and a due wait head
+       ``W``, the step moves ``W`` and leaves ``A``, which
+       ``late_head_taken_first_a`` read literally would flag, and a ready
+       base bucket that is empty with a due ``W`` gives a step that writes
+       no ready base, which ``base_bucket_empty_before_move_a`` read as a
+       write would flag.
+     - The Microarchitecture, section 5.4, states that the lookup rows judge
+       the lookup the step was planned with and the write rows judge what
+       the step did from cycle 4 on.
+     - ``make build/test/calendar/result`` and ``calendar_soak`` with the
+       calendar checker bound
+   * - DR-102
+     - minor
+     - The cost paragraph named the number of due moves ``k``, which the
+       same section uses for the cost of a select.
+     - The sentence uses ``m``: a select with ``m`` due moves whose checks
+       all ride and no walk costs ``m + 1`` steps after its ``START``.
+     - ``make build/test/calendar/result`` (riding wait moves, step counts)
+   * - DR-103
+     - minor
+     - A cover point table row was pasted into the prose of the Test Plan,
+       section 6.1, and the sentence named only one of the two new cover
+       points.
+     - The sentence names ``cover_calendar_check_moves`` and
+       ``cover_calendar_check_rides_again`` and says that ``make coverage``
+       has not counted either.
+     - None, wording
+   * - DR-104
+     - minor
+     - The plan kept the synthesis slack of the revision before the riding
+       move, although it adds the filing position of the checked entry to
+       cycle 3 and a choice between two schedules to every access from
+       cycle 4 on. It also still said that no RAM enable depends on the
+       comparison, where the enables of cycles 4 to 6 do, through the
+       registered choice.
+     - The figures of section 5.2 are marked as those of the revision
+       before, and section 5.3 says that no RAM enable or address of
+       cycles 0 to 3 depends on the comparison. The slack of the riding
+       move is measured when its RTL lands.
+     - ``make synth SYNTH_BUILD=calendar``

@@ -1218,7 +1218,8 @@ rotation of ``blocks`` to L1, and two find-firsts and the new base of a
 3.215 ns at the slow corner with a worst setup slack of +357.9 ps, on the
 path from the input ``seq_wheel_port`` to the planner's select context. The
 worst path between registers runs from the planner's port register through
-the register lookup of L1 to ``look_l2``, with +510.8 ps.
+the register lookup of L1 to ``look_l2``, with +510.8 ps. These figures
+are of the revision before the riding wait move of section 5.3.
 
 A ``POP`` or ``EMPTY`` that carries the check of the first wait entry
 ``W`` compares the start key of ``W`` with ``v[t]`` in cycle 3, and from
@@ -1456,10 +1457,12 @@ of the list word does not wait for the registers in the issue cycle. If the
 entry is not due, the step completes as a ``POP`` or ``EMPTY`` and the wait
 checks end. If it is due, the step becomes the ``MOVE`` of that entry. It
 unlinks the entry from its wait list, files it into the ready calendar by
-its key, gives no answer and leaves the ready base where it was, and the
-select continues as it would after that ``MOVE``. A step that carries a
-check unlinks its node in cycle 4 instead of cycle 3, so that no RAM enable
-depends on the comparison (section 5.2).
+its key and gives no answer, and the select continues as it would after
+that ``MOVE``. The step writes no base move of a ready lookup, and it sets
+the ready base only as any filing into an empty calendar does. A step that
+carries a check unlinks its node in cycle 4 instead of cycle 3, so that no
+RAM enable or address of cycles 0 to 3 depends on the comparison (section
+5.2).
 
 The planner chooses the steps of a select in the order of the selection
 rules. A walk under way continues first. While the wait checks are open,
@@ -1532,8 +1535,8 @@ ahead, so the pair then takes two turns of the port, whether or not the
 ready base moves and whether or not the first wait entry is checked. A wait
 calendar whose first list is empty costs a ``MOVE`` with the base move, and
 ``c`` is then 1 when that entry is not due. A due entry whose check rides
-costs one step, so a select with ``k`` due moves whose checks all ride and
-no walk costs ``k + 1`` steps after its ``START``.
+costs one step, so a select with ``m`` due moves whose checks all ride and
+no walk costs ``m + 1`` steps after its ``START``.
 
 The late list adds no step and no term. Its head is taken by the ``MOVE`` or
 ``POP`` that would otherwise take the head of the base bucket, and a filing
@@ -1594,8 +1597,8 @@ calendar and all due after the walks, the same select also moves each of
 them to the ready calendar, one ``MOVE`` per entry. With 1,020 such entries
 in one block list of the wait calendar, a select costs about 3,064 turns
 (24,512 cycles), within its own bound of ``7 + 3m + w``. The calendar
-unit test answers such a select over 1,000 equal wait keys in turn 3,004 of
-its port, against the limit of 5,008 that the bound gives it
+unit test answers such a select over 1,000 equal wait keys in turn 3,003 of
+its port, against the limit of 5,007 that the bound gives it
 (``make build/test/calendar/result``). The limits of
 this section allow a single select more turns than a frame holds, and the
 surplus phase of its port waits for it.
@@ -1625,8 +1628,10 @@ Assertion                           Rule
 ``check_due_moves_entry_a``         a ``POP`` or ``EMPTY`` whose check finds
                                     its entry due unlinks exactly that entry
                                     from its wait list, files it into the
-                                    ready calendar, writes no ready base move
-                                    and gives no answer
+                                    ready calendar and gives no answer, and
+                                    it writes no base move of a ready lookup
+                                    while a filing into an empty ready
+                                    calendar still sets the ready base
 ``check_step_completes_a``          a ``POP`` or ``EMPTY`` that carries a check
                                     either answers or moves the checked entry
 ``aside_planned_ahead_a``           the select is still under way in the cycle
@@ -1674,7 +1679,12 @@ Assertion                             Rule
                                       the filing table gives for its key
 ====================================  ===========================================
 
-The assertions of the late list are listed below.
+The assertions of the late list are listed below. Those that name the
+lookup of a ``MOVE`` or ``POP`` (``late_head_taken_first_a`` and
+``base_bucket_empty_before_move_a``) judge the lookup that the step was
+planned with, which a ``POP`` whose check finds its entry due has made
+as well. Those that name the writes judge what the step did from cycle 4
+on, so such a ``POP`` is judged as the ``MOVE`` of its wait entry.
 
 ===================================  ============================================
 Assertion                            Rule

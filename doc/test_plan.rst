@@ -985,11 +985,14 @@ spike                                    1,000 equal keys in one span list, in o
 walk during a chain                      a spent select whose passes walk a span list
                                          between set-asides
 riding wait moves                        three due entries in the wait base bucket behind
-                                         an occupied ready calendar, answered in the fourth
-                                         step after the ``START``. One due wait entry with
-                                         the ready calendar empty and a select that may
-                                         not raise ``v[t]``, which the ``EMPTY`` moves and
-                                         the ``POP`` after it answers. A due head of the
+                                         an occupied ready calendar and a fourth not due,
+                                         answered in the fourth step after the ``START``.
+                                         Two due wait entries with the ready calendar
+                                         empty and a select that may not raise ``v[t]``.
+                                         The ``EMPTY`` moves the first and sets the ready
+                                         base, the riding check of the next ``POP`` files
+                                         the second against that base, and the ``POP``
+                                         after it answers the first. A due head of the
                                          wait late list while ``v[t]`` is behind the wait
                                          base. A spent select whose second pass moves a
                                          due entry by its riding check. Each case counts
@@ -1103,7 +1106,7 @@ Spike                                    Turn        Limit
 =======================================  ==========  ======
 one span list of the ready calendar      1,002       1,007
 one block list of the ready calendar     2,003       2,007
-one block list of the wait calendar,     3,004       5,008
+one block list of the wait calendar,     3,003       5,007
 every entry raised and moved
 =======================================  ==========  ======
 
@@ -1299,8 +1302,9 @@ The figures below were measured by ``make coverage`` in one run of
 ``.ci/run`` on the revision before the riding wait move (Microarchitecture,
 section 5.3), over the data of every test of ``make test``. That revision's
 ``cover_calendar_check_cancels_pop`` is replaced by
-``cover_calendar_check_moves``             a POP or EMPTY whose wait check finds its       ``top_full_load``
-which ``make coverage`` has not yet counted. The three tests that ended in a listed known failure,
+``cover_calendar_check_moves``, and ``cover_calendar_check_rides_again`` is
+added. ``make coverage`` has not yet counted either. The three tests that
+ended in a listed known failure,
 ``top_review_late_drain``, ``top_review_r32_tenants`` and
 ``model_lag_budget56``, wrote no coverage data and are not counted.
 
