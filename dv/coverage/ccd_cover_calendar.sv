@@ -78,8 +78,9 @@ module ccd_cover_calendar
   assign outcome_move = planned_move[OutcomeDelay-1];
   assign outcome_here = select_update.valid && select_update.port == outcome_move.port;
 
-  // A check found its head due, or a move was taken without writing v[t]
-  assign outcome_due = outcome_move.check ? select_update.check_due :
+  // A check found its head due and moved it, so the select neither ended nor
+  // restarted, or a move was taken without writing v[t]
+  assign outcome_due = outcome_move.check ? (!select_update.finish && !select_update.restart) :
       (outcome_move.move && !select_update.wait_done && !select_update.vtime_write);
 
   cover_calendar_raise_refuses_skip: cover property (@(posedge clk) rst_n && raise_refused);
@@ -192,9 +193,29 @@ module ccd_cover_calendar_step
   cover_calendar_check_and_empty: cover property (@(posedge clk)
       rst_n && valid_s3 && uop_s3.wait_check && (uop_s3.kind == UOP_EMPTY) && !check_due_s3);
 
-  // The checked entry was due, so the pop stood back
-  cover_calendar_check_cancels_pop: cover property (@(posedge clk)
+  // The checked entry was due, so the step moved it instead of answering
+  cover_calendar_check_moves: cover property (@(posedge clk)
       rst_n && valid_s3 && check_due_s3);
+
+  // A check rides again after a riding check of the same select moved its
+  // entry. Any select answer of the port ends the run.
+  logic [PORTS-1:0] check_moved;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_moved <= '0;
+    end else begin
+      if (resp_valid && (resp.op == CAL_SELECT)) begin
+        check_moved[resp.port] <= 1'b0;
+      end
+      if (check_due_s3) begin
+        check_moved[uop_s3.port] <= 1'b1;
+      end
+    end
+  end
+
+  cover_calendar_check_rides_again: cover property (@(posedge clk)
+      rst_n && valid_s3 && uop_s3.wait_check && check_moved[uop_s3.port]);
 
   // Late lists: a late head popped ahead of an occupied base bucket, and a
   // reinsert that keeps its place

@@ -278,6 +278,9 @@ module ccd_calendar_formal
       if (remove_s3) begin
         member[node_s3] <= 1'b0;
       end
+      if (u_dut.check_due_s3) begin
+        member[u_dut.check_node_s3] <= 1'b0;
+      end
       if (insert_s4) begin
         member[node_s4] <= 1'b1;
       end
@@ -340,6 +343,24 @@ module ccd_calendar_formal
         assert (!prev_valid_s3);
       end
 
+      // A due riding check moves its listed entry, whose next entry is on
+      // the same list, and answers nothing
+      if (u_dut.check_due_s3) begin
+        assert (member[u_dut.check_node_s3] && u_dut.check_info_s3.linked &&
+                (member_list[u_dut.check_node_s3] == list_id(
+            u_dut.uop_s3.tenant, CAL_SEL_WAIT, u_dut.uop_s3.wait_list
+        )) && !remove_s3 && !u_dut.insert_s3);
+      end
+      if (u_dut.check_due_s3 && u_dut.check_next_s3.valid) begin
+        assert (member[u_dut.check_next_s3.index] &&
+                (u_dut.check_next_s3.index != u_dut.check_node_s3) &&
+                (member_list[u_dut.check_next_s3.index] == member_list[u_dut.check_node_s3]));
+      end
+      if (valid_s3 && u_dut.uop_s3.wait_check) begin
+        assert (u_dut.check_due_s3 ? (u_dut.check_move_s3.insert && !u_dut.check_move_s3.respond) :
+                                     u_dut.stage_s4_next.respond);
+      end
+
       // A node is linked only once, and the end it is linked to is on the
       // target list
       if (insert_s4) begin
@@ -374,7 +395,6 @@ module ccd_calendar_formal
   logic [TurnWidth-1:0] head_turns;
   logic [TurnWidth-1:0] head_moves;
   logic [TurnWidth-1:0] head_walks;
-  logic [TurnWidth-1:0] head_cancels;
   logic [TurnWidth-1:0] head_asides;
   logic                 port_aside;
   logic                 head_open;
@@ -391,19 +411,17 @@ module ccd_calendar_formal
       head_turns   <= '0;
       head_moves   <= '0;
       head_walks   <= '0;
-      head_cancels <= '0;
       head_asides  <= '0;
     end else if (port_answer || !head_open) begin
       head_turns   <= '0;
       head_moves   <= '0;
       head_walks   <= '0;
-      head_cancels <= '0;
       head_asides  <= '0;
     end else begin
       head_asides  <= head_asides + TurnWidth'(port_aside);
-      head_cancels <= head_cancels + TurnWidth'(u_dut.check_due_s3);
       head_turns   <= head_turns + TurnWidth'(port_turn);
-      head_moves   <= head_moves + TurnWidth'(valid_s3 && u_dut.move_taken_s3);
+      head_moves   <= head_moves + TurnWidth'(valid_s3 &&
+                                              (u_dut.move_taken_s3 || u_dut.check_due_s3));
       head_walks   <= head_walks + TurnWidth'(valid_s3 && (u_dut.uop_s3.kind == UOP_WALK));
     end
   end
@@ -417,13 +435,12 @@ module ccd_calendar_formal
       end
 
       // An update is answered within one turn and a select within
-      // 7 + 6a + 3m + w + x turns of its port
+      // 7 + 6a + 3m + w turns of its port
       if (port_answer && (cal_tcs_resp.op != CAL_SELECT)) begin
         assert (head_turns <= 1);
       end
       if (port_answer && (cal_tcs_resp.op == CAL_SELECT)) begin
-        assert (head_turns <= 7 + 6 * head_asides + 3 * head_moves + head_walks + head_cancels);
-        assert ((head_cancels <= head_asides + 1) && ((head_cancels == 0) || (head_moves >= 1)));
+        assert (head_turns <= 7 + 6 * head_asides + 3 * head_moves + head_walks);
       end
     end
   end

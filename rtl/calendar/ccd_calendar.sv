@@ -142,10 +142,10 @@ module ccd_calendar
     end
   end
 
-  // Head of the first wait list, read in the issue cycle of a checking step
+  // Word of the first wait list, read in the issue cycle of a checking step
   logic               check_valid_s2;
   logic [ PORT_W-1:0] check_port_s2;
-  logic [TCONT_W-1:0] check_node_s2;
+  list_entry_t        check_entry_s2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -157,8 +157,8 @@ module ccd_calendar
 
   always_ff @(posedge clk) begin
     if (valid_s1 && uop_s1.wait_check) begin
-      check_port_s2 <= uop_s1.port;
-      check_node_s2 <= list_read_data[uop_s1.port].head;
+      check_port_s2  <= uop_s1.port;
+      check_entry_s2 <= list_read_data[uop_s1.port];
     end
   end
 
@@ -228,6 +228,14 @@ module ccd_calendar
     end
   end
 
+  list_entry_t check_entry_s3;
+
+  always_ff @(posedge clk) begin
+    if (check_valid_s2) begin
+      check_entry_s3 <= check_entry_s2;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (valid_s2) begin
       stage_s3.uop             <= stage_s2.uop;
@@ -279,6 +287,13 @@ module ccd_calendar
   link_stage_t                      stage_s4;
   logic                             ready_empty_s3;
   logic                             move_taken_s3;
+  logic           [    TCONT_W-1:0] check_node_s3;
+  link_t                            check_next_s3;
+  tag_t                             check_key_s3;
+  logic           [     BASE_W-1:0] check_distance_s3;
+  list_t                            check_list_s3;
+  logic                             check_occupied_s3;
+  link_stage_t                      check_move_s3;
   logic                             aside_s3;
   select_update_t                   pipe_plan_select_s3;
 
@@ -293,17 +308,14 @@ module ccd_calendar
   assign move_taken_s3 = (uop_s3.kind == UOP_MOVE) &&
       (stage_s3.due || (uop_s3.may_raise && ready_empty_s3));
 
-  // The checked wait entry is due, so the pop or empty answer stands back.
-  // Its removal is carried to stage 4 with the cancel folded in, and the RAM
-  // enables of stage 3 never wait for the key comparison.
+  // A checked wait entry that is due turns the pop or empty answer into the
+  // move of that entry. Both forms are built here and the choice is
+  // registered into stage 4, so no RAM enable of stages 0 to 3 waits for the
+  // key comparison.
   assign check_info_s3 = node_info_t'(info_read_data[uop_s3.port]);
   assign check_due_s3 = valid_s3 && uop_s3.wait_check && tag_le(
       check_info_s3.key_start, uop_s3.vtime
   );
-
-  logic unused_check_s3;
-  assign unused_check_s3 = ^{uop_s3.wait_list, check_info_s3.linked, check_info_s3.tenant,
-                            check_info_s3.calendar, check_info_s3.list, check_info_s3.key_finish};
 
   // A pop of a select made with the budget spent sets aside an entry that
   // holds no allocation, and the select starts again in the next turn.
@@ -424,13 +436,11 @@ module ccd_calendar
         pipe_plan_select_s3.wait_done   = !move_taken_s3;
       end
       UOP_POP: begin
-        pipe_plan_select_s3.check_due = check_due_s3;
         pipe_plan_select_s3.finish    = (uop_s3.wait_check || uop_s3.spent) && !check_due_s3 &&
             !aside_s3;
         pipe_plan_select_s3.restart = aside_s3;
       end
       UOP_EMPTY: begin
-        pipe_plan_select_s3.check_due = check_due_s3;
         pipe_plan_select_s3.finish    = uop_s3.wait_check && !check_due_s3;
       end
       default: begin
@@ -514,6 +524,89 @@ module ccd_calendar
     endcase
   end
 
+  // ===========================================================================
+  // Stage 3: move of a due checked wait entry
+  // ===========================================================================
+
+  // The checked entry heads the first wait list, whose word was read in the
+  // issue cycle and whose first list needs no base move. It is filed by its
+  // finish key against the ready registers read in stage 1, which the step
+  // leaves unchanged in this form.
+  assign check_node_s3 = check_entry_s3.head;
+  assign check_next_s3 = link_t'(next_read_data[uop_s3.port]);
+  assign check_key_s3 = filed_key(CAL_SEL_READY, check_info_s3.key_start,
+                                  check_info_s3.key_finish);
+  assign check_distance_s3 = check_key_s3[TAG_W-1:BUCKET_SHIFT] - stage_s3.target.base;
+
+  always_comb begin
+    if (ready_empty_s3) begin
+      check_list_s3 = '{kind: LIST_BUCKET,
+                        index: LIST_IDX_W'(check_key_s3[BUCKET_SHIFT+:BUCKET_IDX_W])};
+    end else if (check_distance_s3[BASE_W-1]) begin
+      check_list_s3 = LATE_LIST;
+    end else if (check_key_s3[TAG_W-1:SPAN_SHIFT] ==
+                 stage_s3.target.base[BASE_W-1:SPAN_LSB]) begin
+      check_list_s3 = '{kind: LIST_BUCKET,
+                        index: LIST_IDX_W'(check_key_s3[BUCKET_SHIFT+:BUCKET_IDX_W])};
+    end else if (check_key_s3[TAG_W-1:BLOCK_SHIFT] ==
+                 stage_s3.target.base[BASE_W-1:BLOCK_LSB]) begin
+      check_list_s3 = '{kind: LIST_SPAN, index: LIST_IDX_W'(check_key_s3[SPAN_SHIFT+:SPAN_IDX_W])};
+    end else begin
+      check_list_s3 = '{kind: LIST_BLOCK,
+                        index: LIST_IDX_W'(check_key_s3[BLOCK_SHIFT+:BLOCK_IDX_W])};
+    end
+  end
+
+  always_comb begin
+    unique case (check_list_s3.kind)
+      LIST_SPAN:  check_occupied_s3 = stage_s3.target.spans[check_list_s3.index[SPAN_IDX_W-1:0]];
+      LIST_BLOCK: check_occupied_s3 = stage_s3.target.blocks[check_list_s3.index[BLOCK_IDX_W-1:0]];
+      LIST_LATE:  check_occupied_s3 = stage_s3.target.late;
+      default: begin
+        check_occupied_s3 = !ready_empty_s3 &&
+            stage_s3.target.map[check_list_s3.index[BUCKET_IDX_W-1:0]];
+      end
+    endcase
+  end
+
+  always_comb begin
+    check_move_s3                 = '0;
+    check_move_s3.port            = uop_s3.port;
+    check_move_s3.node            = check_node_s3;
+    check_move_s3.remove          = 1'b1;
+    check_move_s3.late_unlink     = 1'b1;
+    check_move_s3.insert          = 1'b1;
+    check_move_s3.emptied         = !check_next_s3.valid;
+    check_move_s3.was_head        = 1'b1;
+    check_move_s3.was_tail        = !check_next_s3.valid;
+    check_move_s3.next_index      = check_next_s3.index;
+    check_move_s3.rewrite_old     = check_next_s3.valid;
+    check_move_s3.old_held        = 1'b1;
+    check_move_s3.old_entry       = check_entry_s3;
+    check_move_s3.old_tenant      = check_info_s3.tenant;
+    check_move_s3.old_calendar    = check_info_s3.calendar;
+    check_move_s3.old_list        = check_info_s3.list;
+    check_move_s3.target_tenant   = uop_s3.tenant;
+    check_move_s3.target_calendar = CAL_SEL_READY;
+    check_move_s3.target_list     = check_list_s3;
+    check_move_s3.target_occupied = check_occupied_s3;
+    check_move_s3.base_write      = ready_empty_s3;
+    check_move_s3.base            = check_key_s3[TAG_W-1:BUCKET_SHIFT];
+    check_move_s3.rebase_calendar = CAL_SEL_WAIT;
+    check_move_s3.info            = '{
+        linked: 1'b1,
+        tenant: uop_s3.tenant,
+        calendar: CAL_SEL_READY,
+        list: check_list_s3,
+        key_start: check_info_s3.key_start,
+        key_finish: check_info_s3.key_finish
+    };
+  end
+
+  logic unused_check_s3;
+  assign unused_check_s3 = ^{uop_s3.wait_list, check_info_s3.linked,
+                            check_key_s3[BUCKET_SHIFT-1:0]};
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_s4 <= 1'b0;
@@ -524,7 +617,7 @@ module ccd_calendar
 
   always_ff @(posedge clk) begin
     if (valid_s3) begin
-      stage_s4 <= stage_s4_next;
+      stage_s4 <= check_due_s3 ? check_move_s3 : stage_s4_next;
     end
   end
 
@@ -574,7 +667,7 @@ module ccd_calendar
   //   RAM   cycle 0   cycle 1   cycle 2   cycle 3       cycle 4       cycle 5    cycle 6       cycle 7
   //   info            read n    read W                                           write n
   //   prev            read n              write X.prev  (X.prev)                 write n.prev
-  //   next            read n              write P.next  write n.next             write T.next
+  //   next            read n    read W    write P.next  write n.next             write T.next
   //   list  read W                        read old      read new      write old  write new     read (L3)
   //
   // n is the node of the turn and P and X its neighbours before it is
@@ -584,8 +677,9 @@ module ccd_calendar
   // list writes n's entry alone. The old list word is read and written only
   // when n leaves its list from one end without emptying it. A pop or empty
   // answer that checks the first wait entry W reads the word of the first
-  // wait list in cycle 0 and W's entry in cycle 2, and a pop with that check
-  // writes X.prev in cycle 4.
+  // wait list in cycle 0 and W's entry and next link in cycle 2, and unlinks
+  // in cycle 4. When W is due, n becomes W from cycle 4 on, and the old word
+  // written in cycle 5 is the one read in cycle 0.
   // Calendar registers are written at the end of cycle 4 and read in cycle 1
   // and L1.
 
@@ -613,8 +707,9 @@ module ccd_calendar
     prev_access[0] = '{node_read_s1, 1'b0, uop_s1.port, uop_s1.node, '0};
     next_access[0] = '{node_read_s1, 1'b0, uop_s1.port, uop_s1.node, '0};
 
-    // Stage 2 entry of the checked wait entry
-    info_access[2] = '{check_valid_s2, 1'b0, check_port_s2, check_node_s2, '0};
+    // Stage 2 entry and next link of the checked wait entry
+    info_access[2] = '{check_valid_s2, 1'b0, check_port_s2, check_entry_s2.head, '0};
+    next_access[4] = '{check_valid_s2, 1'b0, check_port_s2, check_entry_s2.head, '0};
 
     // Stage 3 unlink, at stage 4 for a checking step
     prev_access[1] = '{

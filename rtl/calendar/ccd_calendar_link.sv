@@ -130,7 +130,8 @@ module ccd_calendar_link
           pipe_link_stage_s4.old_calendar,
           pipe_link_stage_s4.old_list
       );
-      stage_s5.old_entry <= list_link_read_data[pipe_link_stage_s4.port];
+      stage_s5.old_entry <= pipe_link_stage_s4.old_held ? pipe_link_stage_s4.old_entry :
+          list_link_read_data[pipe_link_stage_s4.port];
       stage_s5.target_tenant <= pipe_link_stage_s4.target_tenant;
       stage_s5.target_calendar <= pipe_link_stage_s4.target_calendar;
       stage_s5.target_list <= pipe_link_stage_s4.target_list;

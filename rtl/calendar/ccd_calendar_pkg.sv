@@ -162,7 +162,7 @@ package ccd_calendar_pkg;
 
   localparam int unsigned INFO_CLIENTS = 3;
   localparam int unsigned PREV_CLIENTS = 5;
-  localparam int unsigned NEXT_CLIENTS = 4;
+  localparam int unsigned NEXT_CLIENTS = 5;
   localparam int unsigned LIST_CLIENTS = 6;
 
   typedef struct packed {
@@ -212,8 +212,8 @@ package ccd_calendar_pkg;
   } uop_e;
 
   // One operation of one port turn. A pop or empty answer with wait_check
-  // set first checks the head of wait_list, the first wait list, and stands
-  // back when that entry is due. A pop with spent set answers an entry without an
+  // set first checks the head of wait_list, the first wait list, and moves
+  // that entry instead when it is due. A pop with spent set answers an entry without an
   // allocation as set aside, and the select goes on. An insert with late set
   // puts its node at the head of the ready late list.
   typedef struct packed {
@@ -276,6 +276,8 @@ package ccd_calendar_pkg;
     logic                prepend;
     logic                keep;
     logic                rewrite_old;
+    logic                old_held;
+    list_entry_t         old_entry;
     logic [TENANT_W-1:0] old_tenant;
     cal_sel_e            old_calendar;
     list_t               old_list;
@@ -305,7 +307,6 @@ package ccd_calendar_pkg;
     logic               vtime_write;
     tag_t               vtime;
     logic               wait_done;
-    logic               check_due;
     logic               finish;
     logic               restart;
   } select_update_t;

@@ -43,7 +43,6 @@ module ccd_calendar_plan
   logic                    context_may_raise    [PORTS];
   logic                    context_spent        [PORTS];
   logic                    context_wait_done    [PORTS];
-  logic                    context_checked      [PORTS];
   logic                    context_walk_active  [PORTS];
   cal_sel_e                context_walk_calendar[PORTS];
   logic     [ TCONT_W-1:0] context_cursor       [PORTS];
@@ -64,19 +63,6 @@ module ccd_calendar_plan
         end
       end else if (update_hit_s3 && pipe_plan_select_s3.finish) begin
         plan_issue_busy[port] <= 1'b0;
-      end
-    end
-
-    // After a wait check found its entry due, the select goes on with plain
-    // wait moves, so it stands back at most once in each pass over the wait
-    // calendar. A set-aside starts a new pass.
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        context_checked[port] <= 1'b0;
-      end else if (start_hit_s0 || (update_hit_s3 && pipe_plan_select_s3.restart)) begin
-        context_checked[port] <= 1'b0;
-      end else if (update_hit_s3 && pipe_plan_select_s3.check_due) begin
-        context_checked[port] <= 1'b1;
       end
     end
 
@@ -157,7 +143,6 @@ module ccd_calendar_plan
     logic                may_raise;
     logic                spent;
     logic                wait_done;
-    logic                checked;
     cal_view_t           ready;
     cal_view_t           waiting;
   } look_l2_t;
@@ -243,7 +228,6 @@ module ccd_calendar_plan
     look_l1.may_raise = context_may_raise[plan_state_port_l1];
     look_l1.spent = context_spent[plan_state_port_l1];
     look_l1.wait_done = context_wait_done[plan_state_port_l1];
-    look_l1.checked = context_checked[plan_state_port_l1];
     look_l1.ready = view_l1[CAL_SEL_READY];
     look_l1.waiting = view_l1[CAL_SEL_WAIT];
     if (early_l1) begin
@@ -251,7 +235,6 @@ module ccd_calendar_plan
       look_l1.may_raise   = held_l1.may_raise;
       look_l1.spent       = held_l1.request.spent;
       look_l1.wait_done   = 1'b0;
-      look_l1.checked     = 1'b0;
     end
   end
 
@@ -277,7 +260,6 @@ module ccd_calendar_plan
       look_l2.may_raise     <= look_l1.may_raise;
       look_l2.spent         <= look_l1.spent;
       look_l2.wait_done     <= look_l1.wait_done;
-      look_l2.checked       <= look_l1.checked;
       look_l2.ready         <= look_l1.ready;
       look_l2.waiting       <= look_l1.waiting;
     end
@@ -371,10 +353,10 @@ module ccd_calendar_plan
   // The check of the first wait entry rides on the pop or empty answer when
   // that entry heads the wait late list or base bucket, the select cannot
   // raise v[t] to it and the ready calendar needs no walk. A check that finds
-  // the entry due cancels the pop, and plain wait moves follow.
+  // the entry due moves it in place of the answer, and the next step is
+  // planned from the calendars as that move leaves them.
   assign ready_walk_l2 = !ready_map_any_l2 && look_l2.ready.overflow && !look_l2.ready.late;
   assign check_l2 = wait_open_l2 && (look_l2.waiting.rotated[0] || look_l2.waiting.late) &&
-      !look_l2.checked &&
       !(look_l2.may_raise && !ready_nonempty_l2) && !ready_walk_l2;
 
   // Calendar of the step, ahead of the decision so that the find-first does

@@ -30,6 +30,9 @@ module ccd_calendar_sva
     input uop_t                             uop_s3,
     input logic                             move_taken_s3,
     input logic                             check_due_s3,
+    input logic          [     TCONT_W-1:0] check_node_s3,
+    input node_info_t                       check_info_s3,
+    input link_t                            check_next_s3,
     input node_info_t                       info_s3,
     input link_t                            prev_s3,
     input link_t                            next_s3,
@@ -39,6 +42,8 @@ module ccd_calendar_sva
     input list_t                            target_list_s3,
     input logic                             valid_s4,
     input logic                             insert_s4,
+    input logic                             remove_s4,
+    input logic                             respond_s4,
     input logic                             prepend_s4,
     input logic          [      PORT_W-1:0] port_s4,
     input logic          [     TCONT_W-1:0] node_s4,
@@ -153,15 +158,14 @@ module ccd_calendar_sva
         (step_issue_s0 || request_issue_s0));
 
   // The oldest request of a port is answered within 1 turn of the port for
-  // an update, and within 7 + 6a + 3m + w + x turns for a select with a
-  // set-aside answers, m wait moves, w span and block entries walked and x pops
-  // cancelled by a due wait entry. Turns are counted from the first turn of
+  // an update, and within 7 + 6a + 3m + w turns for a select with a
+  // set-aside answers, m wait moves, those of riding checks included, and w
+  // span and block entries walked. Turns are counted from the first turn of
   // the port at or after the cycle in which the request became the oldest,
   // so a request with others ahead of it waits for their bounds too.
   int head_turns  [PORTS];
   int head_moves  [PORTS];
   int head_walks  [PORTS];
-  int head_cancels[PORTS];
   int head_asides [PORTS];
 
   for (genvar port = 0; port < PORTS; port++) begin : g_progress
@@ -170,15 +174,13 @@ module ccd_calendar_sva
     logic aside;
     logic move;
     logic walk;
-    logic cancel;
     int   outstanding_after;
 
     assign turn = (seq_wheel_port == PORT_W'(port));
     assign answer = final_response && (cal_tcs_resp.port == PORT_W'(port));
     assign aside = cal_tcs_resp_valid && cal_tcs_resp.aside && (cal_tcs_resp.port == PORT_W'(port));
-    assign move = valid_s3 && (uop_s3.port == PORT_W'(port)) && move_taken_s3;
+    assign move = valid_s3 && (uop_s3.port == PORT_W'(port)) && (move_taken_s3 || check_due_s3);
     assign walk = valid_s3 && (uop_s3.port == PORT_W'(port)) && (uop_s3.kind == UOP_WALK);
-    assign cancel = (uop_s3.port == PORT_W'(port)) && check_due_s3;
     assign outstanding_after = outstanding[port] + int'(request_accept_s0[port]) - int'(answer);
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -186,19 +188,16 @@ module ccd_calendar_sva
         head_turns[port]   <= 0;
         head_moves[port]   <= 0;
         head_walks[port]   <= 0;
-        head_cancels[port] <= 0;
         head_asides[port]  <= 0;
       end else if (answer || (outstanding_after == 0)) begin
         head_turns[port]   <= 0;
         head_moves[port]   <= 0;
         head_walks[port]   <= 0;
-        head_cancels[port] <= 0;
         head_asides[port]  <= 0;
       end else begin
         head_turns[port]   <= head_turns[port] + int'(turn);
         head_moves[port]   <= head_moves[port] + int'(move);
         head_walks[port]   <= head_walks[port] + int'(walk);
-        head_cancels[port] <= head_cancels[port] + int'(cancel);
         head_asides[port]  <= head_asides[port] + int'(aside);
       end
     end
@@ -217,15 +216,7 @@ module ccd_calendar_sva
     assert property (@(posedge clk) disable iff (!rst_n)
       (answer && (cal_tcs_resp.op == CAL_SELECT)) |->
           (head_turns[port] <= 7 + 6 * head_asides[port] + 3 * head_moves[port] +
-                               head_walks[port] + head_cancels[port]));
-
-    // A cancelled pop is followed by a move of the entry that was due, once
-    // in each pass over the wait calendar
-    select_cancels_once_a :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      (answer && (cal_tcs_resp.op == CAL_SELECT)) |->
-          ((head_cancels[port] <= head_asides[port] + 1) &&
-           ((head_cancels[port] == 0) || (head_moves[port] >= 1))));
+                               head_walks[port]));
 
     // The next pass of a select after a set-aside is planned in the turn of
     // the set-aside, so no start step comes between them.
@@ -390,6 +381,13 @@ module ccd_calendar_sva
         )] <= list_size[uop_s3.port][list_id(
             info_s3.tenant, info_s3.calendar, info_s3.list
         )] - 1;
+      end else if (check_due_s3) begin
+        member_of[uop_s3.port][check_node_s3] <= Unlinked;
+        list_size[uop_s3.port][list_id(
+            check_info_s3.tenant, check_info_s3.calendar, check_info_s3.list
+        )] <= list_size[uop_s3.port][list_id(
+            check_info_s3.tenant, check_info_s3.calendar, check_info_s3.list
+        )] - 1;
       end
       if (valid_s4 && insert_s4) begin
         member_of[port_s4][node_s4] <= list_id(
@@ -452,6 +450,34 @@ module ccd_calendar_sva
   assert property (@(posedge clk) disable iff (!rst_n)
     (remove_s3) |-> (!prev_s3.valid || (prev_s3.index != uop_s3.node)) &&
                     (!next_s3.valid || (next_s3.index != uop_s3.node)));
+
+  // A due riding check moves exactly the checked head of the first wait
+  // list into the ready calendar, with no answer and no base move
+  logic check_entry_listed_s3;
+
+  always_comb begin
+    check_entry_listed_s3 = check_info_s3.linked && (check_info_s3.tenant == uop_s3.tenant) &&
+        (check_info_s3.calendar == CAL_SEL_WAIT) && (check_info_s3.list == uop_s3.wait_list) &&
+        (member_of[uop_s3.port][check_node_s3] ==
+         list_id(uop_s3.tenant, CAL_SEL_WAIT, uop_s3.wait_list)) &&
+        (!check_next_s3.valid ||
+         (member_of[uop_s3.port][check_next_s3.index] ==
+          member_of[uop_s3.port][check_node_s3]));
+  end
+
+  check_due_moves_entry_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    check_due_s3 |->
+        ((uop_s3.kind == UOP_POP) || (uop_s3.kind == UOP_EMPTY)) && !remove_s3 &&
+        !insert_s3 && check_entry_listed_s3 ##1
+        valid_s4 && insert_s4 && remove_s4 && !respond_s4 &&
+        (node_s4 == $past(check_node_s3)) && (target_tenant_s4 == $past(uop_s3.tenant)) &&
+        (target_calendar_s4 == CAL_SEL_READY) && !pipe_state_update_s4.rebase);
+
+  // No checking step stands back: it answers or moves its entry
+  check_step_completes_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (valid_s3 && uop_s3.wait_check) |=> (respond_s4 || (insert_s4 && remove_s4)));
 
   move_targets_ready_a :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -884,6 +910,9 @@ bind ccd_calendar ccd_calendar_sva u_ccd_calendar_sva (
     .uop_s3               (uop_s3),
     .move_taken_s3        (move_taken_s3),
     .check_due_s3         (check_due_s3),
+    .check_node_s3        (check_node_s3),
+    .check_info_s3        (check_info_s3),
+    .check_next_s3        (check_next_s3),
     .info_s3              (stage_s3.info),
     .prev_s3              (stage_s3.prev),
     .next_s3              (stage_s3.next),
@@ -893,6 +922,8 @@ bind ccd_calendar ccd_calendar_sva u_ccd_calendar_sva (
     .target_list_s3       (target_list_s3),
     .valid_s4             (valid_s4),
     .insert_s4            (stage_s4.insert),
+    .remove_s4            (stage_s4.remove),
+    .respond_s4           (stage_s4.respond),
     .prepend_s4           (stage_s4.prepend),
     .port_s4              (stage_s4.port),
     .node_s4              (stage_s4.node),

@@ -81,8 +81,7 @@ package ccd_calendar_model_pkg;
     // Turns within which a select is answered, with the stand-back term at
     // its largest: at most one a pass and never more than the entries moved
     static function int select_turns(int asides, int moved, int walked);
-      int stood_back = (moved < asides + 1) ? moved : asides + 1;
-      return 7 + 6 * asides + 3 * moved + walked + stood_back;
+      return 7 + 6 * asides + 3 * moved + walked;
     endfunction
 
     // Entries in the span and block lists of both calendars of a tenant

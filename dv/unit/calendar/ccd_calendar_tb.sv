@@ -556,7 +556,6 @@ module ccd_calendar_tb #(
   // shows it reached them
   int based_steps;
   int checked_steps;
-  int cancelled_steps;
   int late_heads;
   int late_checks;
   int late_keeps;
@@ -564,6 +563,13 @@ module ccd_calendar_tb #(
   int late_prepends;
   int cross_moves;
   int cross_same_lists;
+  int planned_steps[PORTS];
+  int riding_moves;
+
+  // Planned steps of each port, the START of a select excluded
+  always @(posedge clk) begin
+    if (rst_n && u_dut.step_issue_s0) planned_steps[int'(seq_wheel_port)]++;
+  end
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -574,7 +580,7 @@ module ccd_calendar_tb #(
       based_steps += int'(u_dut.uop_s3.from_map &&
                           (u_dut.uop_s3.kind inside {ccd_calendar_pkg::UOP_MOVE, ccd_calendar_pkg::UOP_POP}) && !u_dut.check_due_s3);
       checked_steps += int'(u_dut.uop_s3.wait_check && !u_dut.check_due_s3);
-      cancelled_steps += int'(u_dut.check_due_s3);
+      riding_moves += int'(u_dut.check_due_s3);
       late_heads += int'((u_dut.stage_s3.info.list.kind == ccd_calendar_pkg::LIST_LATE) &&
                          !u_dut.check_due_s3 &&
                          (u_dut.uop_s3.kind inside {ccd_calendar_pkg::UOP_MOVE,
@@ -897,6 +903,96 @@ module ccd_calendar_tb #(
     expect_select(2, 9, origin + 2 * Bucket + 32'h10, 0, 1, 454, origin + 2 * Bucket + 32'h10);
     expect_select(2, 9, origin + 2 * Bucket + 32'h10, 1, 1, 450, origin + 3 * Bucket + 5);
     expect_select(2, 9, origin + 3 * Bucket + 5, 1, 0, 0, origin + 3 * Bucket + 5);
+  endtask
+
+  // Steps issued for one select after its START, against a count worked out
+  // from the case
+  task automatic check_steps(int port, int first_step, int want, string label);
+    checks++;
+    if (planned_steps[port] - first_step != want) begin
+      error($sformatf("%s: %0d steps after the START, wanted %0d", label,
+                      planned_steps[port] - first_step, want));
+    end
+  endtask
+
+  // Due wait entries moved by checks that ride on the closing step. No
+  // select of these cases walks, so each costs its moves, its set-asides and
+  // one step after its START.
+  localparam int RidingPort = 5;
+  localparam tag_t RidingTime = 32'h6400_0000;
+
+  // Three due entries of the wait base bucket behind an occupied ready
+  // calendar, each moved by the check riding on the POP, and a fourth not
+  // yet due, whose check rides on the closing POP
+  task automatic test_riding_bucket();
+    int   port = RidingPort;
+    tag_t vtime = RidingTime;
+    int   first_step;
+    insert(port, 10, 620, vtime - 32'h20, vtime + 32'h10, vtime);
+    for (int node = 0; node < 4; node++) begin
+      insert(port, 10, 621 + node, vtime + 32'h100 * (node + 1) + 32'h100 * (node / 3) * 4,
+             vtime + Bucket + node, vtime);
+    end
+    first_step = planned_steps[port];
+    expect_select(port, 10, vtime + 32'h400, 1'b0, 1'b1, 620, vtime + 32'h400);
+    check_steps(port, first_step, 4, "three riding moves");
+    for (int node = 0; node < 3; node++) begin
+      expect_select(port, 10, vtime + 32'h400, 1'b0, 1'b1, 621 + node, vtime + 32'h400);
+    end
+    expect_select(port, 10, vtime + 32'h400, 1'b1, 1'b1, 624, vtime + 32'h800);
+  endtask
+
+  // Ready calendar empty and no raise, so the check rides on the EMPTY,
+  // which moves 625 and sets the ready base. 626 is then filed against that
+  // base by the check riding on the POP, and the POP after it answers 625.
+  task automatic test_riding_empty();
+    int   port = RidingPort;
+    tag_t vtime = RidingTime;
+    int   first_step;
+    insert(port, 11, 625, vtime + 32'h100, vtime + Bucket, vtime);
+    insert(port, 11, 626, vtime + 32'h180, vtime + Bucket + 32'h10, vtime);
+    first_step = planned_steps[port];
+    expect_select(port, 11, vtime + 32'h200, 1'b0, 1'b1, 625, vtime + 32'h200);
+    check_steps(port, first_step, 3, "moves on an empty answer");
+    expect_select(port, 11, vtime + 32'h200, 1'b0, 1'b1, 626, vtime + 32'h200);
+  endtask
+
+  // Due head of the wait late list while v[t] is behind the wait base. The
+  // entry of the base bucket is then left without a check.
+  task automatic test_riding_late();
+    int   port = RidingPort;
+    tag_t vtime = RidingTime;
+    tag_t start = vtime + 3 * Bucket + 5;
+    tag_t late_vtime = vtime + Bucket + 32'h10;
+    int   first_step;
+    insert(port, 12, 630, start, start + Bucket, vtime);
+    insert(port, 12, 631, vtime + Bucket + 5, vtime + 2 * Bucket, vtime);
+    insert(port, 12, 632, vtime - 32'h20, vtime + 32'h10, vtime);
+    first_step = planned_steps[port];
+    expect_select(port, 12, late_vtime, 1'b0, 1'b1, 632, late_vtime);
+    check_steps(port, first_step, 2, "move of a late wait head");
+    expect_select(port, 12, late_vtime, 1'b0, 1'b1, 631, late_vtime);
+    expect_select(port, 12, late_vtime, 1'b1, 1'b1, 630, start);
+  endtask
+
+  // Spent select: the first pass sets 635 aside, the second raises v[t] to
+  // 636 by a MOVE and moves 637, due at that v[t], by the riding check
+  task automatic test_riding_chain();
+    int   port = RidingPort;
+    tag_t vtime = RidingTime;
+    tag_t start = vtime + 3 * Bucket + 5;
+    int   first_step;
+    insert(port, 13, 635, vtime - 32'h20, vtime + 32'h10, vtime);
+    insert(port, 13, 636, start, start + 32'h100, vtime);
+    insert(port, 13, 637, start, start + 32'h200, vtime);
+    set_allocated(port, 635, 1'b0);
+    set_allocated(port, 636, 1'b1);
+    set_allocated(port, 637, 1'b1);
+    first_step = planned_steps[port];
+    spent_select(port, 13, vtime, 1'b1, '{635, 636}, 1'b1, '{vtime, start}, 1'b0,
+                 "riding move in a second pass");
+    check_steps(port, first_step, 4, "riding move in a second pass");
+    expect_select(port, 13, start, 1'b0, 1'b1, 637, start);
   endtask
 
   // Keys of the next span, filed out of order into its span list, are
@@ -1902,6 +1998,10 @@ module ccd_calendar_tb #(
     test_late_keep();
     test_moved_base();
     test_wait_late();
+    test_riding_bucket();
+    test_riding_empty();
+    test_riding_late();
+    test_riding_chain();
     test_span_order();
     test_span_walk();
     test_span_walk_base();
@@ -1966,8 +2066,8 @@ module ccd_calendar_tb #(
              model.walked_entries);
     $display("model: farthest random key %h from its base", model.farthest_key);
     $display("model: %0d wait moves, %0d raises", model.wait_moves, model.vtime_raises);
-    $display("steps: %0d with a base move, %0d with a wait check, %0d cancelled by a due entry",
-             based_steps, checked_steps, cancelled_steps);
+    $display("steps: %0d with a base move, %0d with a wait check, %0d moves by a riding check",
+             based_steps, checked_steps, riding_moves);
     $display("late lists: %0d heads taken, %0d checks of a late wait head, %0d reinserts kept",
              late_heads, late_checks, late_keeps);
     $display("late lists: %0d late inserts (%0d ahead of an entry, %0d in the random stream)",
@@ -1986,7 +2086,7 @@ module ccd_calendar_tb #(
         model.block_filed > directed_block_filed && bound_checks > 0 && register_checks > 0 &&
         model.late_filed > 0 && late_heads > 0 && late_checks > 0 &&
         late_keeps > 0 && late_prepends > 0 && late_random > 0 && model.vtime_raises > 0 && most_queued_ports > 1 &&
-        based_steps > 0 && checked_steps > 0 && cancelled_steps > 0 && chains_aside > 0 &&
+        based_steps > 0 && checked_steps > 0 && riding_moves > 0 && chains_aside > 0 &&
         chains_empty > 0 && chains_aside > chains_empty && longest_chain > 2 &&
         cross_same_lists > 0 && random_moves > 0) begin
       $display("TEST PASSED: %0d checks in %0d cycles", checks, cycle);
