@@ -1214,12 +1214,16 @@ The planner registers the late flag of each calendar at L1 beside its map.
 At L2 the flag adds one level of selection to the head address and to the
 ``NORMALIZE`` decision. The wheel adds the shift of ``spans`` and the
 rotation of ``blocks`` to L1, and two find-firsts and the new base of a
-``NORMALIZE`` to L2. With them, ``make synth SYNTH_BUILD=calendar`` meets
-3.215 ns at the slow corner with a worst setup slack of +357.9 ps, on the
-path from the input ``seq_wheel_port`` to the planner's select context. The
-worst path between registers runs from the planner's port register through
-the register lookup of L1 to ``look_l2``, with +510.8 ps. These figures
-are of the revision before the riding wait move of section 5.3.
+``NORMALIZE`` to L2. With them and the riding wait move of section 5.3,
+``make synth SYNTH_BUILD=calendar`` meets 3.215 ns at the slow corner with
+a worst setup slack of +118.6 ps, on the path from the input
+``seq_wheel_port`` to the planner's select context. The worst path between
+registers runs from the stage 3 register to the stage 4 register, through
+the choice between the two forms of a checking step, with +514.5 ps. The
+revision before the riding move gave +357.9 ps on the same input path, and
+a cleanup of that revision that keeps its behaviour gave +94.3 ps, so the
+slack of that path moves by more than 250 ps between netlists of the same
+logic.
 
 A ``POP`` or ``EMPTY`` that carries the check of the first wait entry
 ``W`` compares the start key of ``W`` with ``v[t]`` in cycle 3, and from

@@ -1133,7 +1133,13 @@ Seed  First late map     Late maps (cut)      Latest finished map after its
 ====  =================  ===================  ================================
 
 In each failing seed the late maps are those of one or two ports. On seed 1
-they are all on port 2, which holds 33 T-CONTs in 6 tenants.
+they are all on port 2, which holds 33 T-CONTs in 6 tenants. The table was
+measured on the revision before the riding wait move (Microarchitecture,
+section 5.3). On the riding move, seed 1 with the error limit raised left
+none of the 96 maps late, with the latest finished 33,968 cycles after its
+sync, and every map was equal to the model's
+(``make build/test/top_review_r32_tenants/result``). That is 32 cycles
+inside ``DEADLINE``, and seeds 2 to 10 were not run on the riding move.
 
 The sweep tests below run the full load of the first use case of the
 requirements at each round (``max_alloc``) and grain of the sweep, both in
@@ -1303,7 +1309,9 @@ The figures below were measured by ``make coverage`` in one run of
 section 5.3), over the data of every test of ``make test``. That revision's
 ``cover_calendar_check_cancels_pop`` is replaced by
 ``cover_calendar_check_moves``, and ``cover_calendar_check_rides_again`` is
-added. ``make coverage`` has not yet counted either. The three tests that
+added. ``make coverage`` has not yet counted either. In one run of
+``make build/test/calendar/result`` on this revision they were hit 2,017 and
+1,403 times. The three tests that
 ended in a listed known failure,
 ``top_review_late_drain``, ``top_review_r32_tenants`` and
 ``model_lag_budget56``, wrote no coverage data and are not counted.
