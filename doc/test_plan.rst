@@ -532,8 +532,11 @@ Point                                      Event                                
 ``cover_calendar_check_and_pop``           a POP that carries the check of the first wait  ``top_full_load``
                                            entry, which is not due
 ``cover_calendar_check_and_empty``         an EMPTY answer that carries that check         ``top_review_close_take``
-``cover_calendar_check_cancels_pop``       a checked POP that stands back for a due wait   ``top_full_load``
-                                           entry
+``cover_calendar_check_moves``             a POP or EMPTY whose wait check finds its       ``top_full_load``
+                                           entry due and moves it in its place
+``cover_calendar_check_rides_again``       a wait check that rides on the closing step     ``calendar``
+                                           after a riding check of the same select
+                                           moved its entry
 ``cover_close_take_queued``                a surplus phase ends while a take of the last   ``top_full_load``
                                            dispatch is queued
 ``cover_close_after_take``                 the close puts back the T-CONT that such a      ``top_full_load``
@@ -985,6 +988,20 @@ spike                                    1,000 equal keys in one span list, in o
                                          section 5.4
 walk during a chain                      a spent select whose passes walk a span list
                                          between set-asides
+riding wait moves                        three due entries in the wait base bucket behind
+                                         an occupied ready calendar and a fourth not due,
+                                         answered in the fourth step after the ``START``.
+                                         Two due wait entries with the ready calendar
+                                         empty and a select that may not raise ``v[t]``.
+                                         The ``EMPTY`` moves the first and sets the ready
+                                         base, the riding check of the next ``POP`` files
+                                         the second against that base, and the ``POP``
+                                         after it answers the first. A due head of the
+                                         wait late list while ``v[t]`` is behind the wait
+                                         base. A spent select whose second pass moves a
+                                         due entry by its riding check. Each case counts
+                                         the steps of its port from the ``START`` to the
+                                         final answer against ``m + a + 1``
 =======================================  ===================================================
 
 The 32-word tenant case, ``top_review_r32_tenants``, loads all eight ports
@@ -1099,7 +1116,7 @@ Spike                                    Turn        Limit
 =======================================  ==========  ======
 one span list of the ready calendar      1,002       1,007
 one block list of the ready calendar     2,003       2,007
-one block list of the wait calendar,     3,004       5,008
+one block list of the wait calendar,     3,003       5,007
 every entry raised and moved
 =======================================  ==========  ======
 
@@ -1126,7 +1143,13 @@ Seed  First late map     Late maps (cut)      Latest finished map after its
 ====  =================  ===================  ================================
 
 In each failing seed the late maps are those of one or two ports. On seed 1
-they are all on port 2, which holds 33 T-CONTs in 6 tenants.
+they are all on port 2, which holds 33 T-CONTs in 6 tenants. The table was
+measured on the revision before the riding wait move (Microarchitecture,
+section 5.3). On the riding move, seed 1 with the error limit raised left
+none of the 96 maps late, with the latest finished 33,968 cycles after its
+sync, and every map was equal to the model's
+(``make build/test/top_review_r32_tenants/result``). That is 32 cycles
+inside ``DEADLINE``, and seeds 2 to 10 were not run on the riding move.
 
 The sweep tests below run the full load of the first use case of the
 requirements at each round (``max_alloc``) and grain of the sweep, both in
@@ -1292,8 +1315,14 @@ lines and arms into its report. Every cover point that no test hits fails
 the target, and no point is waived.
 
 The figures below were measured by ``make coverage`` in one run of
-``.ci/run`` on the present revision, over the data of every test of
-``make test``. The three tests that ended in a listed known failure,
+``.ci/run`` on the revision before the riding wait move (Microarchitecture,
+section 5.3), over the data of every test of ``make test``. That revision's
+``cover_calendar_check_cancels_pop`` is replaced by
+``cover_calendar_check_moves``, and ``cover_calendar_check_rides_again`` is
+added. ``make coverage`` has not yet counted either. In one run of
+``make build/test/calendar/result`` on this revision they were hit 2,017 and
+1,403 times. The three tests that
+ended in a listed known failure,
 ``top_review_late_drain``, ``top_review_r32_tenants`` and
 ``model_lag_budget56``, wrote no coverage data and are not counted.
 

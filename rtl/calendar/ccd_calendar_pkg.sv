@@ -83,6 +83,14 @@ package ccd_calendar_pkg;
 
   typedef cal_state_t [CALENDARS-1:0] tenant_state_t;
 
+  // Occupancy bits of the lists of one calendar
+  typedef struct packed {
+    logic [BUCKETS-1:0] map;
+    logic [SPANS-1:0]   spans;
+    logic [BLOCKS-1:0]  blocks;
+    logic               late;
+  } list_mask_t;
+
   // Bucket lists first, then the span, block and late lists
   function automatic logic [LIST_ADDR_W-1:0] list_address(logic [TENANT_W-1:0] tenant,
                                                           cal_sel_e calendar, list_t list);
@@ -109,10 +117,38 @@ package ccd_calendar_pkg;
 
   localparam list_t LATE_LIST = '{kind: LIST_LATE, index: '0};
 
+  // Occupancy bit of one list
+  function automatic list_mask_t list_mask(list_t list);
+    list_mask_t mask;
+    mask = '0;
+    unique case (list.kind)
+      LIST_SPAN:  mask.spans[list.index[SPAN_IDX_W-1:0]] = 1'b1;
+      LIST_BLOCK: mask.blocks[list.index[BLOCK_IDX_W-1:0]] = 1'b1;
+      LIST_LATE:  mask.late = 1'b1;
+      default:    mask.map[list.index[BUCKET_IDX_W-1:0]] = 1'b1;
+    endcase
+    return mask;
+  endfunction
+
   // Occupancy of any list of a calendar
-  function automatic logic calendar_occupied(logic [BUCKETS-1:0] map, logic [SPANS-1:0] spans,
-                                             logic [BLOCKS-1:0] blocks, logic late);
-    return (|map) || (|spans) || (|blocks) || late;
+  function automatic logic calendar_occupied(cal_state_t state);
+    logic unused_base;
+    unused_base = ^state.base;
+    return (|state.map) || (|state.spans) || (|state.blocks) || state.late;
+  endfunction
+
+  // Index of the lowest set bit, zero when none is set. Every list index fits
+  // a bucket index, so narrower vectors are passed zero-extended and their
+  // index is truncated.
+  function automatic logic [BUCKET_IDX_W-1:0] first_set(logic [BUCKETS-1:0] bits);
+    logic [BUCKET_IDX_W-1:0] index;
+    index = '0;
+    for (int position = BUCKETS - 1; position >= 0; position--) begin
+      if (bits[position]) begin
+        index = BUCKET_IDX_W'(position);
+      end
+    end
+    return index;
   endfunction
 
   // Key by which a node is filed in a calendar
@@ -126,7 +162,7 @@ package ccd_calendar_pkg;
 
   localparam int unsigned INFO_CLIENTS = 3;
   localparam int unsigned PREV_CLIENTS = 5;
-  localparam int unsigned NEXT_CLIENTS = 4;
+  localparam int unsigned NEXT_CLIENTS = 5;
   localparam int unsigned LIST_CLIENTS = 6;
 
   typedef struct packed {
@@ -176,8 +212,8 @@ package ccd_calendar_pkg;
   } uop_e;
 
   // One operation of one port turn. A pop or empty answer with wait_check
-  // set first checks the head of wait_list, the first wait list, and stands
-  // back when that entry is due. A pop with spent set answers an entry without an
+  // set first checks the head of wait_list, the first wait list, and moves
+  // that entry instead when it is due. A pop with spent set answers an entry without an
   // allocation as set aside, and the select goes on. An insert with late set
   // puts its node at the head of the ready late list.
   typedef struct packed {
@@ -240,6 +276,8 @@ package ccd_calendar_pkg;
     logic                prepend;
     logic                keep;
     logic                rewrite_old;
+    logic                old_held;
+    list_entry_t         old_entry;
     logic [TENANT_W-1:0] old_tenant;
     cal_sel_e            old_calendar;
     list_t               old_list;
@@ -269,7 +307,6 @@ package ccd_calendar_pkg;
     logic               vtime_write;
     tag_t               vtime;
     logic               wait_done;
-    logic               check_due;
     logic               finish;
     logic               restart;
   } select_update_t;
