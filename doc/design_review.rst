@@ -1130,11 +1130,12 @@ Microarchitecture. The table lists what both readings found.
 13. Review of the calendar plan
 ===============================
 
-Two changes were planned to bring every map within 34,000 cycles of its sync
-in the cases of DR-26 and DR-27, and the plan was reviewed against the
-requirements and the Interface Specification before any RTL was written.
-Both change the order of selection that the Interface Specification,
-section 13.3, defines.
+Three changes were planned to bring every map within 34,000 cycles of its
+sync in the cases of DR-26 and DR-27 and at a round of 32 words with few
+T-CONTs a tenant, and each plan was reviewed against the requirements and
+the Interface Specification before its RTL was written. The first two
+change the order of selection that the Interface Specification, section
+13.3, defines, and the third changes only the steps of the calendar.
 
 The first is an aligned calendar wheel, and the Interface Specification,
 section 13.3, and the Microarchitecture, section 5, now define it. The 64
@@ -1167,6 +1168,18 @@ built and run, and it made the case that it was meant for later (DR-98).
 It is therefore not part of this revision, whose Interface Specification
 keeps one next T-CONT, and DR-84 to DR-87 and DR-95 to DR-98 stay open
 with it.
+
+The third is the riding wait move. A count of the port 2 build of frame 4
+of ``top_review_r32_tenants``, made on an instrumented copy of the
+testbench, found the calendar issuing a step in 3,391 of that port's 3,755
+surplus turns. Of its 1,060 selects, 365 carried a wait check that stood
+back for a due entry, and 333 MOVE steps found the next wait entry not due
+after such a stand-back. A check that finds its entry due now moves it in
+the same step, and the check rides again after a move (Microarchitecture,
+section 5.3). The order of grants is unchanged. The same build then took
+2,738 calendar steps instead of 3,427, and on seed 1 every map of the case
+met ``DEADLINE``. Seeds 3, 4, 5 and 10 still miss it (Test Plan,
+section 5).
 
 The table lists the faults that the reviews found in the plans. Each fix is
 to be made in the plan before its RTL, and those of DR-80 to DR-83 are now
@@ -1439,10 +1452,12 @@ riding wait move found DR-99 to DR-104.
        project, found round ends held for a select down from about 1,500 to
        about 150 a build, but turns in which the tenant scheduler sends
        nothing up from 440 to 1,190 to about 2,350 of about 3,750, and
-       selects that find none up from about 100 to about 330. Those turns
-       are still to be split by cause before the next plan.
-     - ``make test``: ``top_review_r32_tenants`` (known failure, with one
-       next T-CONT)
+       selects that find none up from about 100 to about 330. A later
+       count with one next T-CONT split the idle turns of that build by
+       cause and led to the riding wait move instead (section 13).
+     - ``make test``: ``top_review_r32_tenants`` (passes with one next
+       T-CONT and the riding wait move), ``make test-long``:
+       ``top_review_r32_tenants_seed10`` (known failure)
    * - DR-99
      - minor
      - The plan of the riding wait move kept the spike figures of the

@@ -900,9 +900,7 @@ The case prints the longest walk of one select in the model
 1,000 entries or more, which also fails it when the pass order set the
 base elsewhere and no list formed, and every map is compared with the
 model and held to ``DEADLINE``. It runs 6 frames on seed 1 in
-``make test``, and it is listed as a known failure until the wheel is built
-and the case passes on it. The case is planned and is not yet in the
-testbench.
+``make test``.
 
 The mass move case, ``top_review_overflow_mass``, measures the wait side of
 the same spike (Design Review, DR-88). It runs on port 0 one enabled tenant
@@ -935,10 +933,6 @@ the model's walk and move counts of that select
 (``FIGURE review_overflow_mass_map``). It fails unless a select walked 2,000
 entries or more and moved 1,000 or more, and every map is compared with the
 model and held to ``DEADLINE``. It runs 7 frames on seed 1 in ``make test``.
-The select alone was expected to take about 24,500 cycles and the map of
-that build to end past the deadline, but on the present revision the case
-passes and is not listed as a known failure (the results on the wheel are
-given below).
 ``model_overflow_mass`` in ``make test`` runs the same four builds on the
 model alone and requires the select of the fourth build to walk 2,040
 entries and move 1,020.
@@ -1015,8 +1009,7 @@ before its traffic starts, the syncs are a frame apart with the first syncs
 of the ports 4,200 cycles apart, and the grant stream never stalls. Every
 map is compared with the model and held to ``DEADLINE``, and the case
 prints the latest last record as ``FIGURE review_r32_tenants_last_record``.
-It runs 12 frames on seed 1 in ``make test`` and is listed as a known
-failure.
+It runs 12 frames on seed 1 in ``make test``.
 
 The waits of the weight toggle case are given in the table below, in maps,
 from ``make build/test/top_review_weight_toggle/result`` and from
@@ -1120,36 +1113,33 @@ one block list of the wait calendar,     3,003       5,007
 every entry raised and moved
 =======================================  ==========  ======
 
-The 32-word tenant case was run on seed 1 with
-``make build/test/top_review_r32_tenants/result``, once as listed and once
-with the error limit raised as above, and the build of that run was then
-run on seeds 1 to 10 with the same arguments. The late maps of each seed
-over the 96 maps of its 12 frames are given in the table below.
+The 32-word tenant case was run on seeds 1 to 10 on this revision, with
+the plusargs of its ``make test`` entry and the error limit raised as
+above. The late maps of each seed over the 96 maps of its 12 frames are
+given in the table below. Every map of every seed was equal to the model.
 
-====  =================  ===================  ================================
-Seed  First late map     Late maps (cut)      Latest finished map after its
-                                              sync
-====  =================  ===================  ================================
-1     port 2, frame 4    8 (1)                38,840 cycles
-2     port 5, frame 8    2                    34,507 cycles
-3     port 4, frame 7    7                    36,148 cycles
-4     port 2, frame 4    3                    37,696 cycles
-5     port 1, frame 4    4                    34,983 cycles
-6     port 4, frame 4    1                    35,338 cycles
-7     none               0                    30,633 cycles
-8     none               0                    32,707 cycles
-9     port 2, frame 6    2                    36,104 cycles
-10    port 3, frame 4    13 (4)               38,537 cycles
-====  =================  ===================  ================================
+====  =================  =================  ================================
+Seed  First late map     Late or cut maps   Latest finished map after its
+                                            sync
+====  =================  =================  ================================
+1     none               0                  33,968 cycles
+2     none               0                  31,147 cycles
+3     port 4, frame 7    6                  35,250 cycles
+4     port 2, frame 4    2                  35,968 cycles
+5     port 1, frame 4    3                  34,079 cycles
+6     none               0                  30,866 cycles
+7     none               0                  29,881 cycles
+8     none               0                  29,091 cycles
+9     none               0                  32,648 cycles
+10    port 3, frame 4    11                 37,857 cycles
+====  =================  =================  ================================
 
-In each failing seed the late maps are those of one or two ports. On seed 1
-they are all on port 2, which holds 33 T-CONTs in 6 tenants. The table was
-measured on the revision before the riding wait move (Microarchitecture,
-section 5.3). On the riding move, seed 1 with the error limit raised left
-none of the 96 maps late, with the latest finished 33,968 cycles after its
-sync, and every map was equal to the model's
-(``make build/test/top_review_r32_tenants/result``). That is 32 cycles
-inside ``DEADLINE``, and seeds 2 to 10 were not run on the riding move.
+In each failing seed the late maps are those of one or two ports. Seed 1
+meets ``DEADLINE`` with 32 cycles to spare, and seed 10 is run as
+``top_review_r32_tenants_seed10`` in ``make test-long``, listed as a known
+failure. On the revision before the riding wait move (Microarchitecture,
+section 5.3), seeds 1 to 6, 9 and 10 failed, with latest finished maps of
+34,507 to 38,840 cycles.
 
 The sweep tests below run the full load of the first use case of the
 requirements at each round (``max_alloc``) and grain of the sweep, both in
@@ -1176,10 +1166,10 @@ than 99% of the frame, or, over 64 frames or more,
 when a tenant's surplus words are more than 1% off its weighted share. It
 prints the latest last record after its sync over the maps since the
 measurement began, as ``FIGURE sweep_r<round>_g<grain>[_mix]_last_record``,
-with the lowest utilization and, where judged, the share error. In the
-present revision every setting at a round of 32, 80 or 128 words misses the
-deadline on the first map after the queues are primed, and these are listed
-as known failures in ``dv/tests.mk``.
+with the lowest utilization and, where judged, the share error. The
+setting at a round and grain of 32 words with the mix misses the deadline on
+the first map after the queues are primed, and is listed as a known failure
+in ``dv/tests.mk``.
 
 ==================================  =============  =============  =================================
 Test, and its ``_long`` run         Round (words)  Grain (words)  T-CONTs

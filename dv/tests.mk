@@ -109,6 +109,7 @@ LONG_TEST.top_stats_snapshot_long       := ccd_tb_top dv/tb/ccd_tb.f +test=stats
 LONG_TEST.top_stats_snapshot_stall_long := ccd_tb_top dv/tb/ccd_tb.f +test=stats_snapshot +seed=1 +stall +frames=16
 LONG_TEST.top_review_move_all_long      := ccd_tb_top dv/tb/ccd_tb.f +test=review_move_all +seed=1 +frames=32
 LONG_TEST.top_review_weight_toggle_long := ccd_tb_top dv/tb/ccd_tb.f +test=review_weight_toggle +seed=1 +frames=40
+LONG_TEST.top_review_r32_tenants_seed10 := ccd_tb_top dv/tb/ccd_tb.f +test=review_r32_tenants +seed=10 +frames=12
 
 # Full load at each round and grain of the sweep, a commit in every frame
 LONG_TEST.top_sweep_r32_g32_long       := ccd_tb_top dv/tb/ccd_tb.f +test=sweep +seed=1 +round=32 +grain=32 +frames=32
@@ -139,8 +140,10 @@ LONG_TEST.top_sweep_r1024_g64_mix_long := ccd_tb_top dv/tb/ccd_tb.f +test=sweep 
 
 KNOWN_FAILURE.top_review_late_drain := with 1,024 T-CONTs of one tenant at a round and grain of 32 words, the 256 T-CONTs served first go back to their calendar holding an allocation, so a select with the budget spent still sets aside the 767 T-CONTs ahead of them, and a dispatch that ends a round takes four port turns; build_within_deadline_a fails on the port 0 map of frame 4, and the run stops there
 KNOWN_ENDING.top_review_late_drain  := build_within_deadline_a, port 0, frame 4
-KNOWN_FAILURE.top_review_r32_tenants := with 30 to 60 reporting T-CONTs in 2 to 8 tenants on every port at a round and grain of 32 words and queues that grow by 2,000 to 4,000 words a frame, the port 2 map of frame 4 ends 38,840 cycles after its sync; build_within_deadline_a fails on it 34,000 cycles after the sync, and the run stops there
-KNOWN_ENDING.top_review_r32_tenants  := build_within_deadline_a, port 2, frame 4
+
+# Known failure of the 32-word tenant case on a seed that make test does not run
+KNOWN_FAILURE.top_review_r32_tenants_seed10 := with 30 to 60 reporting T-CONTs in 2 to 8 tenants on every port at a round and grain of 32 words and queues that grow by 2,000 to 4,000 words a frame, the port 3 map of frame 4 is not sent 34,000 cycles after its sync on seed 10, and the run stops there
+KNOWN_ENDING.top_review_r32_tenants_seed10  := build_within_deadline_a, port 3, frame 4
 
 # Known failure of the full-length sweep, from its run on this revision
 KNOWN_FAILURE.top_sweep_r32_g32_mix_long := build past the deadline at a round and grain of 32 words with heavy and light T-CONTs: build_within_deadline_a fails at cycle 336,065 on the port 0 map of frame 4, the first after the queues are primed, and the run stops there, before its measured frames
