@@ -1324,16 +1324,18 @@ riding wait move found DR-99 to DR-104.
        Plan, section 5, which also says why the review's three builds do
        not reach this state). The first take is
        one select of a block walk, a span walk, 1,020 wait moves and a
-       ``POP``, about 3,064 turns (24,512 cycles), and the map ends near
-       37,500 cycles after its sync. The bound of DR-82 allows it. The
-       calendar unit test answers the select over 1,000 such keys in turn
-       3,003 of its port.
+       ``POP``, about 3,064 turns (24,512 cycles). The bound of DR-82
+       allows it, and allows a select that also walks the moved entries
+       through the lists of the ready calendar again. The calendar unit
+       test answers the select over 1,000 such keys in turn 3,003 of its
+       port.
      - Not fixed in this revision. The Microarchitecture, section 5.4,
-       states that a single select may take more turns than a frame and
-       that a build meeting a mass walk or a mass move misses the deadline.
-       Walking ahead in idle turns or splicing a walked list whose keys
-       share a bucket would bound it, and neither is planned yet. Listed
-       as a known issue.
+       states that a single select may take more turns than a frame. The
+       top-level case of this state meets ``DEADLINE``, its map of the
+       fourth build ending 33,173 cycles after its sync, but no bound keeps
+       every build within it. Walking ahead in idle turns or splicing a
+       walked list whose keys share a bucket would bound it, and neither is
+       planned yet. Listed as a known issue.
      - ``make test``: ``calendar`` (the wait spike),
        ``model_overflow_mass``, and ``top_review_overflow_mass``, with every
        map held to ``DEADLINE``

@@ -1611,8 +1611,10 @@ Over a build, the walks are at most twice its filings plus 2,048. With up
 to 1,024 pass updates and two filings at each round end, that is several
 thousand turns, more than the turns of a surplus phase within the deadline.
 The bound therefore does not keep a build within 34,000 cycles of its sync,
-and a build that meets a mass walk or a mass move in one select misses the
-deadline (Design Review, DR-88). Whether the spike, the mass move and a
+and a mass walk and move in one select takes most of a build's time. The mass
+move of Design Review, DR-88, ends its map 33,173 cycles after its sync, and
+a select that also walks the moved entries again through the ready
+calendar's lists would take longer. Whether the spike, the mass move and a
 sustained walk load meet the deadline is measured at the top level by
 ``top_review_overflow_spike``, ``top_review_overflow_mass`` and
 ``top_review_overflow_walk`` (Test Plan, section 5).

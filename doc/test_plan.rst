@@ -1092,11 +1092,10 @@ the case passes on the same figures, with every map equal to the model. The cale
 frames, so ``cover_calendar_wrap`` and ``cover_calendar_tag_wrap`` are
 planned on the calendar unit test, and ``top_calendar_wrap_long`` was not
 run on the wheel. ``top_review_overflow_mass`` was run on seed 1 with the
-plusargs of its ``make test`` entry, once as listed and once with the error
-limit raised, with the same figures. The model's select in the build
+plusargs of its ``make test`` entry. The model's select in the build
 of the map of frame 7 walked 2,040 entries in two lists and moved 1,020
 entries to the ready calendar, no other build walked or moved any, and that
-map ended 33,181 cycles after its sync, the latest of 65 maps, all equal to
+map ended 33,173 cycles after its sync, the latest of 65 maps, all equal to
 the model and within ``DEADLINE``. The other maps of port 0 ended 8,541 to
 8,677 cycles after their syncs. The
 calendar unit test's spike cases were run with
