@@ -1304,23 +1304,17 @@ lines and arms into its report. Every cover point that no test hits fails
 the target, and no point is waived.
 
 The figures below were measured by ``make coverage`` in one run of
-``.ci/run`` on the revision before the riding wait move (Microarchitecture,
-section 5.3), over the data of every test of ``make test``. That revision's
-``cover_calendar_check_cancels_pop`` is replaced by
-``cover_calendar_check_moves``, and ``cover_calendar_check_rides_again`` is
-added. ``make coverage`` has not yet counted either. In one run of
-``make build/test/calendar/result`` on this revision they were hit 2,017 and
-1,403 times. The three tests that
-ended in a listed known failure,
-``top_review_late_drain``, ``top_review_r32_tenants`` and
-``model_lag_budget56``, wrote no coverage data and are not counted.
+``.ci/run`` on this revision, over the data of every test of ``make test``.
+The two tests that ended in a listed known failure,
+``top_review_late_drain`` and ``model_lag_budget56``, wrote no coverage
+data and are not counted.
 
 =====================  ===========  ==========================================
 Measure                Target       Measured
 =====================  ===========  ==========================================
-Line coverage          90% or more  98.97% (5,273 of 5,328 lines)
-Branch coverage        90% or more  98.55% (2,104 of 2,135 arms)
-Cover points           every one    71 of 71 hit
+Line coverage          90% or more  98.97% (5,279 of 5,334 lines)
+Branch coverage        90% or more  98.54% (2,095 of 2,126 arms)
+Cover points           every one    72 of 72 hit
 =====================  ===========  ==========================================
 
 The hits of each cover point in the same ``make coverage`` run, summed over
@@ -1329,71 +1323,72 @@ the tests, are given in the table below.
 =======================================  ============
 Point                                            Hits
 =======================================  ============
-``cover_set_aside``                           519,501
-``cover_calendar_raise_refuses_skip``          13,353
-``cover_calendar_raise_to_wait``               13,353
-``cover_calendar_late_refuses_skip``           55,133
-``cover_calendar_late_entry_due``              10,402
-``cover_calendar_several_ports_queued``     2,851,569
-``cover_calendar_every_port_queued``          358,368
-``cover_calendar_queue_full``               3,813,917
-``cover_calendar_several_ports_taken``         53,760
-``cover_calendar_move_with_base``               6,384
-``cover_calendar_pop_with_base``                4,892
-``cover_calendar_check_and_pop``              210,109
-``cover_calendar_check_and_empty``             18,972
-``cover_calendar_check_cancels_pop``           19,114
-``cover_calendar_late_pop_over_bucket``       566,007
-``cover_calendar_late_reinsert``                2,590
-``cover_calendar_span_walk``                   13,183
-``cover_calendar_block_walk``                   5,187
-``cover_calendar_wrap``                           478
+``cover_set_aside``                           519,500
+``cover_calendar_raise_refuses_skip``          14,019
+``cover_calendar_raise_to_wait``               14,019
+``cover_calendar_late_refuses_skip``           55,052
+``cover_calendar_late_entry_due``               8,183
+``cover_calendar_several_ports_queued``     3,122,543
+``cover_calendar_every_port_queued``          352,357
+``cover_calendar_queue_full``               4,107,029
+``cover_calendar_several_ports_taken``         66,161
+``cover_calendar_move_with_base``               6,512
+``cover_calendar_pop_with_base``                5,575
+``cover_calendar_check_and_pop``              250,520
+``cover_calendar_check_and_empty``             20,148
+``cover_calendar_check_moves``                 80,155
+``cover_calendar_check_rides_again``           63,142
+``cover_calendar_late_pop_over_bucket``       568,774
+``cover_calendar_late_reinsert``                2,617
+``cover_calendar_span_walk``                   14,104
+``cover_calendar_block_walk``                   6,053
+``cover_calendar_wrap``                           453
 ``cover_calendar_own_block``                        4
-``cover_calendar_tag_wrap``                     9,628
-``cover_calendar_normalize_twice``                640
-``cover_calendar_chain_found``                 20,815
-``cover_calendar_chain_empty``                  5,453
-``cover_calendar_chain_aside_again``          487,403
+``cover_calendar_tag_wrap``                     9,601
+``cover_calendar_normalize_twice``                559
+``cover_calendar_chain_found``                 20,936
+``cover_calendar_chain_empty``                  6,465
+``cover_calendar_chain_aside_again``          488,404
 ``cover_hint_timely``                              70
 ``cover_hint_far_ahead``                            6
 ``cover_report_stale``                         11,696
 ``cover_report_moved``                             17
 ``cover_pack_split``                               75
-``cover_pack_frame_end``                          329
+``cover_pack_frame_end``                          333
 ``cover_poll``                                    165
 ``cover_meet_stats_snapshot``                       9
-``cover_close_take_queued``                       618
+``cover_close_take_queued``                       668
 ``cover_abort_take_queued``                         2
-``cover_close_after_take``                        793
+``cover_close_after_take``                        841
 ``cover_zero_count_next_kept``                     48
 ``cover_zero_count_no_next``                       74
 ``cover_head_weight_change``                       25
-``cover_result_ok``                           346,252
+``cover_result_ok``                           357,940
 ``cover_result_busy``                              42
 ``cover_result_bad_table``                          2
 ``cover_result_bad_index``                          1
 ``cover_result_bad_value``                          2
 ``cover_result_slverr``                             2
-``cover_commit_accepted``                         769
+``cover_commit_accepted``                         779
 ``cover_commit_rejected``                           8
 ``cover_commit_discarded``                          8
 ``cover_meet_commit_sync``                          1
 ``cover_meet_hint_sync``                            1
-``cover_meet_report_pass``                        561
+``cover_meet_report_pass``                        573
 ``cover_meet_report_sync``                          1
 ``cover_meet_report_repeat``                        5
 ``cover_meet_write_commit``                        40
-``cover_meet_cmd_ind_cmd``                        826
+``cover_meet_cmd_ind_cmd``                        836
 ``cover_meet_sync_init``                            1
-``cover_meet_read_reset``                          57
+``cover_meet_read_reset``                          59
 ``cover_meet_ind_init``                             1
 ``cover_meet_stream_reset``                         4
 ``cover_meet_quiet_pending``                        1
-``cover_meet_ports_interleave``                57,084
+``cover_meet_ports_interleave``                58,017
 ``cover_hint_late``                                48
 ``cover_quiet_placed``                              9
 ``cover_quiet_deferred``                            9
-``cover_grant_backpressure``                  327,852
+``cover_grant_backpressure``                  328,020
 ``cover_overrun``                                  80
 ``cover_reset_boundary``                            3
 ``cover_reset_pass``                               10
@@ -1408,9 +1403,9 @@ machine that also ran other jobs.
 =============================  ==========
 Test                           Wall time
 =============================  ==========
-``top_cover_host``             129 s
-``top_cover_reset_phases``     90 s
-``top_cover_set_aside``        74 s
+``top_cover_host``             81 s
+``top_cover_reset_phases``     67 s
+``top_cover_set_aside``        54 s
 =============================  ==========
 
 6.2 Surplus lag

@@ -30,8 +30,11 @@ A map whose last record is queued in the cycle of a sync is finished, and
 no unit's work for a cut build ends a phase of the next build. Every module
 that `ccd_top` instantiates is synthesized and laid out with the parameters
 of its instance, under port budgets that add up to one period between
-units, and the release of reset is timed. Section 6 states what release 1.0 covers
-and which of its figures were measured again.
+units, and the release of reset is timed. The calendar keeps its overflow
+list as span and block lists of an aligned wheel, so a base move walks one
+list and moves every entry it walks, and a select whose wait check finds its
+entry due moves that entry in the same step. Section 6 states what release
+1.0 covers and which of its figures were measured again.
 
 ## 1. Block diagram
 
@@ -135,10 +138,12 @@ reference model and checks the map rules, and the others are unit tests.
   the horizon, and wrap-safe comparisons. The buckets hold the aligned span
   of the base, and the overflow list is kept in order of span and block as
   32 span lists and 16 block lists, so a base move walks one list and moves
-  every entry it walks. Each port has its own request channel and queues,
-  so no port's calendar work waits on another port's (`top_calendar_wrap`,
-  `top_review_overflow_spike`, `top_review_late_owed`, `calendar`,
-  `tcont_sched`).
+  every entry it walks. The check of the first wait entry rides on the step
+  that answers a select, and a due entry is moved in that step. Each port
+  has its own request channel and queues, so no port's calendar work waits
+  on another port's (`top_calendar_wrap`, `top_review_overflow_spike`,
+  `top_review_overflow_mass`, `top_review_r32_tenants`,
+  `top_review_late_owed`, `calendar`, `tcont_sched`).
 - Fixed placements every frame or every Nth frame at programmed start words,
   and cooperative placements granted from hints that arrive by their
   deadline, with late hints counted (`top_fronthaul`). Quiet windows placed
@@ -207,17 +212,19 @@ units is not laid out.
 
 ## 5. Measured results
 
-This revision keeps the calendar's overflow list as span and block lists
-(Design Review, section 13). `make test`, `make mutants`, `make formal`,
-`make lint`, `make coverage` and CI ran on it, with the model lag runs and
-the two overflow walk runs of `make test-long`, whose figures were the
-same as before except those of the walks (Test Plan, sections 2.6 and 6.3).
-The calendar was laid out again (`make pnr.calendar`, two macros of 2,048
-words a port for its list banks where it took nine of 256), and the whole
-block was synthesized and run as a netlist (`make synth`, `make gate-sim`,
-`make gate-reset`). The other units' layouts are of the revision before,
-whose RTL of those units is unchanged. The other `make test-long` runs
-were not repeated.
+This revision moves a due wait entry in the calendar step whose check finds
+it (Design Review, section 13), and adds the mass move case of DR-88 at the
+top level. The order of grants is unchanged, and the reference model gained
+only counters.
+`make test`, `make mutants`, `make formal`, `make lint`, `make coverage` and
+CI ran on it, with `top_sweep_r32_g32_mix_long` of `make test-long` and the
+32-word tenant case on seeds 1 to 10 (Test Plan, section 5). The calendar
+was laid out again (`make pnr.calendar`), and the whole block was
+synthesized and run as a netlist (`make synth`, `make gate-sim`,
+`make gate-reset`). The other units' layouts are of earlier revisions,
+whose RTL of those units is unchanged. The model lag runs were not
+repeated, since the model's grants did not change, and neither were the
+other `make test-long` runs.
 
 Each figure below names the make target that measured it. Figures of
 `make test`, `make coverage`, `make mutants`, `make formal`, `make synth`
@@ -244,8 +251,8 @@ figures of the use cases of the requirements.
 | One, full load | tenant and T-CONT lag over 200 frames | tenant at most 1,072 words, T-CONT within the Test Plan's bound | tenant 96.8 words, T-CONT 2,739.3 words against a bound of 5,940.8 (revision before) | `make test-long` (`top_full_load_soak`) |
 | One, full load | tenant lag behind its fluid share | at most one allocation plus one overhead (1,072 words) | 75.1 words, and 1,149.8 words of T-CONT lag against a bound of 6,062.7 | `make test` (`top_full_load`, 4 frames) |
 | One, full load | last record with a commit in every frame, 19 settings of round (32 to 38,880 words), grain (32 to 4,096 words) and mix, eight ports, 1,024 backlogged T-CONTs and 256 allocations a port | at most 34,000 cycles | 18 of 19 settings met it with every map equal to the model, latest 26,738 cycles (round and grain of 32 words), see the table below. At a round and grain of 32 words with heavy and light T-CONTs a map ended late (section 7) (revision before) | `make test-long` (`top_sweep_*_long`, 32 measured frames each) |
-| One, full load | the same at CI length, six settings | at most 34,000 cycles | every map equal to the model and on time in all six: 26,186 cycles at a round and grain of 32 words, 20,394 at 80 and 64, 15,750 at 128 and 4,096, 17,778 at 1,024 and 32, 14,876 at 1,024 and 64 with the mix, and 9,442 at 38,880 and 4,096, each the latest of 112 maps, on this revision with the tenant dispatch limit (the limit cuts the dispatches at 80 and 64 to 49 words and at 128 and 4,096 to 73) | `make test` (`top_sweep_*`, 3 measured frames each) |
-| One, full load | last record at the smallest round and grain with a commit in every frame, and with long set-aside chains | at most 34,000 cycles | 25,818 cycles, latest of 112 maps at a round and grain of 32 words, and 20,708 cycles with 48,640 set-asides in the chain test, and 25,002 cycles over 600 maps in the 64-frame run (revision before) | `make test` (`top_worst_case`, `top_review_chain_budget`), `make test-long` (`top_worst_case_long`) |
+| One, full load | the same at CI length, six settings | at most 34,000 cycles | every map equal to the model and on time in all six: 26,178 cycles at a round and grain of 32 words, 20,362 at 80 and 64, 15,702 at 128 and 4,096, 17,778 at 1,024 and 32, 14,860 at 1,024 and 64 with the mix, and 9,442 at 38,880 and 4,096, each the latest of 112 maps, on this revision (the tenant dispatch limit cuts the dispatches at 80 and 64 to 49 words and at 128 and 4,096 to 73) | `make test` (`top_sweep_*`, 3 measured frames each) |
+| One, full load | last record at the smallest round and grain with a commit in every frame, and with long set-aside chains | at most 34,000 cycles | 25,794 cycles, latest of 112 maps at a round and grain of 32 words, and 20,708 cycles with 48,640 set-asides in the chain test, and 25,002 cycles over 600 maps in the 64-frame run (revision before) | `make test` (`top_worst_case`, `top_review_chain_budget`), `make test-long` (`top_worst_case_long`) |
 | One, full load | every backlogged T-CONT granted, T-CONTs of weight one, round of 80 words | every T-CONT in 8 frames | 8,192 of 8,192 in 8 frames, each within the order bound of 7 maps, and 8,192 of 8,192 in 128 frames at a round of 1,024 words (`top_all_granted_long`, revision before). With T-CONTs of weight 32, 8,192 of 8,192 in 8 frames, where the revision before granted 5,458 (`top_all_granted_w32`, `make test-long`) | `make test` (`top_all_granted`) |
 | Two, reconfiguration | each commit governs exactly the second frame after it | every commit | 1,536 of 1,536 accepted commits (release 1.0) | `make test-long` (`top_reconfig_long`, 200 frames, a commit in every frame) |
 | Two, reconfiguration | no untouched T-CONT misses an assured word | every map | 104,482 T-CONT maps checked (release 1.0) | `make test-long` (`top_reconfig_long`) |
@@ -298,26 +305,27 @@ The second table gives the checks of the whole design.
 
 | Check | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Line coverage of the shipped RTL | at least 90% | 98.97% (5,273 of 5,328 lines) | `make coverage` |
-| Branch coverage of the shipped RTL | at least 90% | 98.55% (2,104 of 2,135 arms) | `make coverage` |
-| Cover points of the Test Plan | every one | 71 of 71 | `make coverage` |
-| Tests | every one passes | 76 of 79 pass, and `top_review_late_drain`, `top_review_r32_tenants` and `model_lag_budget56` fail as listed in section 7, each ending as listed | `make test` |
+| Line coverage of the shipped RTL | at least 90% | 98.97% (5,279 of 5,334 lines) | `make coverage` |
+| Branch coverage of the shipped RTL | at least 90% | 98.54% (2,095 of 2,126 arms) | `make coverage` |
+| Cover points of the Test Plan | every one | 72 of 72 | `make coverage` |
+| Tests | every one passes | 79 of 81 pass, and `top_review_late_drain` and `model_lag_budget56` fail as listed in section 7, each ending as listed | `make test` |
 | Mutants (deliberate test bugs) killed | every one, at most two waived | 28 of 30, M07 and M25 waived | `make mutants` |
 | Proof jobs | every job passes | 6 of 6. FIFO, stream slice and tenant selection are proved unbounded. The calendar lists with their late lists, its per-port queue and progress bound, and the packer record order have no failure within depth 30, and the allocation budget and dispatch size none within depth 46. | `make formal` |
 | Second simulator, `top_guaranteed` with every checker | pass | passed in the CI run | `make formal` (runs `make test-sim2`) |
-| Worst setup slack of the whole block, 3.215 ns, slow corner | 0 ps or more | +102.1 ps (1,221,955 cells, 261,705 registers), worst recovery slack +2,766.7 ps, layout estimate met with 13 ps | `make synth SYNTH_BUILD=top` |
-| Layout of the units | every module that `ccd_top` instantiates | 14 of 14 under the present constraints (the calendar on this revision, the other 13 on the revision before, whose RTL of them is unchanged), each with every net routed, no router violation, no negative setup, hold, recovery or removal slack at the slow and the fast corner, and its routed netlist proved equal to its RTL (Tools, section 6) | `make pnr.<build>` |
+| Worst setup slack of the whole block, 3.215 ns, slow corner | 0 ps or more | +20.9 ps (1,233,381 cells, 261,763 registers), in the tenant scheduler's charge division, whose RTL is unchanged (+102.1 ps on the revision before), worst recovery slack +2,766.7 ps, layout estimate met with 11 ps | `make synth SYNTH_BUILD=top` |
+| Layout of the units | every module that `ccd_top` instantiates | 14 of 14 under the present constraints (the calendar on this revision, with +231.45 ps of setup slack at the slow corner and +29.11 ps of hold slack at the fast corner, and the other 13 on earlier revisions, whose RTL of them is unchanged), each with every net routed, no router violation, no negative setup, hold, recovery or removal slack at the slow and the fast corner, and its routed netlist proved equal to its RTL (Tools, section 6) | `make pnr.<build>` |
 | Netlist from an unknown state leaves reset with every control output known | pass | passed, 20,014 cycles, on the netlist of this revision | `make gate-reset` |
-| Top-level test on the synthesized block netlist | pass | passed on the netlist of this revision, `top_merge_frame_end` on port 0 over six frames, 41 maps equal to the model | `make gate-sim` |
-| CI, `bash .ci/run` on eight cores | about 30 minutes | 48 min 33 s and 219 CPU-minutes, exit 0, in a clean clone with an empty home folder, on eight cores shared with the netlist runs for its first minutes | `.ci/run` |
-| CI, `bash .ci/run` on two cores | well within 120 minutes | not measured. From the eight-core run's 219 CPU-minutes it needs at least about 110 minutes on two cores, an estimate only, so the target is not met as far as is known (section 7) | `.ci/run` |
+| Top-level test on the synthesized block netlist | pass | passed on the netlist of this revision, `top_merge_frame_end` on port 0 over six frames, 41 maps equal to the model, 1,527 s of wall time | `make gate-sim` |
+| CI, `bash .ci/run` on eight cores | about 30 minutes | 53 min 35 s and 239 CPU-minutes, exit 0, in a clean clone with an empty home folder, on eight cores shared with the netlist simulation and other runs for its first half, so the target is not met | `.ci/run` |
+| CI, `bash .ci/run` on two cores | well within 120 minutes | 2 h 6 min 31 s and 246 CPU-minutes, exit 0, on the revision before this one, pinned to two cores of a machine whose other cores ran other work, so the target is not met (section 7). This revision was not measured on two cores | `.ci/run` |
 
 The eight-core CI time was measured in a clean clone with an empty home
 folder with GNU time (`/usr/bin/time -v bash .ci/run`).
 
 The slack of each unit synthesized on its own is given below, each from
-`make synth SYNTH_BUILD=name` on this revision under the present port
-budgets (Tools, section 6). These figures are not comparable with those of
+`make synth SYNTH_BUILD=name` under the present port budgets (Tools,
+section 6), the calendar on this revision and every other unit on the
+revision of its last layout, whose RTL of that unit is the present one. These figures are not comparable with those of
 earlier revisions, which gave every port of a unit a fifth of the period.
 Every unit but the reset synchronizer, which has no recovery check, also
 meets recovery, by +2,012 ps or more. Layout figures of each
@@ -326,7 +334,7 @@ unit are in Tools, section 6.
 | Unit | Build | Worst setup slack (ps) |
 | --- | --- | --- |
 | `ccd_axis_slice` | `axis_slice` | +670.9 |
-| `ccd_calendar` | `calendar` | +357.9, with the span and block lists (+306.2 before them) |
+| `ccd_calendar` | `calendar` | +118.6, with the riding wait move (+357.9 before it), on the path from `seq_wheel_port` to the planner's select context, layout estimate met with 1 ps |
 | `ccd_cfg_bank` | `host_cfg_bank` | +366.2, layout estimate -16 (section 7) |
 | `ccd_cfg_read_share` | `cfg_read_share` | +114.9 |
 | `ccd_frame_seq` | `frame_seq` | +86.7 |
@@ -418,10 +426,11 @@ settings of the full-length sweep, from a round and grain of 32 words to a
 round of 38,880 words, with eight ports at full load and a commit in every
 frame, and that revision gave the same last records at the six settings of
 `make test`. This revision gave the same at four of them and shorter or
-longer ones where the dispatch limit cuts the dispatches (section 5). It is still missed at a round and grain of 32 words when most
-dispatches end a round with a select to wait for, with one tenant or with
-light T-CONTs. The known issues are
-listed below with their figures.
+longer ones where the dispatch limit cuts the dispatches (section 5). It is
+still missed at a round and grain of 32 words when most dispatches end a
+round with a select to wait for, with one tenant or with light T-CONTs, and
+on some seeds with few T-CONTs a tenant. The known issues are listed below
+with their figures.
 
 ## 7. Known issues
 
@@ -432,10 +441,10 @@ reported as a known failure without failing CI only when it ends there.
 
 | Issue | Reason and best figure |
 | --- | --- |
-| Deadline missed with one tenant draining at a 32-word round (`top_review_late_drain`) | With every T-CONT of a port in one tenant at a round and grain of 32 words, every dispatch ends a round and the tenant must wait for its next T-CONT's select, so a dispatch takes four port turns. Once a T-CONT has waited a frame it holds 64 saved words, so the 256 T-CONTs served first go back to their calendar holding an allocation, and when the budget is spent the take's select must set aside the 767 T-CONTs ahead of them, one per turn. The map of frame 4 misses 34,000 cycles on every port, latest 35,233 cycles, and later maps are on time (a run with the error limit raised; the test stops at the first failure). The allocation count, which lets a tenant with no allocation left sit out, shortens later frames (512, 256 and then no set-asides) but not this one (Design Review, DR-26, DR-45). A choice of two T-CONTs ahead, which takes the select off the dispatch loop, was built and made `top_review_r32_tenants` later, so it is not in this revision and this case was not run on it (Design Review, DR-98). |
-| Deadline missed at a 32-word round with light T-CONTs (`top_sweep_r32_g32_mix_long`) | In the full-length sweep at a round and grain of 32 words with heavy and light T-CONTs, `build_within_deadline_a` fails on the port 0 map of frame 4, the first after the queues are primed, and the run stops there. Three quarters of the T-CONTs hold 32 to 80 words, so most dispatches end a round. A run of that build on the revision before this one, with its turns counted, found the calendar busy in 93% of port 0's surplus turns: the insert and select of round ends took 62% of them, set-asides 21% and wait moves 9%, one calendar step per port turn. The full-length run was not repeated on this revision. The other 18 settings of the full-length sweep meet the deadline (section 5). |
-| Walk and move of one select not bounded (Design Review, DR-82, DR-88, `top_review_overflow_walk`) | The calendar's overflow list is kept as span and block lists, so a base move walks one list and moves every entry it walks, and an entry is walked at most twice for each filing. The walk is still not bounded within one select. With 1,020 equal keys in one span list a select walks 1,020 entries, and in a block list 2,040. `top_review_overflow_spike` measures the first at the top level, and its latest map ends 21,644 cycles after its sync. With 1,020 equal keys in a block list of a wait calendar, one select also moves all 1,020 entries to the ready calendar, about 3,064 port turns (24,512 cycles), and the map of that build is expected to end near 37,500 cycles. The calendar unit test answers that select over 1,000 such keys in turn 3,004 of its port, about 24,000 cycles (`make build/test/calendar/result`). The top-level case that measures the map, `top_review_overflow_mass`, is planned in the Test Plan and is not yet in the testbench. The overflow walk case of DR-27 now meets the deadline on every map (latest 15,527 cycles of 41 maps, every map equal to the model). It failed its old check that some build walks 1,000 entries, the symptom of DR-27, because the wheel walked 212. The Test Plan now asks instead for 500 filings into span and block lists and one walk (Design Review, DR-94), and with that check the case passes (914 filings, one walk of 212). |
-| Deadline missed at a 32-word round with few T-CONTs a tenant (`top_review_r32_tenants`) | Every port holds 30 to 60 reporting T-CONTs in 2 to 8 tenants at a round and grain of 32 words, with queues that grow by 2,000 to 4,000 words a frame, and the first syncs of the ports are 4,200 cycles apart. On seed 1, `build_within_deadline_a` fails on the port 2 map of frame 4 and the run stops there (`make test`, listed as a known failure). With the error limit raised, 8 of the 96 maps of the 12 frames are late, all on port 2 (33 T-CONTs in 6 tenants), the latest finished at 38,840 cycles and one cut by the next sync (`make build/test/top_review_r32_tenants/result` with `SIM_ARGS=+verilator+error+limit+10000000`). Runs of the same build on seeds 1 to 10 failed on 8 of them, with latest finished maps of 34,507 to 38,840 cycles, and passed on seeds 7 and 8 with 30,633 and 32,707 cycles. A choice of two T-CONTs ahead was built for this case and made it later (every port 2 build of frames 4 to 12 cut, the map of frame 13 at 40,368 cycles), so it is not in this revision (Design Review, DR-98). |
+| Deadline missed with one tenant draining at a 32-word round (`top_review_late_drain`) | With every T-CONT of a port in one tenant at a round and grain of 32 words, every dispatch ends a round. The select of its take is queued behind the insert of the finished T-CONT, and the calendar issues one step of a port in each turn, so the tenant dispatches once in four port turns. When the budget is spent, the 256 T-CONTs served first are back in the wait calendar holding an allocation, and one select sets aside the 767 ready T-CONTs ahead of them and moves the 256, one step per turn (1,027 turns). The map of frame 4 misses 34,000 cycles on every port, latest 35,225 cycles, and later maps are on time (a run with the error limit raised, `make build/test/top_review_late_drain/result` with `SIM_ARGS=+verilator+error+limit+10000000`; the test stops at the first failure). A count of that build on an instrumented copy of the testbench estimates that a select queued ahead of the insert would save about 512 turns, but the finished T-CONT could then not be chosen as the next, which changes the order of the Interface Specification, section 13, and is not planned. A choice of two T-CONTs ahead was built once and made `top_review_r32_tenants` later (Design Review, DR-26, DR-45, DR-98). |
+| Deadline missed at a 32-word round with light T-CONTs (`top_sweep_r32_g32_mix_long`) | In the full-length sweep at a round and grain of 32 words with heavy and light T-CONTs, `build_within_deadline_a` fails on the port 0 map of frame 4, the first after the queues are primed, and the run stops there. Three quarters of the T-CONTs hold 32 to 80 words, so most dispatches end a round. A run of that build on the revision before this one, with its turns counted, found the calendar busy in 93% of port 0's surplus turns: the insert and select of round ends took 62% of them, set-asides 21% and wait moves 9%, one calendar step per port turn. On this revision the full-length run fails in the same way, on the same map (`make test-long`), and the riding wait move did not bring that map within the deadline. The other 18 settings of the full-length sweep met the deadline on the revision before the dispatch limit (section 5). |
+| Walk and move of one select not bounded (Design Review, DR-82, DR-88) | The calendar's overflow list is kept as span and block lists, so a base move walks one list and moves every entry it walks, and an entry is walked at most twice for each filing. The walk is still not bounded within one select. With 1,020 equal keys in one span list a select walks 1,020 entries, and in a block list 2,040. `top_review_overflow_spike` measures the first at the top level, and its latest map ends 21,644 cycles after its sync. With 1,020 equal keys in a block list of a wait calendar, one select walks 2,040 entries and moves all 1,020 to the ready calendar, about 3,064 port turns. `top_review_overflow_mass` builds that state at the top level, and the map of that build ends 33,173 cycles after its sync, 827 cycles inside the deadline, every map equal to the model. The calendar unit test answers that select over 1,000 such keys in turn 3,003 of its port (`make build/test/calendar/result`). The bound of the Microarchitecture, section 5.4, also allows a select that walks the moved entries again through the ready calendar's lists, which would take longer, and no test builds that state. The overflow walk case of DR-27 meets the deadline on every map (`top_review_overflow_walk`, latest 15,527 cycles of 41 maps, every map equal to the model). |
+| Deadline missed at a 32-word round with few T-CONTs a tenant on some seeds (`top_review_r32_tenants_seed10`) | Every port holds 30 to 60 reporting T-CONTs in 2 to 8 tenants at a round and grain of 32 words, with queues that grow by 2,000 to 4,000 words a frame, and the first syncs of the ports are 4,200 cycles apart. On seed 1, which `make test` runs, every one of the 96 maps meets the deadline, the latest at 33,968 cycles. Of seeds 1 to 10, seeds 3, 4, 5 and 10 leave 6, 2, 3 and 11 maps late on one or two ports, with latest finished maps of 35,250, 35,968, 34,079 and 37,857 cycles, every map equal to the model (Test Plan, section 5). The port is calendar-bound: in the late build of seed 1 before the riding wait move the calendar issued a step in 3,391 of 3,755 turns, and the riding move took 689 steps off that build. Seed 10 runs in `make test-long` as a listed known failure, ending at `build_within_deadline_a` on the port 3 map of frame 4. |
 | Wait after weight changes (Design Review, DR-40, `top_review_weight_toggle`) | A commit that changes the weights of a tenant's T-CONTs refiles each of them by its new key in the pass, in visit order. With every weight of one tenant toggled between 1 and 2 in every frame, the model's longest wait of a toggled T-CONT over 200 frames is 1 frame with the budget open and 8 frames with it spent, against 5 for a steady tenant (`model_weight_toggle`, `make test-long`). Late entries now keep their place (DR-52), which brought the spent case down from 84 frames. The specification gives no bound for this wait. |
 | Tenant lag where `max_alloc + HMAX` is below 94 words (`model_lag_soak_r32_g32_h0`, `model_lag_soak_r32_g32_h8`, `model_lag_soak_r48_g48_h0`) | The tenant lag bound of the requirements is derived for `max_alloc + HMAX` of 94 words or more (Interface Specification, section 20). Below that, a dispatch of 32 words is already more than half the bound, and a smaller dispatch limit would double the dispatches of a 32-word round. The model alone (200 frames, `make test-long`) reaches a tenant lag of 34.4 words against 32 with no overhead and 43.5 against 40 with an overhead of 8 words at a round of 32. At a round of 48 with no overhead the tenant lag holds (35.4 against 48) but the T-CONT lag reaches 2,891.1 against 1,950.3 with set-asides in every frame. The rules before the dispatch limit gave the same or larger lags at these settings. The dispatch limit brought `model_lag_soak_r1024_g4096` within the bound (609.3 words against 1,072, was 1,275.7). |
 | T-CONT lag with heavy and light T-CONTs at a 32-word round (`model_lag_soak_r32_g32_mix`) | The allocation budget is spent in every frame and T-CONTs are set aside, which is outside the conditions of the Test Plan's T-CONT bound. The model alone exceeds that bound from frame 112 and reaches 4,482.5 words against 2,331.8 for T-CONT 393 (`make test-long`). Its tenant lag stays at 41.1 words against 80. |
@@ -448,7 +457,7 @@ reported as a known failure without failing CI only when it ends there.
 | Wiring between units | The units are laid out one by one, and the wiring between them is not laid out. See Tools, section 6. |
 | Netlist test | The synthesized block simulates at 60 to 150 cycles a second in the second simulator, so the netlist test is one port over six frames (`top_merge_frame_end`), not a full eight-port test. |
 | FIFO ready in reset | `ccd_fifo` raises its upstream ready whenever it is not full, in reset too, unlike the stream slice, whose ready is a register that reset clears. Every FIFO of the block is written only by logic under the same reset, so no entry is lost, but a FIFO placed behind a port of another reset domain would take a transfer in reset. |
-| CI time on two cores | The suite took 219 CPU-minutes in its last run on eight cores, so on two cores it would need about 110 minutes at best, not well within the 120 minutes allowed. It was not measured on two cores, and no test was taken out of it. |
+| CI time on two cores | `bash .ci/run` pinned to two cores, in a clean clone with an empty home folder, took 2 h 6 min 31 s and 246 CPU-minutes (exit 0) on the revision before this one, while the other six cores of the machine ran other work. That is past the 120 minutes allowed. About 135 CPU-minutes of it are test runs, nearly all of them top-level tests that take 170 to 380 s each whatever their frame count (a sweep test spends its first 224,090 cycles configuring the block through the register bus, with 49,838 host accesses), and 22 are the build of the top-level testbench. This revision adds `top_review_overflow_mass` and `model_overflow_mass` to `make test`, and its eight-core run took 239 CPU-minutes, so on two cores it would need about 120 minutes at best. It was not measured on two cores, and no test was taken out of the suite. |
 | Unit synthesis estimates | `make synth SYNTH_BUILD=host_cfg_bank` and `make synth SYNTH_BUILD=sla_engine` meet the clock in their netlist timing (+366.2 and +176.2 ps), but the synthesis tool's layout estimate misses by 16 ps (from `u_small.placement_active_q` to `cfg_all_placement`) and by 4 ps (the register of `sla_pck_alloc` to its port), so both runs fail. Their routed layouts meet setup with +218.22 and +249.09 ps at the slow corner (`make pnr.host_cfg_bank`, `make pnr.sla_engine`). The pass engine's estimate met before its operation output took 0.30 of the period instead of 0.35. |
 | Memory area | An ingest entry is 350 bits, so each port needs eight 256x256 macros for it. |
 | Module size | `ccd_top` is about 810 lines of wiring, past the guide of about 600 lines, and is left whole. |
